@@ -1,0 +1,609 @@
+// ============================================================================
+// bdl_pkg.sv : configuration, bus types and unit interfaces
+// ============================================================================
+
+package bdl_pkg;
+
+  // --------------------------------------------------------------------------
+  // Basic widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned FE_W        = 256;
+  localparam int unsigned WORD_W      = 64;
+  localparam int unsigned NUM_CTX     = 2;
+  localparam int unsigned NUM_KEYS    = 8;
+  localparam int unsigned KEY_W       = 512;
+  localparam int unsigned MAX_SLOTS   = 8;
+  localparam int unsigned MAX_BASES   = 8;
+  localparam int unsigned BANK_DEPTH  = 16;
+  localparam int unsigned NUM_FLAGS   = 8;
+  localparam int unsigned NUM_DIGITS  = 8;
+  localparam int unsigned EB_COORDS   = 4;
+
+  typedef logic [FE_W-1:0]   fe_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [KEY_W-1:0]  key_t;
+
+  // --------------------------------------------------------------------------
+  // Latencies and frame
+  // --------------------------------------------------------------------------
+  localparam int unsigned L_MUL       = 18;
+  localparam int unsigned MUL_SLOT    = 16;
+  localparam int unsigned L_ALU       = 2;
+  localparam int unsigned FRAME_LEN   = 4;
+  localparam int unsigned RAM_RD_LAT  = 2;
+  localparam int unsigned ZEROIZE_MAX = 64;
+
+  typedef logic [1:0] phase_t;
+
+  // --------------------------------------------------------------------------
+  // Curves and moduli
+  // --------------------------------------------------------------------------
+  typedef enum logic {
+    CURVE_ED25519 = 1'b0,
+    CURVE_JUBJUB  = 1'b1
+  } curve_e;
+
+  // {order, curve}: 0 p Ed25519, 1 p Jubjub, 2 l Ed25519, 3 l Jubjub
+  typedef logic [1:0] mod_sel_t;
+
+  function automatic mod_sel_t mod_sel(input logic order, input curve_e curve);
+    return {order, curve};
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Configuration struct
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    fe_t         modulus;
+    fe_t         r1;     // R mod M
+    fe_t         r2;     // R^2 mod M
+    fe_t         r3;     // R^3 mod M
+    logic [63:0] ninv;   // -M^-1 mod 2^64
+  } bdl_mod_t;
+
+  typedef struct packed {
+    bdl_mod_t   p;
+    bdl_mod_t   l;
+    fe_t        d;
+    logic [3:0] cofactor;
+    fe_t        gx;
+    fe_t        gy;
+    // Montgomery forms, R = 2^256
+    fe_t        d_m;
+    fe_t        d2_m;
+    fe_t        sqrtm1_m;
+    fe_t        gx_m;
+    fe_t        gy_m;
+  } bdl_curve_t;
+
+  typedef struct packed {
+    logic [3:0]       num_slots;
+    bdl_curve_t [1:0] curve;
+  } bdl_cfg_t;
+
+  // Ed25519: p, d, l and the base point from RFC 8032, section 5.1.
+  // Jubjub: p (the BLS12-381 scalar field), d and the subgroup order from the
+  // Zcash Protocol Specification, section 5.4.9.3. The generator is the
+  // prime-order subgroup generator of the zkcrypto jubjub library.
+  // Derived constants follow from these. The reference model recomputes and
+  // checks every one of them before a test uses it.
+  localparam bdl_curve_t CURVE_ED25519_CFG = '{
+    p: '{
+      modulus: 256'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffed,
+      r1:      256'h0000000000000000_0000000000000000_0000000000000000_0000000000000026,
+      r2:      256'h0000000000000000_0000000000000000_0000000000000000_00000000000005a4,
+      r3:      256'h0000000000000000_0000000000000000_0000000000000000_000000000000d658,
+      ninv:    64'h86bca1af286bca1b
+    },
+    l: '{
+      modulus: 256'h1000000000000000_0000000000000000_14def9dea2f79cd6_5812631a5cf5d3ed,
+      r1:      256'h0fffffffffffffff_fffffffffffffffe_c6ef5bf4737dcf70_d6ec31748d98951d,
+      r2:      256'h0399411b7c309a3d_ceec73d217f5be65_d00e1ba768859347_a40611e3449c0f01,
+      r3:      256'h0e530b773599cec7_8065dc6c04ec5b65_278324e6aef7f3ec_2a9e49687b83a2db,
+      ninv:    64'hd2b51da312547e1b
+    },
+    d:        256'h52036cee2b6ffe73_8cc740797779e898_00700a4d4141d8ab_75eb4dca135978a3,
+    cofactor: 4'd8,
+    gx:       256'h216936d3cd6e53fe_c0a4e231fdd6dc5c_692cc7609525a7b2_c9562d608f25d51a,
+    gy:       256'h6666666666666666_6666666666666666_6666666666666666_6666666666666658,
+    d_m:      256'h2c822b5a729fc526_e5939207bc188690_10a18777afc62973_80ed8bfedf47e9fa,
+    d2_m:     256'h590456b4e53f8a4d_cb27240f78310d20_21430eef5f8c52e7_01db17fdbe8fd3f4,
+    sqrtm1_m: 256'h75776b0bd6c71ba8_6d6e16bf336202d1_03f590fdb51be9ed_3b5807d4fe2bdb04,
+    gx_m:     256'h759e23707e6077d0_9879936bade4b5b7_9ca598562396e489_e2cabc553f9da287,
+    gy_m:     256'h3333333333333333_3333333333333333_3333333333333333_333333333333334a
+  };
+
+  localparam bdl_curve_t CURVE_JUBJUB_CFG = '{
+    p: '{
+      modulus: 256'h73eda753299d7d48_3339d80809a1d805_53bda402fffe5bfe_ffffffff00000001,
+      r1:      256'h1824b159acc5056f_998c4fefecbc4ff5_5884b7fa00034802_00000001fffffffe,
+      r2:      256'h0748d9d99f59ff11_05d314967254398f_2b6cedcb87925c23_c999e990f3f29c6d,
+      r3:      256'h6e2a5bb9c8db33e9_73d13c71c7b5f418_1b3e0d188cf06990_c62c1807439b73af,
+      ninv:    64'hfffffffeffffffff
+    },
+    l: '{
+      modulus: 256'h0e7db4ea6533afa9_06673b0101343b00_a6682093ccc81082_d0970e5ed6f72cb7,
+      r1:      256'h09a6fc6f479155c6_932514eeeb8814f4_f315d62f66b6e750_25f80bb3b99607d9,
+      r2:      256'h04f6547b8d127688_69dab7fac026e9a5_51b0cef09ce3fc26_67719aa495e57731,
+      r3:      256'h05874f84946737ec_f0fea3004c2e2ba8_323e3883598d0f85_e0d6c6563d830544,
+      ninv:    64'h1ba3a358ef788ef9
+    },
+    d:        256'h2a9318e74bfa2b48_f5fd9207e6bd7fd4_292d7f6d37579d26_01065fd6d6343eb1,
+    cofactor: 4'd8,
+    gx:       256'h0926d4f32059c712_d418a7ff26753b6a_d5b9a7d3ef8e2827_47bf46920a95a753,
+    gy:       256'h57a1019e6de9b675_53bb37d0c21cfd05_6d65674dcedbddbc_305632adaaf2b530,
+    d_m:      256'h57f8f6a8fe0e262e_7a08fb94c27628d1_fc6cc9ef0d9acab3_2a522455b974f6b0,
+    d2_m:     256'h3c0445fed27ecf14_c0d81f217b4a799e_a51befdb1b373967_54a448ac72e9ed5f,
+    sqrtm1_m: '0,
+    gx_m:     256'h0af4897169c1851e_87a02da79c8b7ef8_15ba8508eb7f13c5_9fea675eb63e8cf6,
+    gy_m:     256'h6dde055ca112d037_8770a243986a6eb9_77f3f8c6fd45d5e5_fb63146264e65a56
+  };
+
+  localparam bdl_cfg_t BDL_CFG_DEFAULT = '{
+    num_slots: 4'd8,
+    curve:     '{CURVE_JUBJUB_CFG, CURVE_ED25519_CFG}
+  };
+
+  localparam bdl_cfg_t BDL_CFG_PNR = '{
+    num_slots: 4'd2,
+    curve:     '{CURVE_JUBJUB_CFG, CURVE_ED25519_CFG}
+  };
+
+  function automatic bdl_mod_t cfg_mod(input bdl_cfg_t cfg, input mod_sel_t sel);
+    return sel[1] ? cfg.curve[sel[0]].l : cfg.curve[sel[0]].p;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Table RAM geometry
+  // --------------------------------------------------------------------------
+  localparam int unsigned ENTRY_ROWS     = 3;
+  localparam int unsigned SLOT_ENTRIES   = 128;
+  localparam int unsigned SLOT_ROWS      = SLOT_ENTRIES * ENTRY_ROWS;
+  localparam int unsigned SCRATCH_ROWS   = 128;
+  localparam int unsigned RAM_PARITY_W   = 4;
+  localparam int unsigned RAM_ROW_W      = 12;
+
+  typedef logic [RAM_ROW_W-1:0] row_t;
+
+  function automatic int unsigned ram_rows(input bdl_cfg_t cfg);
+    return cfg.num_slots * SLOT_ROWS + NUM_CTX * SCRATCH_ROWS;
+  endfunction
+
+  function automatic row_t slot_row(input logic [2:0] slot);
+    return row_t'(slot) * row_t'(SLOT_ROWS);
+  endfunction
+
+  function automatic row_t scratch_row(input bdl_cfg_t cfg, input logic ctx);
+    return row_t'(cfg.num_slots * SLOT_ROWS) + (ctx ? row_t'(SCRATCH_ROWS) : '0);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // AXI4-Lite, 32-bit data
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [31:0] awaddr;
+    logic [2:0]  awprot;
+    logic        awvalid;
+    logic [31:0] wdata;
+    logic [3:0]  wstrb;
+    logic        wvalid;
+    logic        bready;
+    logic [31:0] araddr;
+    logic [2:0]  arprot;
+    logic        arvalid;
+    logic        rready;
+  } bdl_axil_req_t;
+
+  typedef struct packed {
+    logic        awready;
+    logic        wready;
+    logic [1:0]  bresp;
+    logic        bvalid;
+    logic        arready;
+    logic [31:0] rdata;
+    logic [1:0]  rresp;
+    logic        rvalid;
+  } bdl_axil_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // AXI4, 64-bit data and address
+  // --------------------------------------------------------------------------
+  localparam int unsigned AXI_ID_W = 4;
+
+  typedef logic [AXI_ID_W-1:0] axi_id_t;
+
+  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR  = 2'b01;
+
+  typedef struct packed {
+    axi_id_t     id;
+    logic [63:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    logic [3:0]  cache;
+    logic [2:0]  prot;
+  } bdl_axi_ax_t;
+
+  typedef struct packed {
+    bdl_axi_ax_t aw;
+    logic        aw_valid;
+    logic [63:0] w_data;
+    logic [7:0]  w_strb;
+    logic        w_last;
+    logic        w_valid;
+    logic        b_ready;
+    bdl_axi_ax_t ar;
+    logic        ar_valid;
+    logic        r_ready;
+  } bdl_axi_req_t;
+
+  typedef struct packed {
+    logic        aw_ready;
+    logic        w_ready;
+    axi_id_t     b_id;
+    logic [1:0]  b_resp;
+    logic        b_valid;
+    logic        ar_ready;
+    axi_id_t     r_id;
+    logic [63:0] r_data;
+    logic [1:0]  r_resp;
+    logic        r_last;
+    logic        r_valid;
+  } bdl_axi_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // Job modes, descriptor and status
+  // --------------------------------------------------------------------------
+  typedef enum logic [7:0] {
+    MODE_COMMIT2  = 8'd0,
+    MODE_COMMITN  = 8'd1,
+    MODE_VARMUL   = 8'd2,
+    MODE_BUILD    = 8'd3,
+    MODE_REDUCE   = 8'd4,
+    MODE_VALIDATE = 8'd5
+  } mode_e;
+
+  typedef enum logic [7:0] {
+    ST_NONE     = 8'h00,
+    ST_OK       = 8'h01,
+    ST_INVALID  = 8'h02,
+    ST_BAD_DESC = 8'h03,
+    ST_SLOT     = 8'h04,
+    ST_BUSY     = 8'h05,
+    ST_KEY      = 8'h06,
+    ST_BUS_ERR  = 8'h07,
+    ST_FAULT    = 8'h08,
+    ST_ABORTED  = 8'h09
+  } status_e;
+
+  typedef struct packed {
+    logic       en;
+    logic [2:0] slot;
+    logic [2:0] scalar;
+  } key_sel_t;
+
+  // Raw 64-byte descriptor, dword k at bits [64k+63:64k], little-endian
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned DESC_BEATS = DESC_BYTES / 8;
+
+  typedef logic [DESC_BYTES*8-1:0] desc_raw_t;
+
+  // Decoded descriptor
+  typedef struct packed {
+    mode_e          mode;
+    curve_e         curve;
+    logic [3:0]     num_bases;   // 1..8
+    logic [2:0]     build_slot;
+    logic [15:0]    tag;
+    logic [7:0][2:0] slots;      // slot of base k
+    key_sel_t [1:0] key_sel;
+    logic [63:0]    opnd_addr;
+    logic [63:0]    result_addr;
+    logic [63:0]    status_addr;
+  } bdl_desc_t;
+
+  typedef struct packed {
+    logic [31:0] cycles;
+    logic [15:0] tag;
+    logic [7:0]  reserved;
+    status_e     code;
+  } status_word_t;
+
+  // Operand beats per mode (8 bytes each)
+  function automatic logic [5:0] opnd_beats(input mode_e mode, input logic [3:0] num_bases);
+    unique case (mode)
+      MODE_COMMIT2:  return 6'd8;
+      MODE_COMMITN:  return {num_bases, 2'b00};
+      MODE_VARMUL:   return 6'd8;
+      MODE_BUILD:    return 6'd4;
+      MODE_REDUCE:   return 6'd8;
+      MODE_VALIDATE: return 6'd4;
+      default:       return 6'd0;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register map (byte offsets in the 4 KiB window)
+  // --------------------------------------------------------------------------
+  localparam logic [11:0] REG_ID          = 12'h000;
+  localparam logic [11:0] REG_VERSION     = 12'h004;
+  localparam logic [11:0] REG_CONFIG      = 12'h008;
+  localparam logic [11:0] REG_IRQ_STATUS  = 12'h010;
+  localparam logic [11:0] REG_IRQ_ENABLE  = 12'h014;
+  localparam logic [11:0] REG_ALARM       = 12'h018;
+  localparam logic [11:0] REG_SLOT_STATE  = 12'h01C;
+  localparam logic [11:0] REG_KEY_VALID   = 12'h020;
+  localparam logic [11:0] REG_KEY_CLEAR   = 12'h024;
+  localparam logic [11:0] REG_CTX_BASE    = 12'h100;
+  localparam logic [11:0] REG_CTX_STRIDE  = 12'h040;
+  localparam logic [11:0] CTX_RING_LO     = 12'h000;
+  localparam logic [11:0] CTX_RING_HI     = 12'h004;
+  localparam logic [11:0] CTX_RING_SIZE   = 12'h008;
+  localparam logic [11:0] CTX_PROD        = 12'h00C;
+  localparam logic [11:0] CTX_CONS        = 12'h010;
+  localparam logic [11:0] CTX_CTRL        = 12'h014;
+  localparam logic [11:0] CTX_STATUS      = 12'h018;
+  localparam logic [11:0] CTX_CYCLES      = 12'h01C;
+  localparam logic [11:0] REG_KEY_BASE    = 12'h800;
+  localparam logic [11:0] REG_KEY_STRIDE  = 12'h040;
+
+  localparam logic [31:0] BDL_ID_VALUE      = 32'h4244_4C45;
+  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0000;
+
+  // --------------------------------------------------------------------------
+  // Register interfaces of one context
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [63:0] ring_base;
+    logic [3:0]  ring_log2;
+    logic [15:0] prod_idx;
+    logic        run;
+    logic        abort;      // one-cycle pulse
+  } bdl_ring_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] cons_idx;
+    logic        busy;
+    logic        halted;
+    status_e     err_code;
+    logic [15:0] err_idx;
+    logic [31:0] last_cycles;
+    logic        done_pulse;
+    logic        error_pulse;
+  } bdl_ring_sts_t;
+
+  // --------------------------------------------------------------------------
+  // Context and ring job interface
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic       valid;
+    logic [5:0] idx;
+    word_t      data;
+  } bdl_opnd_beat_t;
+
+  typedef struct packed {
+    status_e     code;
+    logic [31:0] cycles;
+    logic        has_result;
+  } bdl_job_done_t;
+
+  // --------------------------------------------------------------------------
+  // Key slots
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic        valid;
+    logic [2:0]  slot;
+    logic [3:0]  word;       // 32-bit word of the 512-bit key
+    logic [31:0] data;
+  } bdl_key_wr_t;
+
+  // --------------------------------------------------------------------------
+  // Table RAM port and slot claims
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic valid;
+    logic we;
+    row_t row;
+    fe_t  wdata;
+  } bdl_ram_req_t;
+
+  typedef struct packed {
+    logic valid;
+    fe_t  rdata;
+    logic perr;
+  } bdl_ram_rsp_t;
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY    = 2'd0,
+    SLOT_BUILDING = 2'd1,
+    SLOT_READY    = 2'd2
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e state;
+    curve_e      curve;
+    logic        owner;
+  } slot_info_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       build;
+    curve_e     curve;
+    logic [7:0] use_mask;
+    logic [2:0] build_slot;
+  } bdl_claim_req_t;
+
+  typedef enum logic [1:0] {
+    CLAIM_OK   = 2'd0,
+    CLAIM_SLOT = 2'd1,
+    CLAIM_BUSY = 2'd2
+  } claim_e;
+
+  typedef struct packed {
+    logic valid;
+    logic built_ok;
+  } bdl_release_t;
+
+  // --------------------------------------------------------------------------
+  // Multiplier interface
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic       ctx;
+    logic [3:0] dst;
+  } mul_tag_t;
+
+  typedef struct packed {
+    logic     valid;
+    mod_sel_t mod_sel;
+    fe_t      a;
+    fe_t      b;
+    mul_tag_t tag;
+  } bdl_mul_req_t;
+
+  typedef struct packed {
+    logic     valid;
+    fe_t      res;
+    mul_tag_t tag;
+  } bdl_mul_rsp_t;
+
+  // Pinned slot pattern: context served by multiplier m in phase ph
+  function automatic logic slot_owner(input logic mul_idx, input phase_t ph);
+    return mul_idx ^ ph[0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Micro-op word
+  // --------------------------------------------------------------------------
+  typedef logic [6:0] src_t;
+
+  localparam src_t SRC_BANK = 7'h00;  // + entry 0..15
+  localparam src_t SRC_EB   = 7'h10;  // + coordinate 0..3 of the current half
+  localparam src_t SRC_K    = 7'h20;  // + const_e
+  localparam src_t SRC_OPL  = 7'h40;  // + scalar 0..7, low 256 bits
+  localparam src_t SRC_OPH  = 7'h48;  // + scalar 0..7, high 256 bits
+  localparam src_t SRC_PT   = 7'h50;  // point encoding, raw
+  localparam src_t SRC_Z    = 7'h51;  // entropy word, forced odd, raw
+  localparam src_t SRC_OPLI = 7'h52;  // low word of scalar [loop counter 1]
+  localparam src_t SRC_OPHI = 7'h53;  // high word of scalar [loop counter 1]
+
+  // Constants, per curve of the job; R-dependent values use the op's modulus
+  typedef enum logic [4:0] {
+    K_ZERO   = 5'd0,
+    K_ONE    = 5'd1,   // plain 1
+    K_MONE   = 5'd2,   // R mod M
+    K_R2     = 5'd3,
+    K_R3     = 5'd4,
+    K_D      = 5'd5,
+    K_D2     = 5'd6,
+    K_SQRTM1 = 5'd7,
+    K_GX     = 5'd8,
+    K_GY     = 5'd9
+  } const_e;
+
+  typedef enum logic [4:0] {
+    // Arithmetic, modulus from the field's order bit
+    A_NOP    = 5'd0,
+    A_ADD    = 5'd1,   // dst = a + b mod M
+    A_SUB    = 5'd2,   // dst = a - b mod M
+    A_CNEG   = 5'd3,   // dst = flag ? M - a : a, with 0 kept as 0
+    A_CSEL   = 5'd4,   // dst = flag ? a : b
+    A_MOV    = 5'd5,   // dst = a
+    A_CLR255 = 5'd6,   // dst = a with bit 255 cleared
+    // Flags
+    A_EQ     = 5'd7,   // flag = (a == b)
+    A_LTM    = 5'd8,   // flag = (a < M), a raw
+    A_BIT    = 5'd9,   // flag = a[imm[7:0]]
+    A_FLOP   = 5'd10,  // flag = fn(flag[imm[2:0]], flag[imm[5:3]]), fn = imm[9:8]
+    A_FSET   = 5'd11,  // flag = imm[0]
+    // Jubjub square root
+    A_ROOT16 = 5'd12,  // digit[imm[2:0]] = k with a == ROOT16[k]; flag = found
+    A_LUT    = 5'd13,  // dst = TS_LUT[imm[7:4]][digit[imm[2:0]]]
+    // Table RAM and entry buffer
+    M_RD     = 5'd16,  // idle half <- rows at address mode imm[9:8], param imm[7:0]
+    M_WR     = 5'd17,  // row at address mode imm[9:8], param imm[7:0] <- a
+    M_SWAP   = 5'd18,  // swap entry buffer halves
+    // Context units
+    S_SCL    = 5'd20,  // scalar register imm[2:0] <- a, plain
+    S_DIG    = 5'd21,  // flag = sign, digit[0] = |d| of window digit (imm[0]: 0 k, 1 l) at loop counter 0
+    S_RES    = 5'd22,  // result buffer <- a with bit 255 = flag
+    S_VERD   = 5'd23,  // invalid-point verdict |= flag
+    S_TB     = 5'd24   // table builder step, imm gives the action
+  } alu_op_e;
+
+  typedef enum logic [1:0] {
+    FN_AND  = 2'd0,
+    FN_OR   = 2'd1,
+    FN_ANDN = 2'd2,    // f0 & ~f1
+    FN_XOR  = 2'd3
+  } flag_fn_e;
+
+  // Table RAM address modes of M_RD and M_WR
+  typedef enum logic [1:0] {
+    AM_COMB = 2'd0,    // slot of base [loop 1], table imm[1:0], comb index at column [loop 0]
+    AM_SCR  = 2'd1,    // scratch row imm[6:0]
+    AM_SDIG = 2'd2,    // scratch row imm[6:0] + 4 * digit[0]
+    AM_TB   = 2'd3     // table builder address, imm[1:0] = coordinate
+  } amode_e;
+
+  typedef struct packed {
+    logic       en;
+    logic       order;
+    logic [3:0] dst;
+    src_t       a;
+    src_t       b;
+  } uop_mul_t;
+
+  typedef struct packed {
+    alu_op_e    op;
+    logic       order;
+    logic [3:0] dst;
+    src_t       a;
+    src_t       b;
+    logic [2:0] flag;
+    logic [9:0] imm;
+  } uop_alu_t;
+
+  typedef enum logic [2:0] {
+    C_NEXT  = 3'd0,
+    C_LOOP  = 3'd1,    // open loop on counter cnt, count from target (or base count)
+    C_ENDL  = 3'd2,    // close innermost loop: back to the word after its C_LOOP
+    C_CALL  = 3'd3,
+    C_RET   = 3'd4,
+    C_JUMP  = 3'd5,
+    C_END   = 3'd6
+  } ctl_op_e;
+
+  typedef struct packed {
+    ctl_op_e     op;
+    logic [1:0]  cnt;      // loop counter 0..2
+    logic        nbase;    // loop count from the job's base count
+    logic [4:0]  rep;      // extra issues of this word
+    logic [11:0] target;
+  } uop_ctl_t;
+
+  typedef struct packed {
+    uop_ctl_t ctl;
+    uop_mul_t mul;
+    uop_alu_t alu;
+  } uop_t;
+
+  // --------------------------------------------------------------------------
+  // Scoreboard interface: resources 0..15 bank, 16..23 flags, 24..31 digits
+  // --------------------------------------------------------------------------
+  localparam int unsigned SB_RES = 32;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SB_RES-1:0] rd;         // resources read by either field
+    logic              mul_en;
+    logic [4:0]        mul_dst;    // resource written at L_MUL
+    logic [SB_RES-1:0] alu_wr;     // resources written at L_ALU
+    logic              eb_rd;      // reads the current entry-buffer half
+    logic              ram;        // M_RD or M_WR
+  } bdl_sb_req_t;
+
+endpackage
