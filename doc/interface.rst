@@ -1,0 +1,416 @@
+.. ===========================================================================
+.. interface.rst : ports, registers, descriptors and job rules
+.. ===========================================================================
+
+##############################
+Badile-ECP interface datasheet
+##############################
+
+1. Function
+===========
+
+Badile-ECP computes Pedersen commitments and twisted-Edwards scalar products
+on the Jubjub and Ed25519 curves. The host places 64-byte descriptors in one
+ring per context in system memory and writes a producer index. Each of the two
+contexts fetches its descriptors in ring order, reads the operands, runs the
+job on a fixed schedule and writes a 32-byte result and an 8-byte status word
+back to memory. Both contexts share two Montgomery multipliers through a fixed
+slot pattern, so the compute time of a job depends only on its mode, its curve
+and its base count.
+
+Eight table slots in on-chip SRAM hold comb tables of fixed bases. A BUILD job
+fills a slot from a compressed point, and commitment jobs name the slots of
+their bases. Eight write-only key slots hold secret scalars that a job can use
+in place of a scalar from memory.
+
+2. Ports
+========
+
+The top level is ``bdl_ecp_top``. Its parameters are listed below.
+
+=================  ================  ==========================================
+Parameter          Default           Meaning
+=================  ================  ==========================================
+``Cfg``            BDL_CFG_DEFAULT   configuration struct ``bdl_cfg_t``: table
+                                     slots and curve constants
+``axil_req_t``     bdl_axil_req_t    AXI4-Lite request struct
+``axil_rsp_t``     bdl_axil_rsp_t    AXI4-Lite response struct
+``axi_req_t``      bdl_axi_req_t     AXI4 request struct
+``axi_rsp_t``      bdl_axi_rsp_t     AXI4 response struct
+=================  ================  ==========================================
+
+The ports are listed below. All are synchronous to ``clk_i``.
+
+=====================  =====  ==============================================
+Port                   Dir    Description
+=====================  =====  ==============================================
+``clk_i``              in     clock, 80 MHz target
+``rst_ni``             in     active-low asynchronous reset
+``axil_req_i``         in     AXI4-Lite subordinate request, 32-bit data
+``axil_rsp_o``         out    AXI4-Lite subordinate response
+``axi_req_o``          out    AXI4 manager request, 64-bit data and address
+``axi_rsp_i``          in     AXI4 manager response
+``entropy_valid_i``    in     entropy word valid
+``entropy_i[31:0]``    in     entropy word
+``entropy_ready_o``    out    entropy word taken when valid and ready
+``irq_done_o``         out    done interrupt, level
+``irq_error_o``        out    error interrupt, level
+``alarm_o``            out    fault alarm, sticky until cleared
+=====================  =====  ==============================================
+
+3. Reset
+========
+
+``rst_ni`` is asserted asynchronously and released through a two-flop
+synchronizer. The whole block is one reset domain. While the synchronized reset
+is asserted, no port accepts a transfer: AWREADY, WREADY and ARREADY of the
+register port are low, no AXI4 request is valid, and ``entropy_ready_o`` is
+low. Reset returns every register to the value in section 4, makes every table
+slot EMPTY, clears every key slot and its valid bit, and clears the alarm.
+Table RAM contents are not cleared. A register access or a doorbell in the
+first cycle after the synchronized reset ends is served normally.
+
+4. Registers
+============
+
+4.1 Access rules
+----------------
+
+The register port is 32 bits wide with a 4 KiB window. One write and one read
+are handled independently. AW and W can arrive in either order or together.
+Bytes with WSTRB low are not written, except in the key window and CTRL, where
+a write with WSTRB other than 4'hF has no effect and gets SLVERR. An access to
+an unmapped address gets SLVERR, and a read of it returns 0. A write to a
+read-only register is ignored with OKAY. A read in the same cycle as a write to
+the same register returns the value before the write.
+
+4.2 Global registers
+--------------------
+
+The global registers are listed below.
+
+=======  ==========  ======  =================================================
+Offset   Name        Access  Fields
+=======  ==========  ======  =================================================
+0x000    ID          RO      0x4244_4C45
+0x004    VERSION     RO      0x0001_0000
+0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
+                             [15:8] key slots (8)
+0x010    IRQ_STATUS  W1C     [0] done ctx0, [1] done ctx1, [2] error ctx0,
+                             [3] error ctx1, [4] alarm
+0x014    IRQ_ENABLE  RW      [4:0], reset 0
+0x018    ALARM       R/W1    read [0] alarm, [7:4] causes (ctx0, ctx1, table
+                             RAM, other); write 1 to [0] clears the alarm
+0x01C    SLOT_STATE  RO      slot k in [4k+3:4k]: [1:0] state (0 EMPTY,
+                             1 BUILDING, 2 READY), [2] curve, [3] owner context
+0x020    KEY_VALID   RO      [7:0] valid bit of each key slot
+0x024    KEY_CLEAR   WO      write 1 to bit k to clear key slot k, reads 0
+=======  ==========  ======  =================================================
+
+An IRQ_STATUS bit is set by its event and cleared by writing 1. When an event
+and a clear of the same bit meet in one cycle, the bit stays set.
+
+4.3 Context registers
+---------------------
+
+Context k (0 or 1) has the registers below at 0x100 + 0x40 * k.
+
+=======  =========  ======  ==================================================
+Offset   Name       Access  Fields
+=======  =========  ======  ==================================================
++0x00    RING_LO    RW      ring base [31:0], bits [5:0] read as 0
++0x04    RING_HI    RW      ring base [63:32]
++0x08    RING_SIZE  RW      [3:0] log2 of the entry count, 0 to 12 (larger
+                            values read back as 12)
++0x0C    PROD       RW      [15:0] producer index
++0x10    CONS       RO      [15:0] consumer index
++0x14    CTRL       RW/W1   [0] RUN, write 1 to [1] to abort (reads 0)
++0x18    STATUS     RO      [0] busy, [1] halted, [15:8] last error code,
+                            [31:16] ring index of the error
++0x1C    CYCLES     RO      compute cycles of the last status written
+=======  =========  ======  ==================================================
+
+RING_LO, RING_HI and RING_SIZE ignore writes while RUN is 1 or the context is
+busy. All context registers reset to 0.
+
+4.4 Key window
+--------------
+
+Key slot k is written at 0x800 + 0x40 * k + 4 * w, for word w = 0 to 15 of the
+512-bit little-endian key. The window is write-only and reads return 0. The
+rules of key writes are given in section 9.
+
+5. Descriptor ring
+==================
+
+5.1 Ring protocol
+-----------------
+
+A ring holds 2^RING_SIZE descriptors of 64 bytes at the ring base. The
+producer and consumer indices are 16-bit counters, and index i names entry
+i mod 2^RING_SIZE. The ring is empty when PROD equals CONS. The host writes
+descriptors, then advances PROD. It must keep PROD - CONS at or below the
+entry count.
+
+A context fetches the descriptor at CONS when RUN is 1, the ring is not
+halted, the alarm is clear, PROD differs from CONS, and the context has no job
+and no read or write outstanding. Fetches start at a frame boundary (cycle
+mod 4 = 0 after reset). Descriptors of one context are processed strictly in
+ring order, one job at a time. The two contexts are independent.
+
+A job ends with a status word written to its status address. CONS advances by
+one after the status write gets an OKAY response, and the done event is raised
+then.
+
+5.2 Descriptor format
+---------------------
+
+The descriptor is little-endian. Its fields are listed below.
+
+========  ======  ===========================================================
+Bytes     Field   Meaning
+========  ======  ===========================================================
+0         mode    job mode (section 6)
+1         curve   0 Ed25519, 1 Jubjub
+2         bases   base count, 2 for COMMIT2, 1 to 8 for COMMITN, ignored
+                  otherwise
+3         build   slot written by BUILD, ignored otherwise
+4-5       tag     copied into the status word
+6-7       zero
+8-15      slots   byte k is the slot of base k
+16, 18    key     key select 0 and 1: bit 7 enable, bits 2:0 key slot,
+                  bits 6:3 zero
+17, 19    scalar  scalar index replaced by key select 0 and 1
+20-23     zero
+24-31     opnd    operand address
+32-39     result  result address
+40-47     status  status address
+48-63     zero
+========  ======  ===========================================================
+
+5.3 Descriptor checks
+---------------------
+
+A descriptor that fails any check below ends with status BAD_DESC. The engine
+writes that status word, advances CONS and fetches nothing else for it.
+
+* The mode is 0 to 5 and the curve is 0 or 1.
+* COMMIT2 has base count 2 and COMMITN has base count 1 to 8.
+* Every slot of a used base, and the build slot of BUILD, is below the
+  number of table slots (CONFIG[3:0]).
+* Key selects are enabled only in COMMIT2, COMMITN and VARMUL. The scalar
+  index of an enabled select is below the mode's scalar count (2, the base
+  count, 1), and the two selects do not name the same scalar. REDUCE, BUILD
+  and VALIDATE take no key select, so a key slot can never be written out.
+* The operand and status addresses are 8-byte aligned. The result address
+  of a mode with a result is 32-byte aligned, so the 32-byte result never
+  crosses a 4 KiB boundary.
+* Every zero field is zero.
+
+6. Jobs
+=======
+
+6.1 Modes
+---------
+
+The job modes are listed below. Scalars are little-endian 256-bit integers, and
+every scalar is reduced modulo the group order l before use. A key-slot scalar
+is the 512-bit little-endian key reduced modulo l.
+
+====  ========  ======================  =============  =========================
+Mode  Name      Operands (bytes)        Slots used     Result
+====  ========  ======================  =============  =========================
+0     COMMIT2   v (0-31), r (32-63)     bases 0 and 1  encoding of v*G + r*H
+1     COMMITN   scalar k at 32k, k <    bases 0 to     encoding of the sum of
+                base count              count-1        scalar k times base k
+2     VARMUL    point P (0-31),         none           encoding of k*P
+                k (32-63)
+3     BUILD     point P (0-31)          build slot     none
+4     REDUCE    x (0-63)                none           x mod l (32 bytes)
+5     VALIDATE  point P (0-31)          none           none
+====  ========  ======================  =============  =========================
+
+G and H are the points from which the named slots were built. A COMMIT2 or
+COMMITN base may name the same slot twice.
+
+6.2 Encodings
+-------------
+
+A point is encoded as the 32 bytes of y, little-endian, with the sign of x
+(the least significant bit of x) in bit 255. Decoding rejects the point when
+y is at or above p, when x^2 = (y^2 - 1) / (d y^2 + 1) has no square root,
+when x = 0 and the sign bit is set, when 8P is the identity (small order), or
+when lP is not the identity (outside the prime-order subgroup). A rejected
+point ends VARMUL, BUILD and VALIDATE with status INVALID, no result and no
+alarm, after exactly the same number of cycles as a valid point.
+
+6.3 Comb tables
+---------------
+
+BUILD of slot s from P writes four tables of 32 entries. Entry e of table t is
+the sum, over the set bits i of e, of 2^(52i + 13t) P, so entry 0 is the
+identity. Each entry is stored in affine-Niels form (y + x, y - x, 2dxy) in
+Montgomery form (R = 2^256) as three 260-bit rows: 256 data bits and 4 even
+parity bits, one per 64-bit word. Entry e of table t of slot s starts at row
+384 s + 3 (32 t + e). A slot becomes READY only when the job ends with OK.
+
+6.4 Status codes
+----------------
+
+The status codes are listed below.
+
+=====  ==========  ==========================================================
+Code   Name        Meaning
+=====  ==========  ==========================================================
+0x01   OK          job done, result written where the mode has one
+0x02   INVALID     a point was rejected (section 6.2), no result
+0x03   BAD_DESC    descriptor check failed (section 5.3), nothing fetched
+0x04   SLOT        a named slot is not READY for the job's curve
+0x05   BUSY        BUILD on a slot claimed or being built by the other
+                   context
+0x06   KEY         a named key slot is not valid
+0x07   BUS_ERR     SLVERR or DECERR on an operand read or the result write
+0x08   FAULT       parity error, failed result check or illegal state
+0x09   ABORTED     the host aborted the job
+=====  ==========  ==========================================================
+
+KEY is checked before the slots, and neither check reads operands or
+computes. Statuses KEY, SLOT and BUSY report a compute-cycle count of 0.
+
+6.5 Status word
+---------------
+
+The 8-byte status word is written little-endian as one beat.
+
+=======  =======  =========================================================
+Bits     Field    Meaning
+=======  =======  =========================================================
+7:0      code     status code
+15:8     zero
+31:16    tag      descriptor tag
+63:32    cycles   compute cycles of the job
+=======  =======  =========================================================
+
+6.6 Results and write order
+---------------------------
+
+A result is written as one 32-byte burst of four 8-byte beats at the result
+address. The status word is written after the result's write response. If
+that response is not OKAY, the status is BUS_ERR. Slots claimed by the job are
+released, and a built slot is READY, before the status write is offered on the
+bus.
+
+7. Errors, abort and alarm
+==========================
+
+7.1 Bus errors
+--------------
+
+SLVERR or DECERR on an operand read ends the job with BUS_ERR. SLVERR or
+DECERR on a descriptor read or a status write halts the ring. STATUS then
+holds BUS_ERR and the ring index, the error event is raised, and CONS does not
+advance. A halted ring restarts when RUN is written 0 and then 1.
+
+7.2 Abort
+---------
+
+Writing 1 to CTRL[1] aborts the context. The commit point of a job is the
+cycle its status write is first offered on the bus.
+
+* Before the commit point, the job ends with status ABORTED and no result.
+  A result burst whose address was accepted completes with WSTRB low on
+  every beat after the abort. The context is zeroized and idle within 64
+  cycles of the abort.
+* After the commit point, the status write completes unchanged, CONS
+  advances once and no second status word is written.
+* With no job, outstanding reads are drained and their data dropped.
+
+In every case the ring halts until RUN is written 0 and then 1. An abort never
+affects the other context.
+
+7.3 Faults and alarm
+--------------------
+
+A parity error in the table RAM, a failed release check on a result, or an
+illegal state encoding is a fault. The job ends with FAULT and writes no
+result. ``alarm_o`` rises and ALARM records the cause. While the alarm is set,
+every key slot is held cleared, and neither ring fetches a new descriptor, but
+jobs already running finish. Writing 1 to ALARM[0] clears the alarm. An
+invalid point, a bad descriptor, a slot or key status and a bus error are not
+faults.
+
+8. Interrupts
+=============
+
+The done event of context k sets IRQ_STATUS[k] when a status word is
+acknowledged. The error event sets IRQ_STATUS[2 + k] when the ring halts on a
+bus error or a status word with code FAULT is written. The alarm sets
+IRQ_STATUS[4]. ``irq_done_o`` is the OR of IRQ_STATUS[1:0] and
+IRQ_ENABLE[1:0], and ``irq_error_o`` the OR of IRQ_STATUS[4:2] and
+IRQ_ENABLE[4:2], bit by bit.
+
+9. Key slots
+============
+
+Each key slot has a valid bit. A write of word 0 clears the valid bit and
+starts a new key. A write of word 15 sets the valid bit when all 16 words have
+been written since word 0. KEY_CLEAR, the alarm and reset clear the slot and
+its valid bit. A job copies its key slots and checks their valid bits in the
+cycle it starts. A word-0 write in that same cycle is seen after the copy, so
+the copy takes the old key and the old valid bit.
+
+10. Table slots
+===============
+
+Each slot is EMPTY, BUILDING by one context, or READY for one curve. A job
+claims all its slots in the cycle it starts. A job that names a slot that is
+not READY for its curve ends at once with SLOT. BUILD on a slot that the other
+context has claimed, or is building, ends at once with BUSY. When both
+contexts start in the same cycle, context 0 claims first. A slot leaves
+BUILDING as READY on OK and as EMPTY otherwise.
+
+11. Timing
+==========
+
+A descriptor is accepted in the cycle its last read beat is taken. The
+compute phase starts at a frame boundary after the operands and the entropy
+word are in the context and ends when the checked result is in the result
+buffer. Its length, reported in the status word, is a constant for each mode,
+curve and base count, whatever the scalars, the points, the start phase or the
+other context's load. With an idle other context and a memory that never
+stalls, the span from descriptor accepted to status written is also a constant.
+The targets are listed below.
+
+=====================================================  ===================
+Quantity                                               Target (cycles)
+=====================================================  ===================
+COMMIT2, descriptor accepted to status written         at most 11,000
+VARMUL, compressed point to compressed result          at most 36,000
+abort to context zeroized and idle                     at most 64
+=====================================================  ===================
+
+12. Concurrent requests
+=======================
+
+The outcome wherever requests meet on one address or resource is listed below.
+
+=================================  ========================================
+Requests                           Outcome
+=================================  ========================================
+key write and a job's key copy     the copy sees the slot as before the
+in one cycle                       write (section 9)
+both contexts claim slots in one   context 0 is served first, context 1
+cycle                              sees the result
+PROD write and a descriptor fetch  the fetch uses the PROD value of the
+                                   cycle it starts; a later PROD write is
+                                   seen by the next fetch
+abort and the job's status write   decided by the commit point (7.2)
+register write and read of one     the read returns the old value
+register in one cycle
+IRQ event and W1C of the same bit  the bit stays set
+alarm clear and a new fault in     the alarm stays set
+one cycle
+AXI4 reads of both contexts        arbitrated round-robin, at most four
+                                   reads outstanding in total; order
+                                   between contexts is free
+=================================  ========================================
