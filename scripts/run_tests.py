@@ -1,0 +1,122 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build and run the testbench list
+# =============================================================================
+"""Run every test of dv/tests.txt through `make sim-build` and `make sim-run`.
+
+A line of the list is: name, file list, top module, then plusargs. A test
+passes when its run exits 0 and prints its PASS line. Tests named in
+dv/known_issues.txt are run and reported, but their failure does not fail the
+suite. A known issue that passes is reported so that its entry can be removed.
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    tests = []
+    for raw in pathlib.Path(path).read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 3:
+            sys.exit(f"run_tests: malformed line in {path}: {raw!r}")
+        tests.append((words[0], words[1], words[2], words[3:]))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if pathlib.Path(path).exists():
+        for raw in pathlib.Path(path).read_text().splitlines():
+            line = raw.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def make(target, variables, log):
+    args = ["make", "-s", "--no-print-directory", target]
+    args += [f"{key}={value}" for key, value in variables.items()]
+    with open(log, "w") as handle:
+        started = time.time()
+        result = subprocess.run(args, stdout=handle, stderr=subprocess.STDOUT)
+        return result.returncode, time.time() - started
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/tests.txt")
+    parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", default="")
+    options = parser.parse_args()
+
+    tests = read_list(options.list)
+    if options.only:
+        wanted = set(options.only.split(","))
+        tests = [test for test in tests if test[0] in wanted]
+    known = read_known(options.known)
+    build = pathlib.Path(options.build)
+    build.mkdir(parents=True, exist_ok=True)
+
+    # Build each (file list, top) pair once
+    images = sorted({(flist, top) for _, flist, top, _ in tests})
+    built = {}
+
+    def build_one(image):
+        flist, top = image
+        obj = build / (pathlib.Path(flist).parent.name + "_" + top)
+        code, _ = make("sim-build", {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj},
+                       obj.with_suffix(".build.log"))
+        return image, obj, code
+
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        for image, obj, code in pool.map(build_one, images):
+            built[image] = (obj, code)
+
+    def run_one(test):
+        name, flist, top, plusargs = test
+        obj, code = built[(flist, top)]
+        log = build / f"{name}.log"
+        if code != 0:
+            log.write_text(f"build failed, see {obj.with_suffix('.build.log')}\n")
+            return name, False, 0.0
+        code, seconds = make("sim-run", {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj,
+                                         "TEST_ARGS": " ".join(plusargs)}, log)
+        text = log.read_text(errors="replace")
+        passed = code == 0 and any(line.startswith("PASS ") for line in text.splitlines())
+        return name, passed, seconds
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        for name, ok, seconds in pool.map(run_one, tests):
+            if name in known:
+                tag = "KNOWN-FAIL" if not ok else "KNOWN-PASS"
+                known_failed += 0 if ok else 1
+                passed += 1 if ok else 0
+                print(f"{tag:10s} {name:32s} {seconds:7.1f} s  ({known[name]})")
+                continue
+            print(f"{'PASS' if ok else 'FAIL':10s} {name:32s} {seconds:7.1f} s")
+            passed += 1 if ok else 0
+            failed += 0 if ok else 1
+            if not ok:
+                print(f"           log: {build / (name + '.log')}")
+
+    if not tests:
+        print("run_tests: no test selected")
+        return 1
+    print(f"known issues failing as listed: {known_failed}")
+    print(f"test: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
