@@ -1,0 +1,37 @@
+# ============================================================================
+# flow.mk : simulator and synthesis tool commands
+# ============================================================================
+
+POPPY       ?= poppy
+GATESYN     ?= gatesyn
+EQCHECK     ?= eqcheck
+LAYPNR      ?= laypnr
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+# sim-build checks that the test image elaborates; sim-run compiles and runs
+# it, reusing the cache of sim-build.
+sim-build:
+	@mkdir -p $(TEST_OBJ)
+	$(POPPY) sim --lint-only -f $(TEST_F) --top $(TEST_TOP) --cache $(TEST_OBJ)
+
+sim-run:
+	$(POPPY) sim -f $(TEST_F) --top $(TEST_TOP) --seed $(SEED) --cache $(TEST_OBJ) +seed=$(SEED) $(TEST_ARGS)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+# Chip rules refuse latches, combinational loops, undriven and multiply
+# driven nets.
+elab-run:
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_F)
+	$(GATESYN) lint --top $(PNR_TOP) --rules chip --no-latches -f $(RTL_F) $(PNR_SRC)
+
+# ----------------------------------------------------------------------------
+# Tool presence
+# ----------------------------------------------------------------------------
+tools-check:
+	@for tool in $(POPPY) $(GATESYN); do \
+	  command -v $$tool >/dev/null || { echo "tools-check: $$tool not found"; exit 1; }; \
+	done
