@@ -352,9 +352,11 @@ IRQ_ENABLE[4:2], bit by bit.
 9. Key slots
 ============
 
-Each key slot has a valid bit. A write of word 0 clears the valid bit and
-starts a new key. A write of word 15 sets the valid bit when all 16 words have
-been written since word 0. KEY_CLEAR, the alarm and reset clear the slot and
+Each key slot has a valid bit. Every write to a slot clears its valid bit,
+and a write of word 0 starts a new key. A write of word 15 sets the valid bit
+when all 16 words have been written since word 0. A key is therefore valid
+only after a complete write that starts at word 0, and any later write of a
+single word leaves the slot invalid until the next complete write. KEY_CLEAR, the alarm and reset clear the slot and
 its valid bit. A job copies its key slots and checks their valid bits in the
 cycle it starts. A word-0 write in that same cycle is seen after the copy, so
 the copy takes the old key and the old valid bit.

@@ -1,0 +1,263 @@
+// ============================================================================
+// bdl_comb.sv : table RAM, port phasing and slot claims
+// ============================================================================
+
+module bdl_comb
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Only the parity of the frame phase is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  phase_t                         phase_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bdl_ram_req_t   [  NUM_CTX-1:0] req_i,
+    output bdl_ram_rsp_t   [  NUM_CTX-1:0] rsp_o,
+    input  bdl_claim_req_t [  NUM_CTX-1:0] claim_i,
+    output claim_e         [  NUM_CTX-1:0] claim_o,
+    input  bdl_release_t   [  NUM_CTX-1:0] release_i,
+    output slot_info_t     [MAX_SLOTS-1:0] slot_info_o,
+    output logic                           fault_o
+);
+
+  localparam int unsigned RamRows = ram_rows(Cfg);
+  localparam int unsigned RamAddrW = $clog2(RamRows);
+  localparam int unsigned RamW = FE_W + RAM_PARITY_W;
+  localparam int unsigned ParityLane = FE_W / RAM_PARITY_W;
+  localparam logic [MAX_SLOTS-1:0] SlotExists = MAX_SLOTS'((1 << Cfg.num_slots) - 1);
+
+  typedef logic [MAX_SLOTS-1:0] slot_mask_t;
+
+  function automatic logic [RAM_PARITY_W-1:0] parity(input fe_t data);
+    logic [RAM_PARITY_W-1:0] bits;
+    for (int unsigned lane = 0; lane < RAM_PARITY_W; lane++) begin
+      bits[lane] = ^data[lane*ParityLane+:ParityLane];
+    end
+    return bits;
+  endfunction
+
+  // ==========================================================================
+  // Table RAM port
+  // ==========================================================================
+  logic                        owner;
+  bdl_ram_req_t                port_req;
+  logic                        ram_req;
+  logic                        ram_we;
+  logic         [RamAddrW-1:0] ram_addr;
+  logic         [    RamW-1:0] ram_wdata;
+  logic         [    RamW-1:0] ram_rdata;
+
+  assign owner     = phase_i[0];
+  assign port_req  = req_i[owner];
+  // Requests are dropped while in reset, so the RAM takes no write then
+  assign ram_req   = port_req.valid && rst_ni;
+  assign ram_we    = port_req.we;
+  assign ram_addr  = port_req.row[RamAddrW-1:0];
+  assign ram_wdata = {parity(port_req.wdata), port_req.wdata};
+
+  bdl_sram_sp #(
+      .Depth(RamRows),
+      .Width(RamW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Read pipeline: RAM in the request cycle, check and register in the next
+  logic         read_q;
+  logic         read_ctx_q;
+  bdl_ram_rsp_t rsp_q;
+  logic         rsp_ctx_q;
+  fe_t          read_data;
+  logic         read_perr;
+
+  assign read_data = ram_rdata[FE_W-1:0];
+  assign read_perr = parity(read_data) != ram_rdata[RamW-1-:RAM_PARITY_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q     <= 1'b0;
+      read_ctx_q <= 1'b0;
+      rsp_q      <= '0;
+      rsp_ctx_q  <= 1'b0;
+    end else begin
+      read_q     <= ram_req && !ram_we;
+      read_ctx_q <= ram_req && !ram_we && owner;
+      rsp_q      <= read_q ? '{valid: 1'b1, rdata: read_data, perr: read_perr} : '0;
+      rsp_ctx_q  <= read_q && read_ctx_q;
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_rsp
+    assign rsp_o[ctx] = (rsp_ctx_q == 1'(ctx)) ? rsp_q : '0;
+  end
+
+  // ==========================================================================
+  // Slot states and claims
+  // ==========================================================================
+  slot_info_t [MAX_SLOTS-1:0] slot_q;
+  slot_info_t [MAX_SLOTS-1:0] slot_d;
+  slot_mask_t [  NUM_CTX-1:0] held_q;
+  slot_mask_t [  NUM_CTX-1:0] held_d;
+  slot_mask_t                 illegal;
+  claim_e     [  NUM_CTX-1:0] verdict;
+
+  function automatic claim_e judge(input bdl_claim_req_t claim,
+                                   input slot_info_t [MAX_SLOTS-1:0] slots,
+                                   input slot_mask_t other_held);
+    slot_mask_t usable;
+    if (!claim.valid) begin
+      return CLAIM_OK;
+    end
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      usable[slot] = SlotExists[slot] && slots[slot].state == SLOT_READY &&
+                     slots[slot].curve == claim.curve;
+    end
+    if (claim.build) begin
+      if (!SlotExists[claim.build_slot]) begin
+        return CLAIM_SLOT;
+      end
+      if (other_held[claim.build_slot] || slots[claim.build_slot].state == SLOT_BUILDING) begin
+        return CLAIM_BUSY;
+      end
+      return CLAIM_OK;
+    end
+    return ((claim.use_mask & ~usable) == '0) ? CLAIM_OK : CLAIM_SLOT;
+  endfunction
+
+  // Context 0 is judged first and context 1 sees its outcome. A release takes
+  // effect after both claims, so a claim never sees a same-cycle release.
+  always_comb begin
+    slot_d = slot_q;
+    held_d = held_q;
+
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      verdict[ctx] = judge(claim_i[ctx], slot_d, held_d[ctx^1]);
+      if (claim_i[ctx].valid && verdict[ctx] == CLAIM_OK) begin
+        if (claim_i[ctx].build) begin
+          slot_d[claim_i[ctx].build_slot] = '{
+              state: SLOT_BUILDING,
+              curve: claim_i[ctx].curve,
+              owner: 1'(ctx)
+          };
+        end else begin
+          held_d[ctx] = held_d[ctx] | claim_i[ctx].use_mask;
+        end
+      end
+    end
+
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (release_i[ctx].valid) begin
+        held_d[ctx] = '0;
+        for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+          if (slot_d[slot].state == SLOT_BUILDING && slot_d[slot].owner == 1'(ctx)) begin
+            if (release_i[ctx].built_ok) begin
+              slot_d[slot].state = SLOT_READY;
+            end else begin
+              slot_d[slot] = '0;
+            end
+          end
+        end
+      end
+    end
+
+    // Illegal encodings fall back to EMPTY and raise a fault
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      illegal[slot] = !(slot_q[slot].state inside {SLOT_EMPTY, SLOT_BUILDING, SLOT_READY});
+      if (illegal[slot] || !SlotExists[slot]) begin
+        slot_d[slot] = '0;
+        for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+          held_d[ctx][slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign claim_o = verdict;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q  <= '0;
+      held_q  <= '0;
+      fault_o <= 1'b0;
+    end else begin
+      slot_q  <= slot_d;
+      held_q  <= held_d;
+      fault_o <= |illegal;
+    end
+  end
+
+  assign slot_info_o = slot_q;
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  // Lint takes the reset in disable iff for a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_ctx
+    a_request_in_own_cycle :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      req_i[ctx].valid |-> phase_i[0] == 1'(ctx)
+    );
+
+    a_row_in_range :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      req_i[ctx].valid |-> 32'(req_i[ctx].row) < RamRows
+    );
+
+    a_no_claim_and_release :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      !(claim_i[ctx].valid && release_i[ctx].valid)
+    );
+
+    a_held_slots_ready :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      illegal == '0 |-> (held_q[ctx] & ~slot_states_ready()) == '0
+    );
+
+    a_rsp_latency :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      req_i[ctx].valid && !req_i[ctx].we && phase_i[0] == 1'(ctx)
+      |-> ##RAM_RD_LAT rsp_o[ctx].valid
+    );
+
+    a_rsp_zero_when_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_o[ctx].valid |-> rsp_o[ctx] == '0);
+  end
+
+  function automatic slot_mask_t slot_states_ready();
+    slot_mask_t ready;
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      ready[slot] = slot_q[slot].state == SLOT_READY;
+    end
+    return ready;
+  endfunction
+
+  a_absent_slots_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) absent_slots_zero());
+
+  function automatic logic absent_slots_zero();
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      if (!SlotExists[slot] && slot_q[slot] != '0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
