@@ -1,0 +1,5 @@
+rtl/bdl_pkg.sv
+rtl/bdl_csa_tree.sv
+rtl/bdl_mont_resolve.sv
+rtl/bdl_mont_mul.sv
+dv/unit/mont_mul/tb_mont_mul.sv
