@@ -35,3 +35,11 @@ tools-check:
 	@for tool in $(POPPY) $(GATESYN); do \
 	  command -v $$tool >/dev/null || { echo "tools-check: $$tool not found"; exit 1; }; \
 	done
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+synth-run:
+	@mkdir -p $(SYN_OUT)
+	SYN_THREADS=$(JOBS) $(GATESYN) tools/synth.tcl $(CURDIR) $(SYN_TOP) $(SYN_F) $(SYN_SDC) $(SYN_OUT) 2>&1 | tee $(SYN_OUT)/synth.log
+	@grep -q "^worst slack\|wns\|WNS" $(SYN_OUT)/synth.log || { echo "synth: no timing report in the log"; exit 1; }

@@ -1,0 +1,55 @@
+# ============================================================================
+# synth.tcl : synthesis of one top on the SG13G2 slow corner
+# ============================================================================
+# Arguments: repository, top, file list, SDC, output folder. The file list
+# holds one source per line, relative to the repository.
+
+lassign $argv repo top flist sdc out
+set cells $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+set srams $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+file mkdir $out
+
+if {[info exists ::env(SYN_THREADS)]} {
+  set_thread_count $::env(SYN_THREADS)
+}
+
+# Libraries, macros last
+read_liberty $cells/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+foreach lib [glob -nocomplain $srams/lib/*_slow_1p08V_125C.lib] {
+  read_liberty $lib
+}
+read_lef -tech $cells/lef/sg13g2_tech.lef
+read_lef -library $cells/lef/sg13g2_stdcell.lef
+foreach lef [glob -nocomplain $srams/lef/*.lef] {
+  read_lef -library $lef
+}
+
+set_design_rules -same_polarity
+
+# Sources
+set sources {}
+set handle [open $flist]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $repo/$line
+}
+close $handle
+
+read_rtl -top $top -define SYNTHESIS {*}$sources
+link_design $top
+read_sdc $sdc
+
+synthesize
+
+write_netlist $out/$top.v
+
+# Reports
+set_clock_uncertainty -setup 0 [all_clocks]
+report_worst_slack -max
+report_tns
+report_checks -path_count 3
+report_design_area
+report_cell_usage
