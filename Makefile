@@ -16,8 +16,8 @@ SLANG      ?= slang
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage formal mutants synth pnr model clean \
-        sim-build sim-run elab-run tools-check
+.PHONY: all lint test elab coverage formal mutants synth synth-mul pnr model clean \
+        sim-build sim-run elab-run tools-check synth-run
 
 all: lint test elab
 
@@ -41,6 +41,13 @@ test:
 # Elaboration check by the synthesis tool
 # ----------------------------------------------------------------------------
 elab: elab-run
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+synth-mul:
+	$(MAKE) -s synth-run SYN_TOP=bdl_mont_mul SYN_F=syn/bdl_mont_mul.f \
+	  SYN_SDC=syn/bdl_mont_mul.sdc SYN_OUT=$(BUILD)/synth/bdl_mont_mul
 
 # ----------------------------------------------------------------------------
 # Targets not yet provided fail rather than pass

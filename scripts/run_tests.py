@@ -88,23 +88,26 @@ def main():
         log = build / f"{name}.log"
         if code != 0:
             log.write_text(f"build failed, see {obj.with_suffix('.build.log')}\n")
-            return name, False, 0.0
+            return name, None, 0.0
         code, seconds = make("sim-run", {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj,
                                          "TEST_ARGS": " ".join(plusargs)}, log)
         text = log.read_text(errors="replace")
         passed = code == 0 and any(line.startswith("PASS ") for line in text.splitlines())
         return name, passed, seconds
 
+    def verdict(ok):
+        return "BUILD-FAIL" if ok is None else ("PASS" if ok else "FAIL")
+
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         for name, ok, seconds in pool.map(run_one, tests):
             if name in known:
-                tag = "KNOWN-FAIL" if not ok else "KNOWN-PASS"
+                tag = "KNOWN-PASS" if ok else "KNOWN-FAIL"
                 known_failed += 0 if ok else 1
                 passed += 1 if ok else 0
                 print(f"{tag:10s} {name:32s} {seconds:7.1f} s  ({known[name]})")
                 continue
-            print(f"{'PASS' if ok else 'FAIL':10s} {name:32s} {seconds:7.1f} s")
+            print(f"{verdict(ok):10s} {name:32s} {seconds:7.1f} s")
             passed += 1 if ok else 0
             failed += 0 if ok else 1
             if not ok:
