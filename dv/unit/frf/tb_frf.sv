@@ -1,0 +1,882 @@
+// ============================================================================
+// tb_frf.sv : register bank and modular ALU testbench
+// ============================================================================
+
+module tb_frf;
+  import bdl_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  localparam bdl_cfg_t Cfg = BDL_CFG_DEFAULT;
+  localparam int unsigned ClkHalf = 5;
+  localparam int unsigned RandomCycles = 30000;
+  localparam int unsigned LimitRandoms = 4;
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned DefaultSeed = 1;
+  localparam int unsigned NumRoots = 16;
+  localparam int unsigned NumLuts = 16;
+  localparam int unsigned NumSrcCodes = 128;
+
+  typedef logic [FE_W:0] wide_t;
+
+  typedef struct packed {
+    logic       bank_we;
+    logic [3:0] dst;
+    fe_t        data;
+    logic       flag_we;
+    logic [2:0] flag;
+    logic       flag_value;
+    logic       digit_we;
+    logic [2:0] digit;
+    logic [3:0] digit_value;
+  } result_t;
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic clear;
+  curve_e curve;
+  logic issue;
+  uop_mul_t mul;
+  uop_alu_t alu;
+  logic [2:0] base;
+  fe_t [MAX_BASES-1:0] opl;
+  fe_t [MAX_BASES-1:0] oph;
+  fe_t pt;
+  fe_t z;
+  fe_t mul_a;
+  fe_t mul_b;
+  bdl_mul_rsp_t mul_rsp;
+  fe_t alu_a;
+  logic [NUM_FLAGS-1:0] flags;
+  logic [3:0] digit0;
+  logic dig_sign;
+  logic [3:0] dig_abs;
+  logic eb_we;
+  logic eb_half;
+  logic [1:0] eb_coord;
+  fe_t eb_data;
+  logic eb_cur;
+
+  bdl_frf #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .clear_i   (clear),
+      .curve_i   (curve),
+      .issue_i   (issue),
+      .mul_i     (mul),
+      .alu_i     (alu),
+      .base_i    (base),
+      .opl_i     (opl),
+      .oph_i     (oph),
+      .pt_i      (pt),
+      .z_i       (z),
+      .mul_a_o   (mul_a),
+      .mul_b_o   (mul_b),
+      .mul_rsp_i (mul_rsp),
+      .alu_a_o   (alu_a),
+      .flags_o   (flags),
+      .digit0_o  (digit0),
+      .dig_sign_i(dig_sign),
+      .dig_abs_i (dig_abs),
+      .eb_we_i   (eb_we),
+      .eb_half_i (eb_half),
+      .eb_coord_i(eb_coord),
+      .eb_data_i (eb_data),
+      .eb_cur_o  (eb_cur)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkHalf) clk = ~clk;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference model state
+  // --------------------------------------------------------------------------
+  fe_t m_bank[BANK_DEPTH];
+  fe_t m_eb[2][EB_COORDS];
+  logic m_cur;
+  logic [NUM_FLAGS-1:0] m_flags;
+  logic [3:0] m_digits[NUM_DIGITS];
+  result_t m_pending;
+  bdl_mul_rsp_t stub_due[longint unsigned];
+
+  // Constant tables copied once, so the model reads plain arrays
+  localparam int unsigned NumConsts = 10;
+  fe_t t_const[2][2][NumConsts];
+  fe_t t_mod[2][2];
+  fe_t t_root[NumRoots];
+  fe_t t_lut[NumLuts][NumRoots];
+
+  int unsigned errors;
+  int unsigned seed;
+  longint unsigned now;
+  int unsigned ops_checked;
+  logic expect_valid;
+  fe_t expect_value;
+  string expect_what;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", now, what);
+  endtask
+
+  function automatic fe_t modulus_of(input logic order, input curve_e c);
+    return t_mod[c][order];
+  endfunction
+
+  task automatic load_tables();
+    for (int c = 0; c < 2; c++) begin
+      for (int order = 0; order < 2; order++) begin
+        bdl_mod_t field;
+        field = (order != 0) ? Cfg.curve[c].l : Cfg.curve[c].p;
+        t_mod[c][order] = field.modulus;
+        t_const[c][order][int'(K_ZERO)] = '0;
+        t_const[c][order][int'(K_ONE)] = FE_W'(1);
+        t_const[c][order][int'(K_MONE)] = field.r1;
+        t_const[c][order][int'(K_R2)] = field.r2;
+        t_const[c][order][int'(K_R3)] = field.r3;
+        t_const[c][order][int'(K_D)] = Cfg.curve[c].d_m;
+        t_const[c][order][int'(K_D2)] = Cfg.curve[c].d2_m;
+        t_const[c][order][int'(K_SQRTM1)] = Cfg.curve[c].sqrtm1_m;
+        t_const[c][order][int'(K_GX)] = Cfg.curve[c].gx_m;
+        t_const[c][order][int'(K_GY)] = Cfg.curve[c].gy_m;
+      end
+    end
+    for (int k = 0; k < NumRoots; k++) t_root[k] = bdl_tsqrt_pkg::ROOT16[k];
+    for (int t = 0; t < NumLuts; t++) begin
+      for (int d = 0; d < NumRoots; d++) t_lut[t][d] = bdl_tsqrt_pkg::TS_LUT[t][d];
+    end
+  endtask
+
+  // Source value as seen this cycle, with the multiplier write forwarded
+  function automatic fe_t m_src(input src_t code, input logic order);
+    int unsigned c;
+    c = int'(code);
+    if (c < 16) begin
+      if (mul_rsp.valid && mul_rsp.tag.dst == 4'(c)) return mul_rsp.res;
+      return m_bank[c];
+    end
+    if (c >= 16 && c < 20) return m_eb[m_cur][c-16];
+    if (c >= 32 && c < 32 + NumConsts) return t_const[curve][order][c-32];
+    if (c >= 64 && c < 72) return opl[c-64];
+    if (c >= 72 && c < 80) return oph[c-72];
+    if (c == 80) return pt;
+    if (c == 81) return z;
+    if (c == 82) return opl[base];
+    if (c == 83) return oph[base];
+    return '0;
+  endfunction
+
+  function automatic logic m_flag_fn(input logic first, input logic second, input logic [1:0] fn);
+    case (fn)
+      2'd0: return first && second;
+      2'd1: return first || second;
+      2'd2: return first && !second;
+      default: return first != second;
+    endcase
+  endfunction
+
+  function automatic result_t m_exec(input uop_alu_t word, input fe_t a, input fe_t b);
+    result_t res;
+    wide_t   m;
+    m = {1'b0, modulus_of(word.order, curve)};
+    res = '0;
+    res.dst = word.dst;
+    res.flag = word.flag;
+    res.bank_we = 1'b1;
+    res.flag_we = 1'b1;
+    case (word.op)
+      A_ADD: begin
+        res.flag_we = 1'b0;
+        res.data = FE_W'(({1'b0, a} + {1'b0, b}) % m);
+      end
+      A_SUB: begin
+        res.flag_we = 1'b0;
+        res.data = FE_W'(({1'b0, a} + m - {1'b0, b}) % m);
+      end
+      A_CNEG: begin
+        res.flag_we = 1'b0;
+        res.data = m_flags[word.flag] ? FE_W'((m - {1'b0, a}) % m) : a;
+      end
+      A_CSEL: begin
+        res.flag_we = 1'b0;
+        res.data = m_flags[word.flag] ? a : b;
+      end
+      A_MOV: begin
+        res.flag_we = 1'b0;
+        res.data = a;
+      end
+      A_CLR255: begin
+        res.flag_we = 1'b0;
+        res.data = a;
+        res.data[FE_W-1] = 1'b0;
+      end
+      A_LUT: begin
+        res.flag_we = 1'b0;
+        res.data = t_lut[word.imm[7:4]][m_digits[word.imm[2:0]]];
+      end
+      A_EQ: begin
+        res.bank_we = 1'b0;
+        res.flag_value = (a == b);
+      end
+      A_LTM: begin
+        res.bank_we = 1'b0;
+        res.flag_value = ({1'b0, a} < m);
+      end
+      A_BIT: begin
+        res.bank_we = 1'b0;
+        res.flag_value = a[word.imm[7:0]];
+      end
+      A_FLOP: begin
+        res.bank_we = 1'b0;
+        res.flag_value = m_flag_fn(m_flags[word.imm[2:0]], m_flags[word.imm[5:3]], word.imm[9:8]);
+      end
+      A_FSET: begin
+        res.bank_we = 1'b0;
+        res.flag_value = word.imm[0];
+      end
+      A_ROOT16: begin
+        res.bank_we = 1'b0;
+        res.digit_we = 1'b1;
+        res.digit = word.imm[2:0];
+        for (int k = 0; k < NumRoots; k++) begin
+          if (a == t_root[k]) begin
+            res.flag_value  = 1'b1;
+            res.digit_value = 4'(k);
+          end
+        end
+      end
+      S_DIG: begin
+        res.bank_we = 1'b0;
+        res.flag_value = dig_sign;
+        res.digit_we = 1'b1;
+        res.digit = '0;
+        res.digit_value = dig_abs;
+      end
+      // The table builder's subtract flag arrives on the digit-sign input
+      S_TB: begin
+        res.bank_we = 1'b0;
+        res.flag_we = (word.imm[1:0] == 2'd0);
+        res.flag_value = dig_sign;
+      end
+      default: begin
+        res.bank_we = 1'b0;
+        res.flag_we = 1'b0;
+      end
+    endcase
+    return res;
+  endfunction
+
+  task automatic model_clear();
+    for (int i = 0; i < BANK_DEPTH; i++) m_bank[i] = '0;
+    for (int h = 0; h < 2; h++) begin
+      for (int c = 0; c < EB_COORDS; c++) m_eb[h][c] = '0;
+    end
+    for (int i = 0; i < NUM_DIGITS; i++) m_digits[i] = '0;
+    m_cur = 1'b0;
+    m_flags = '0;
+    m_pending = '0;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cycle step: compare, then advance model and clock
+  // --------------------------------------------------------------------------
+  task automatic set_idle();
+    clear = 1'b0;
+    issue = 1'b0;
+    mul = '0;
+    alu = '0;
+    mul_rsp = '0;
+    eb_we = 1'b0;
+    eb_half = 1'b0;
+    eb_coord = '0;
+    eb_data = '0;
+    dig_sign = 1'b0;
+    dig_abs = '0;
+  endtask
+
+  // The model compares and steps at the falling edge, once per cycle.
+  task automatic model_step();
+    result_t issued;
+    fe_t exp_mul_a;
+    fe_t exp_mul_b;
+    fe_t exp_alu_a;
+    fe_t exp_alu_b;
+
+    stub_due.delete(now);
+    exp_mul_a = m_src(mul.a, mul.order);
+    exp_mul_b = m_src(mul.b, mul.order);
+    exp_alu_a = m_src(alu.a, alu.order);
+    exp_alu_b = m_src(alu.b, alu.order);
+    if (mul_a !== exp_mul_a) fail($sformatf("mul_a_o of source %02h differs", mul.a));
+    if (mul_b !== exp_mul_b) fail($sformatf("mul_b_o of source %02h differs", mul.b));
+    if (alu_a !== exp_alu_a) fail($sformatf("alu_a_o of source %02h differs", alu.a));
+    if (flags !== m_flags) fail($sformatf("flags %02h, expected %02h", flags, m_flags));
+    if (digit0 !== m_digits[0])
+      fail($sformatf("digit 0 is %0d, expected %0d", digit0, m_digits[0]));
+    if (eb_cur !== m_cur) fail("current entry-buffer half differs");
+    if (expect_valid && mul_a !== expect_value) fail(expect_what);
+    expect_valid = 1'b0;
+
+    issued = issue ? m_exec(alu, exp_alu_a, exp_alu_b) : '0;
+    if (issue && mul.en) begin
+      bdl_mul_rsp_t rsp;
+      rsp.valid = 1'b1;
+      rsp.res = FE_W'({1'b0, exp_mul_a ^ exp_mul_b} % {1'b0, modulus_of(mul.order, curve)});
+      rsp.tag.ctx = 1'b0;
+      rsp.tag.dst = mul.dst;
+      stub_due[now+longint'(L_MUL)] = rsp;
+    end
+
+    if (clear) begin
+      model_clear();
+      stub_due.delete();
+    end else begin
+      if (m_pending.bank_we) m_bank[m_pending.dst] = m_pending.data;
+      if (m_pending.flag_we) m_flags[m_pending.flag] = m_pending.flag_value;
+      if (m_pending.digit_we) m_digits[m_pending.digit] = m_pending.digit_value;
+      if (mul_rsp.valid) m_bank[mul_rsp.tag.dst] = mul_rsp.res;
+      if (eb_we) m_eb[eb_half][eb_coord] = eb_data;
+      if (issue && alu.op == M_SWAP) m_cur = !m_cur;
+      m_pending = issued;
+      if (issue && (issued.bank_we || issued.flag_we || issued.digit_we)) ops_checked++;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) model_step();
+  end
+
+  // Inputs are set 1 time unit after the rising edge, before tick is called.
+  task automatic tick();
+    if (!mul_rsp.valid && stub_due.exists(now)) mul_rsp = stub_due[now];
+    @(posedge clk);
+    #1;
+    now++;
+    set_idle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Value generators
+  // --------------------------------------------------------------------------
+  function automatic fe_t rand_fe();
+    fe_t value;
+    for (int i = 0; i < FE_W / 32; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic fe_t rand_below(input fe_t limit);
+    return FE_W'({1'b0, rand_fe()} % {1'b0, limit});
+  endfunction
+
+  function automatic fe_t rand_value();
+    fe_t m;
+    m = modulus_of(1'($urandom), curve_e'(1'($urandom)));
+    case ($urandom % 10)
+      0, 1, 2, 3: return rand_below(m);
+      4: return FE_W'($urandom % 4);
+      5: return m - FE_W'(1 + $urandom % 4);
+      6: return t_root[$urandom%NumRoots];
+      7: return m + FE_W'($urandom % 2);
+      default: return rand_fe();
+    endcase
+  endfunction
+
+  function automatic src_t rand_src(input logic allow_undefined);
+    case ($urandom % 20)
+      0, 1, 2, 3, 4, 5, 6, 7, 8, 9: return SRC_BANK + src_t'($urandom % 16);
+      10, 11: return SRC_EB + src_t'($urandom % 4);
+      12, 13, 14: return SRC_K + src_t'($urandom % 10);
+      15: return SRC_OPL + src_t'($urandom % 8);
+      16: return SRC_OPH + src_t'($urandom % 8);
+      17: return SRC_PT + src_t'($urandom % 4);
+      default: begin
+        if (allow_undefined) return src_t'($urandom);
+        return SRC_BANK + src_t'($urandom % 16);
+      end
+    endcase
+  endfunction
+
+  function automatic alu_op_e rand_op();
+    alu_op_e ops[22] = '{
+        A_NOP,
+        A_ADD,
+        A_SUB,
+        A_CNEG,
+        A_CSEL,
+        A_MOV,
+        A_CLR255,
+        A_EQ,
+        A_LTM,
+        A_BIT,
+        A_FLOP,
+        A_FSET,
+        A_ROOT16,
+        A_LUT,
+        M_RD,
+        M_WR,
+        M_SWAP,
+        S_SCL,
+        S_DIG,
+        S_RES,
+        S_VERD,
+        S_TB
+    };
+    return ops[$urandom%22];
+  endfunction
+
+  task automatic rand_operands();
+    for (int i = 0; i < MAX_BASES; i++) begin
+      opl[i] = rand_value();
+      oph[i] = rand_value();
+    end
+    pt = rand_value();
+    z  = rand_fe() | FE_W'(1);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed helpers
+  // --------------------------------------------------------------------------
+  task automatic write_bank(input int unsigned entry, input fe_t value);
+    mul_rsp.valid   = 1'b1;
+    mul_rsp.tag.dst = 4'(entry);
+    mul_rsp.res     = value;
+  endtask
+
+  task automatic issue_alu(input alu_op_e op, input logic order, input int unsigned dst,
+                           input src_t a, input src_t b, input int unsigned flag,
+                           input logic [9:0] imm);
+    issue     = 1'b1;
+    alu.op    = op;
+    alu.order = order;
+    alu.dst   = 4'(dst);
+    alu.a     = a;
+    alu.b     = b;
+    alu.flag  = 3'(flag);
+    alu.imm   = imm;
+  endtask
+
+  task automatic expect_mul_a(input fe_t value, input string what);
+    expect_valid = 1'b1;
+    expect_value = value;
+    expect_what  = what;
+  endtask
+
+  task automatic observe(input int unsigned entry);
+    mul.a = SRC_BANK + src_t'(entry);
+  endtask
+
+  // One op on x and y: x in bank 0, y in entry-buffer coordinate 0, the
+  // condition in flag 3, the result in bank 5 and flag 6.
+  task automatic run_op(input alu_op_e op, input logic order, input fe_t x, input fe_t y,
+                        input logic cond, input logic [9:0] imm);
+    write_bank(0, x);
+    eb_we    = 1'b1;
+    eb_half  = m_cur;
+    eb_coord = 2'd0;
+    eb_data  = y;
+    issue_alu(A_FSET, 1'b0, 0, SRC_BANK, SRC_BANK, 3, 10'(cond));
+    tick();
+    tick();
+    issue_alu(op, order, 5, SRC_BANK, SRC_EB, (op == A_CNEG || op == A_CSEL) ? 3 : 6, imm);
+    tick();
+    tick();
+    observe(5);
+    tick();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed tests
+  // --------------------------------------------------------------------------
+  task automatic test_limits();
+    fe_t values[$];
+    fe_t raw[$];
+    for (int sel = 0; sel < 4; sel++) begin
+      logic order;
+      fe_t  m;
+      order = 1'(sel >> 1);
+      curve = curve_e'(sel & 1);
+      m = modulus_of(order, curve);
+      values = {};
+      values.push_back('0);
+      values.push_back(FE_W'(1));
+      values.push_back(FE_W'(2));
+      values.push_back(m - FE_W'(1));
+      values.push_back(m - FE_W'(2));
+      values.push_back(m >> 1);
+      values.push_back((m >> 1) + FE_W'(1));
+      for (int i = 0; i < LimitRandoms; i++) values.push_back(rand_below(m));
+      raw = values;
+      raw.push_back(m);
+      raw.push_back(m + FE_W'(1));
+      raw.push_back('1);
+      raw.push_back({1'b1, {(FE_W - 1) {1'b0}}});
+
+      foreach (values[i]) begin
+        foreach (values[j]) begin
+          run_op(A_ADD, order, values[i], values[j], 1'b0, '0);
+          run_op(A_SUB, order, values[i], values[j], 1'b0, '0);
+          run_op(A_CNEG, order, values[i], values[j], 1'(j & 1), '0);
+          run_op(A_CSEL, order, values[i], values[j], 1'(j & 1), '0);
+          run_op(A_EQ, order, values[i], (j % 2 == 1) ? values[i] : values[j], 1'b0, '0);
+        end
+      end
+      foreach (raw[i]) begin
+        run_op(A_LTM, order, raw[i], '0, 1'b0, '0);
+        run_op(A_MOV, order, raw[i], '0, 1'b0, '0);
+        run_op(A_CLR255, order, raw[i], '0, 1'b0, '0);
+        run_op(A_BIT, order, raw[i], '0, 1'b0, 10'($urandom % FE_W));
+        run_op(A_BIT, order, raw[i], '0, 1'b0, 10'(FE_W - 1));
+        run_op(A_BIT, order, raw[i], '0, 1'b0, '0);
+      end
+    end
+  endtask
+
+  task automatic test_flag_ops();
+    for (int fn = 0; fn < 4; fn++) begin
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        issue_alu(A_FSET, 1'b0, 0, SRC_BANK, SRC_BANK, 1, 10'(pattern & 1));
+        tick();
+        issue_alu(A_FSET, 1'b0, 0, SRC_BANK, SRC_BANK, 2, 10'(pattern >> 1));
+        tick();
+        tick();
+        issue_alu(A_FLOP, 1'b0, 0, SRC_BANK, SRC_BANK, 7, {2'(fn), 2'b00, 3'd2, 3'd1});
+        tick();
+        tick();
+      end
+    end
+    for (int sign = 0; sign < 2; sign++) begin
+      for (int magnitude = 0; magnitude <= 8; magnitude++) begin
+        issue_alu(S_DIG, 1'b0, 0, SRC_BANK, SRC_BANK, 4, '0);
+        dig_sign = 1'(sign);
+        dig_abs  = 4'(magnitude);
+        tick();
+        tick();
+      end
+    end
+  endtask
+
+  // Bypass of the multiplier write and the two-cycle ALU latency
+  task automatic test_latency();
+    fe_t old_value;
+    fe_t new_value;
+    old_value = rand_fe();
+    new_value = rand_fe();
+
+    write_bank(7, new_value);
+    mul.a = SRC_BANK + src_t'(7);
+    issue_alu(A_MOV, 1'b0, 8, SRC_BANK + src_t'(7), SRC_BANK, 0, '0);
+    expect_mul_a(new_value, "multiplier write not forwarded");
+    tick();
+    tick();
+    observe(8);
+    expect_mul_a(new_value, "forwarded value not moved");
+    tick();
+
+    write_bank(11, old_value);
+    eb_we    = 1'b1;
+    eb_half  = m_cur;
+    eb_coord = 2'd2;
+    eb_data  = new_value;
+    tick();
+    issue_alu(A_MOV, 1'b0, 11, SRC_EB + src_t'(2), SRC_BANK, 0, '0);
+    observe(11);
+    expect_mul_a(old_value, "ALU result visible in its issue cycle");
+    tick();
+    observe(11);
+    expect_mul_a(old_value, "ALU result visible one cycle after issue");
+    tick();
+    observe(11);
+    expect_mul_a(new_value, "ALU result not visible two cycles after issue");
+    tick();
+
+    // Product of a multiply issued 18 cycles earlier
+    curve = CURVE_JUBJUB;
+    issue = 1'b1;
+    mul.en = 1'b1;
+    mul.order = 1'b0;
+    mul.dst = 4'd9;
+    mul.a = SRC_K + src_t'(K_R2);
+    mul.b = SRC_K + src_t'(K_MONE);
+    tick();
+    for (int i = 1; i < L_MUL; i++) begin
+      observe(9);
+      tick();
+    end
+    issue_alu(A_MOV, 1'b0, 10, SRC_BANK + src_t'(9), SRC_BANK, 0, '0);
+    observe(9);
+    tick();
+    tick();
+    observe(10);
+    tick();
+  endtask
+
+  task automatic test_entry_buffer();
+    fe_t values[2][EB_COORDS];
+    for (int h = 0; h < 2; h++) begin
+      for (int c = 0; c < EB_COORDS; c++) begin
+        values[h][c] = rand_fe();
+        eb_we = 1'b1;
+        eb_half = 1'(h);
+        eb_coord = 2'(c);
+        eb_data = values[h][c];
+        tick();
+      end
+    end
+    for (int swap = 0; swap < 3; swap++) begin
+      for (int c = 0; c < EB_COORDS; c++) begin
+        mul.a = SRC_EB + src_t'(c);
+        mul.b = SRC_EB + src_t'(4 + c);
+        alu.a = SRC_EB + src_t'(c);
+        expect_mul_a(values[m_cur][c], "entry-buffer read differs");
+        tick();
+      end
+      issue_alu(M_SWAP, 1'b0, 0, SRC_EB, SRC_BANK, 0, '0);
+      mul.a = SRC_EB;
+      expect_mul_a(values[m_cur][0], "swap changed the half of its own word");
+      tick();
+      mul.a = SRC_EB;
+      expect_mul_a(values[m_cur][0], "swap did not change the current half");
+      tick();
+    end
+  endtask
+
+  task automatic test_roots();
+    fe_t probes[$];
+    for (int k = 0; k < NumRoots; k++) probes.push_back(t_root[k]);
+    probes.push_back('0);
+    probes.push_back(t_root[0] + FE_W'(1));
+    probes.push_back(t_root[5] ^ {1'b1, {(FE_W - 1) {1'b0}}});
+    probes.push_back(rand_fe());
+    curve = CURVE_JUBJUB;
+    foreach (probes[p]) begin
+      int unsigned slot;
+      slot = p % NUM_DIGITS;
+      write_bank(1, probes[p]);
+      tick();
+      issue_alu(A_ROOT16, 1'b0, 0, SRC_BANK + src_t'(1), SRC_BANK, p % NUM_FLAGS, 10'(slot));
+      tick();
+      tick();
+      if (p < NumRoots && !flags[p%NUM_FLAGS]) fail($sformatf("root %0d not found", p));
+      if (p >= NumRoots && flags[p%NUM_FLAGS]) fail($sformatf("non-root probe %0d matched", p));
+      for (int t = 0; t < NumLuts; t++) begin
+        issue_alu(A_LUT, 1'b0, t, SRC_BANK, SRC_BANK, 0, {2'b00, 4'(t), 1'b0, 3'(slot)});
+        if (t >= 2) observe(t - 2);
+        tick();
+      end
+      observe(NumLuts - 2);
+      tick();
+      observe(NumLuts - 1);
+      tick();
+    end
+  endtask
+
+  // Every source code with both orders on both curves
+  task automatic test_sources();
+    rand_operands();
+    for (int c = 0; c < 2; c++) begin
+      curve = curve_e'(c);
+      for (int order = 0; order < 2; order++) begin
+        for (int code = 0; code < NumSrcCodes; code++) begin
+          base = 3'($urandom);
+          mul.a = src_t'(code);
+          mul.b = src_t'(NumSrcCodes - 1 - code);
+          mul.order = 1'(order);
+          alu.a = src_t'(code);
+          alu.order = (order == 0);
+          tick();
+        end
+      end
+    end
+  endtask
+
+  task automatic fill_state();
+    for (int i = 0; i < BANK_DEPTH; i++) begin
+      write_bank(i, rand_fe());
+      eb_we = 1'b1;
+      eb_half = 1'(i >> 2);
+      eb_coord = 2'(i);
+      eb_data = rand_fe();
+      if (i < NUM_FLAGS) issue_alu(A_FSET, 1'b0, 0, SRC_BANK, SRC_BANK, i, 10'd1);
+      tick();
+    end
+    write_bank(2, t_root[3]);
+    tick();
+    curve = CURVE_JUBJUB;
+    issue_alu(A_ROOT16, 1'b0, 0, SRC_BANK + src_t'(2), SRC_BANK, 0, '0);
+    tick();
+    issue_alu(M_SWAP, 1'b0, 0, SRC_BANK, SRC_BANK, 0, '0);
+    tick();
+  endtask
+
+  task automatic sweep();
+    for (int i = 0; i < BANK_DEPTH; i++) begin
+      mul.a = SRC_BANK + src_t'(i);
+      mul.b = SRC_EB + src_t'(i % EB_COORDS);
+      tick();
+    end
+  endtask
+
+  task automatic test_clear();
+    fill_state();
+    issue_alu(A_MOV, 1'b0, 3, SRC_BANK, SRC_BANK, 0, '0);
+    tick();
+    clear = 1'b1;
+    write_bank(4, rand_fe());
+    eb_we   = 1'b1;
+    eb_data = rand_fe();
+    issue_alu(A_ADD, 1'b0, 5, SRC_K + src_t'(K_ONE), SRC_K + src_t'(K_ONE), 0, '0);
+    tick();
+    if (dut.u_alu.stage_q !== '0) fail("ALU stage not cleared");
+    if (flags !== '0 || digit0 !== '0 || eb_cur !== 1'b0) fail("flags, digits or half not cleared");
+    sweep();
+    issue_alu(M_SWAP, 1'b0, 0, SRC_BANK, SRC_BANK, 0, '0);
+    tick();
+    sweep();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random test
+  // --------------------------------------------------------------------------
+  function automatic logic needs_reduced_a(input alu_op_e op);
+    return op == A_ADD || op == A_SUB || op == A_CNEG;
+  endfunction
+
+  function automatic logic needs_reduced_b(input alu_op_e op);
+    return op == A_ADD || op == A_SUB;
+  endfunction
+
+  task automatic test_random();
+    for (int cycle = 0; cycle < RandomCycles; cycle++) begin
+      logic alu_conflict;
+      logic stub_busy;
+      fe_t  m;
+
+      if ($urandom % 100 == 0) curve = curve_e'(1'($urandom));
+      if ($urandom % 50 == 0) rand_operands();
+      base = 3'($urandom);
+
+      stub_busy = stub_due.exists(now);
+      if (stub_busy) mul_rsp = stub_due[now];
+      if (!stub_busy && $urandom % 3 == 0) begin
+        int unsigned dst;
+        dst = $urandom % BANK_DEPTH;
+        if (!(m_pending.bank_we && m_pending.dst == 4'(dst))) write_bank(dst, rand_value());
+      end
+      if ($urandom % 4 == 0) begin
+        eb_we = 1'b1;
+        eb_half = 1'($urandom);
+        eb_coord = 2'($urandom);
+        eb_data = rand_value();
+      end
+      dig_sign = 1'($urandom);
+      dig_abs = 4'($urandom % 9);
+
+      issue = $urandom % 4 != 0;
+      mul.en = 1'($urandom);
+      mul.order = 1'($urandom);
+      mul.dst = 4'($urandom);
+      mul.a = rand_src(!(issue && mul.en));
+      mul.b = rand_src(!(issue && mul.en));
+
+      alu.op = rand_op();
+      alu.order = 1'($urandom);
+      alu.dst = 4'($urandom);
+      alu.flag = 3'($urandom);
+      alu.imm = 10'($urandom);
+      alu.a = rand_src(!issue);
+      alu.b = rand_src(!issue);
+
+      // Keep the ALU write clear of a product landing next cycle
+      alu_conflict = stub_due.exists(now + 1) && stub_due[now+1].tag.dst == alu.dst;
+      if (alu_conflict) alu.dst = alu.dst + 4'd1;
+
+      m = modulus_of(alu.order, curve);
+      for (int attempt = 0; attempt < 16; attempt++) begin
+        if (!issue) break;
+        if (needs_reduced_a(alu.op) && m_src(alu.a, alu.order) >= m) alu.a = rand_src(1'b0);
+        else if (needs_reduced_b(alu.op) && m_src(alu.b, alu.order) >= m) alu.b = rand_src(1'b0);
+        else break;
+      end
+      if (issue && ((needs_reduced_a(
+              alu.op
+          ) && m_src(
+              alu.a, alu.order
+          ) >= m) || (needs_reduced_b(
+              alu.op
+          ) && m_src(
+              alu.b, alu.order
+          ) >= m))) begin
+        alu.op = A_MOV;
+      end
+
+      clear = $urandom % 500 == 0;
+      tick();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL tb_frf: watchdog expired");
+    $fatal(1);
+  end
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    errors = 0;
+    ops_checked = 0;
+    expect_valid = 1'b0;
+    now = 0;
+    seed = DefaultSeed;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    rst_n = 1'b0;
+    curve = CURVE_ED25519;
+    base = '0;
+    opl = '0;
+    oph = '0;
+    pt = '0;
+    z = '0;
+    set_idle();
+    model_clear();
+    load_tables();
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    sweep();
+    test_sources();
+    test_latency();
+    test_entry_buffer();
+    test_flag_ops();
+    test_roots();
+    test_clear();
+    test_limits();
+    rand_operands();
+    test_random();
+    test_clear();
+
+    if (ops_checked < 1000) fail($sformatf("only %0d ALU ops checked", ops_checked));
+    if (errors == 0) begin
+      $display("PASS tb_frf");
+      $finish;
+    end else begin
+      $display("FAIL tb_frf: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

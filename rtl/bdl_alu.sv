@@ -1,0 +1,279 @@
+// ============================================================================
+// bdl_alu.sv : modular ALU, flags and digits of one context
+// ============================================================================
+
+module bdl_alu
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
+    localparam int unsigned DigitW = 4,
+    localparam int unsigned BankIdxW = $clog2(BANK_DEPTH),
+    localparam int unsigned FlagIdxW = $clog2(NUM_FLAGS),
+    localparam int unsigned ImmW = 10
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic issue_i,
+    input alu_op_e op_i,
+    input logic order_i,
+    input logic [BankIdxW-1:0] dst_i,
+    input logic [FlagIdxW-1:0] flag_i,
+    input logic [ImmW-1:0] imm_i,
+    input curve_e curve_i,
+    input fe_t a_i,
+    input fe_t b_i,
+    input logic dig_sign_i,
+    input logic [DigitW-1:0] dig_abs_i,
+    output logic bank_we_o,
+    output logic [BankIdxW-1:0] bank_dst_o,
+    output fe_t bank_data_o,
+    output logic [NUM_FLAGS-1:0] flags_o,
+    output logic [DigitW-1:0] digit0_o
+);
+
+  // --------------------------------------------------------------------------
+  // Types and widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned DigitIdxW = $clog2(NUM_DIGITS);
+  localparam int unsigned SumW = FE_W + 2;
+  localparam int unsigned NumRoots = 16;
+  localparam int unsigned BitIdxW = $clog2(FE_W);
+
+  typedef struct packed {
+    alu_op_e             op;
+    mod_sel_t            mod_sel;
+    logic [BankIdxW-1:0] dst;
+    logic [FlagIdxW-1:0] flag;
+    logic [9:0]          imm;
+    logic                cond;
+    logic [DigitW-1:0]   digit;
+    fe_t                 a;
+    fe_t                 b;
+  } stage_t;
+
+  function automatic logic executes(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_FLOP, A_FSET, A_ROOT16,
+          A_LUT, S_DIG:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic takes_a(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic takes_b(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic flag_fn(input logic first, input logic second, input flag_fn_e fn);
+    unique case (fn)
+      FN_AND:  return first & second;
+      FN_OR:   return first | second;
+      FN_ANDN: return first & ~second;
+      FN_XOR:  return first ^ second;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  stage_t stage_d, stage_q;
+  logic [NUM_FLAGS-1:0] flags_q;
+  logic [NUM_DIGITS-1:0][DigitW-1:0] digits_q;
+
+  // --------------------------------------------------------------------------
+  // Issue stage
+  // --------------------------------------------------------------------------
+  always_comb begin
+    stage_d = '0;
+    if (issue_i && (executes(op_i) || (op_i == S_TB && imm_i[1:0] == 2'd0))) begin
+      stage_d.op      = op_i;
+      stage_d.mod_sel = mod_sel(order_i, curve_i);
+      stage_d.dst     = dst_i;
+      stage_d.flag    = flag_i;
+      stage_d.imm     = imm_i;
+      stage_d.a       = takes_a(op_i) ? a_i : '0;
+      stage_d.b       = takes_b(op_i) ? b_i : '0;
+      unique case (op_i)
+        A_CNEG, A_CSEL: stage_d.cond = flags_q[flag_i];
+        A_FLOP:
+        stage_d.cond = flag_fn(flags_q[imm_i[2:0]], flags_q[imm_i[5:3]], flag_fn_e'(imm_i[9:8]));
+        A_FSET: stage_d.cond = imm_i[0];
+        A_LUT: stage_d.digit = digits_q[imm_i[DigitIdxW-1:0]];
+        S_TB: stage_d.cond = dig_sign_i;
+        S_DIG: begin
+          stage_d.cond  = dig_sign_i;
+          stage_d.digit = dig_abs_i;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // The stage holds zero whenever no op is in flight, so no operand stays
+  // in it after its op has been written back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else if (clear_i) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Execute stage
+  // --------------------------------------------------------------------------
+  fe_t modulus;
+
+  assign modulus = stage_q.mod_sel[1] ? Cfg.curve[stage_q.mod_sel[0]].l.modulus
+                                      : Cfg.curve[stage_q.mod_sel[0]].p.modulus;
+
+  // Modular add, subtract and negate
+  logic sub_mode;
+  fe_t lhs_value;
+  fe_t rhs_value;
+  logic [SumW-1:0] lhs;
+  logic [SumW-1:0] rhs;
+  logic [SumW-1:0] correction;
+  logic [SumW-1:0] raw_sum;
+  logic [SumW-1:0] adjusted_sum;
+  logic use_adjusted;
+  fe_t mod_result;
+
+  // A_CNEG is computed as 0 - a, so a zero operand stays zero.
+  assign sub_mode = (stage_q.op == A_SUB) || (stage_q.op == A_CNEG);
+  assign lhs_value = (stage_q.op == A_CNEG) ? '0 : stage_q.a;
+  assign rhs_value = (stage_q.op == A_CNEG) ? stage_q.a : stage_q.b;
+
+  assign lhs = {2'b00, lhs_value};
+  assign rhs = sub_mode ? ~{2'b00, rhs_value} : {2'b00, rhs_value};
+  assign correction = sub_mode ? {2'b00, modulus} : ~{2'b00, modulus};
+
+  assign raw_sum = lhs + rhs + SumW'(sub_mode);
+  assign adjusted_sum = lhs + rhs + correction + SumW'(1);
+
+  assign use_adjusted = sub_mode ? raw_sum[SumW-1] : ~adjusted_sum[SumW-1];
+  assign mod_result = use_adjusted ? adjusted_sum[FE_W-1:0] : raw_sum[FE_W-1:0];
+
+  // Sixteenth roots of unity
+  logic [NumRoots-1:0] root_match;
+  logic [  DigitW-1:0] root_index;
+
+  always_comb begin
+    root_index = '0;
+    for (int unsigned k = 0; k < NumRoots; k++) begin
+      root_match[k] = (stage_q.a == bdl_tsqrt_pkg::ROOT16[k]);
+      root_index |= root_match[k] ? DigitW'(k) : '0;
+    end
+  end
+
+  // Bank result
+  always_comb begin
+    bank_we_o   = 1'b1;
+    bank_dst_o  = stage_q.dst;
+    bank_data_o = '0;
+    unique case (stage_q.op)
+      A_ADD, A_SUB: bank_data_o = mod_result;
+      A_CNEG:       bank_data_o = stage_q.cond ? mod_result : stage_q.a;
+      A_CSEL:       bank_data_o = stage_q.cond ? stage_q.a : stage_q.b;
+      A_MOV:        bank_data_o = stage_q.a;
+      A_CLR255:     bank_data_o = {1'b0, stage_q.a[FE_W-2:0]};
+      A_LUT:        bank_data_o = bdl_tsqrt_pkg::TS_LUT[stage_q.imm[7:4]][stage_q.digit];
+      default:      bank_we_o = 1'b0;
+    endcase
+  end
+
+  // Flag result
+  logic flag_we;
+  logic flag_value;
+
+  always_comb begin
+    flag_we    = 1'b1;
+    flag_value = 1'b0;
+    unique case (stage_q.op)
+      A_EQ:                        flag_value = (stage_q.a == stage_q.b);
+      A_LTM:                       flag_value = (stage_q.a < modulus);
+      A_BIT:                       flag_value = stage_q.a[stage_q.imm[BitIdxW-1:0]];
+      A_FLOP, A_FSET, S_DIG, S_TB: flag_value = stage_q.cond;
+      A_ROOT16:                    flag_value = |root_match;
+      default:                     flag_we = 1'b0;
+    endcase
+  end
+
+  // Digit result
+  logic digit_we;
+  logic [DigitIdxW-1:0] digit_index;
+  logic [DigitW-1:0] digit_value;
+
+  always_comb begin
+    digit_we    = 1'b1;
+    digit_index = '0;
+    digit_value = '0;
+    unique case (stage_q.op)
+      A_ROOT16: begin
+        digit_index = stage_q.imm[DigitIdxW-1:0];
+        digit_value = root_index;
+      end
+      S_DIG:   digit_value = stage_q.digit;
+      default: digit_we = 1'b0;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Flag and digit registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q  <= '0;
+      digits_q <= '0;
+    end else if (clear_i) begin
+      flags_q  <= '0;
+      digits_q <= '0;
+    end else begin
+      if (flag_we) begin
+        flags_q[stage_q.flag] <= flag_value;
+      end
+      if (digit_we) begin
+        digits_q[digit_index] <= digit_value;
+      end
+    end
+  end
+
+  assign flags_o  = flags_q;
+  assign digit0_o = digits_q[0];
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  stage_idle_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stage_q.op == A_NOP) |-> (stage_q == '0))
+  else $error("ALU stage holds data with no op in flight");
+
+  root_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(root_match))
+  else $error("operand matches more than one ROOT16 constant");
+
+  stage_op_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stage_q.op == A_NOP) || (stage_q.op == S_TB) || executes(
+      stage_q.op
+  ))
+  else $error("ALU stage holds an op it does not execute");
+
+  digit_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i && (op_i == S_DIG) |-> (dig_abs_i <= DigitW'(8)))
+  else $error("window digit magnitude above 8");
+`endif
+
+endmodule

@@ -1,0 +1,323 @@
+// ============================================================================
+// bdl_frf.sv : register bank, entry buffer and operand network
+// ============================================================================
+
+module bdl_frf
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
+    localparam int unsigned DigitW = 4,
+    localparam int unsigned ScalarIdxW = $clog2(MAX_BASES),
+    localparam int unsigned CoordIdxW = $clog2(EB_COORDS)
+) (
+    input  logic                          clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+    input  logic                          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                          clear_i,
+    input  curve_e                        curve_i,
+    input  logic                          issue_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // dst travels in the multiplier tag
+    input  uop_mul_t                      mul_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  uop_alu_t                      alu_i,
+    input  logic         [ScalarIdxW-1:0] base_i,
+    input  fe_t          [ MAX_BASES-1:0] opl_i,
+    input  fe_t          [ MAX_BASES-1:0] oph_i,
+    input  fe_t                           pt_i,
+    input  fe_t                           z_i,
+    output fe_t                           mul_a_o,
+    output fe_t                           mul_b_o,
+    input  bdl_mul_rsp_t                  mul_rsp_i,
+    output fe_t                           alu_a_o,
+    output logic         [ NUM_FLAGS-1:0] flags_o,
+    output logic         [    DigitW-1:0] digit0_o,
+    input  logic                          dig_sign_i,
+    input  logic         [    DigitW-1:0] dig_abs_i,
+    input  logic                          eb_we_i,
+    input  logic                          eb_half_i,
+    input  logic         [ CoordIdxW-1:0] eb_coord_i,
+    input  fe_t                           eb_data_i,
+    output logic                          eb_cur_o
+);
+
+  // --------------------------------------------------------------------------
+  // Types and widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned BankIdxW = $clog2(BANK_DEPTH);
+  localparam int unsigned EbHalves = 2;
+  localparam int unsigned NumSrc = 4;
+
+  typedef enum logic [1:0] {
+    PORT_MUL_A = 2'd0,
+    PORT_MUL_B = 2'd1,
+    PORT_ALU_A = 2'd2,
+    PORT_ALU_B = 2'd3
+  } src_port_e;
+
+  function automatic logic src_defined(input src_t src);
+    logic [4:0] const_index;
+    const_index = src[4:0];
+    if (src[6:4] == SRC_BANK[6:4]) return 1'b1;
+    if (src[6:2] == SRC_EB[6:2]) return 1'b1;
+    if (src[6:5] == SRC_K[6:5]) return const_index <= 5'(K_GY);
+    if (src[6:4] == SRC_OPL[6:4]) return 1'b1;
+    return (src == SRC_PT) || (src == SRC_Z) || (src == SRC_OPLI) || (src == SRC_OPHI);
+  endfunction
+
+  function automatic logic alu_reads_a(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL,
+          S_RES:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic alu_reads_b(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic op_defined(input alu_op_e op);
+    unique case (op)
+      A_NOP, A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_FLOP, A_FSET,
+          A_ROOT16, A_LUT, M_RD, M_WR, M_SWAP, S_SCL, S_DIG, S_RES, S_VERD, S_TB:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  fe_t [BANK_DEPTH-1:0] bank_q;
+  fe_t [EbHalves-1:0][EB_COORDS-1:0] eb_q;
+  logic eb_cur_q;
+
+  // --------------------------------------------------------------------------
+  // Bank read with multiplier forwarding
+  // --------------------------------------------------------------------------
+  logic [BANK_DEPTH-1:0] mul_we;
+  fe_t [BANK_DEPTH-1:0] bank_rd;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BANK_DEPTH; i++) begin
+      mul_we[i]  = mul_rsp_i.valid && (mul_rsp_i.tag.dst == BankIdxW'(i));
+      bank_rd[i] = mul_we[i] ? mul_rsp_i.res : bank_q[i];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Constants of the job curve
+  // --------------------------------------------------------------------------
+  localparam int unsigned NumOrders = 2;
+
+  fe_t [NumOrders-1:0] k_mone;
+  fe_t [NumOrders-1:0] k_r2;
+  fe_t [NumOrders-1:0] k_r3;
+
+  assign k_mone[0] = Cfg.curve[curve_i].p.r1;
+  assign k_r2[0]   = Cfg.curve[curve_i].p.r2;
+  assign k_r3[0]   = Cfg.curve[curve_i].p.r3;
+  assign k_mone[1] = Cfg.curve[curve_i].l.r1;
+  assign k_r2[1]   = Cfg.curve[curve_i].l.r2;
+  assign k_r3[1]   = Cfg.curve[curve_i].l.r3;
+
+  function automatic fe_t const_value(input logic order, input logic [4:0] index);
+    unique case (index)
+      5'(K_ZERO):   return '0;
+      5'(K_ONE):    return FE_W'(1);
+      5'(K_MONE):   return k_mone[order];
+      5'(K_R2):     return k_r2[order];
+      5'(K_R3):     return k_r3[order];
+      5'(K_D):      return Cfg.curve[curve_i].d_m;
+      5'(K_D2):     return Cfg.curve[curve_i].d2_m;
+      5'(K_SQRTM1): return Cfg.curve[curve_i].sqrtm1_m;
+      5'(K_GX):     return Cfg.curve[curve_i].gx_m;
+      5'(K_GY):     return Cfg.curve[curve_i].gy_m;
+      default:      return '0;
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Operand network
+  // --------------------------------------------------------------------------
+  src_t [NumSrc-1:0] src_code;
+  logic [NumSrc-1:0] src_order;
+  fe_t  [NumSrc-1:0] src_value;
+
+  assign src_code[PORT_MUL_A]  = mul_i.a;
+  assign src_code[PORT_MUL_B]  = mul_i.b;
+  assign src_code[PORT_ALU_A]  = alu_i.a;
+  assign src_code[PORT_ALU_B]  = alu_i.b;
+  assign src_order[PORT_MUL_A] = mul_i.order;
+  assign src_order[PORT_MUL_B] = mul_i.order;
+  assign src_order[PORT_ALU_A] = alu_i.order;
+  assign src_order[PORT_ALU_B] = alu_i.order;
+
+  for (genvar s = 0; s < NumSrc; s++) begin : gen_src
+    src_t code;
+
+    assign code = src_code[s];
+
+    always_comb begin
+      if (code[6:4] == SRC_BANK[6:4]) begin
+        src_value[s] = bank_rd[code[BankIdxW-1:0]];
+      end else if (code[6:2] == SRC_EB[6:2]) begin
+        src_value[s] = eb_q[eb_cur_q][code[CoordIdxW-1:0]];
+      end else if (code[6:5] == SRC_K[6:5]) begin
+        src_value[s] = const_value(src_order[s], code[4:0]);
+      end else if (code[6:3] == SRC_OPL[6:3]) begin
+        src_value[s] = opl_i[code[ScalarIdxW-1:0]];
+      end else if (code[6:3] == SRC_OPH[6:3]) begin
+        src_value[s] = oph_i[code[ScalarIdxW-1:0]];
+      end else begin
+        unique case (code)
+          SRC_PT:   src_value[s] = pt_i;
+          SRC_Z:    src_value[s] = z_i;
+          SRC_OPLI: src_value[s] = opl_i[base_i];
+          SRC_OPHI: src_value[s] = oph_i[base_i];
+          default:  src_value[s] = '0;
+        endcase
+      end
+    end
+  end
+
+  assign mul_a_o = src_value[PORT_MUL_A];
+  assign mul_b_o = src_value[PORT_MUL_B];
+  assign alu_a_o = src_value[PORT_ALU_A];
+
+  // --------------------------------------------------------------------------
+  // ALU
+  // --------------------------------------------------------------------------
+  logic alu_we;
+  logic [BankIdxW-1:0] alu_dst;
+  fe_t alu_data;
+
+  bdl_alu #(
+      .Cfg(Cfg)
+  ) u_alu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .issue_i    (issue_i),
+      .op_i       (alu_i.op),
+      .order_i    (alu_i.order),
+      .dst_i      (alu_i.dst),
+      .flag_i     (alu_i.flag),
+      .imm_i      (alu_i.imm),
+      .curve_i    (curve_i),
+      .a_i        (src_value[PORT_ALU_A]),
+      .b_i        (src_value[PORT_ALU_B]),
+      .dig_sign_i (dig_sign_i),
+      .dig_abs_i  (dig_abs_i),
+      .bank_we_o  (alu_we),
+      .bank_dst_o (alu_dst),
+      .bank_data_o(alu_data),
+      .flags_o    (flags_o),
+      .digit0_o   (digit0_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Bank write ports
+  // --------------------------------------------------------------------------
+  logic [BANK_DEPTH-1:0] alu_bank_we;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BANK_DEPTH; i++) begin
+      alu_bank_we[i] = alu_we && (alu_dst == BankIdxW'(i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= '0;
+    end else if (clear_i) begin
+      bank_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < BANK_DEPTH; i++) begin
+        if (mul_we[i]) begin
+          bank_q[i] <= mul_rsp_i.res;
+        end else if (alu_bank_we[i]) begin
+          bank_q[i] <= alu_data;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry buffer
+  // --------------------------------------------------------------------------
+  // The swap lands at the end of the issue cycle, so the swapping word still
+  // reads the half that was current when it issued.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eb_q     <= '0;
+      eb_cur_q <= 1'b0;
+    end else if (clear_i) begin
+      eb_q     <= '0;
+      eb_cur_q <= 1'b0;
+    end else begin
+      if (eb_we_i) begin
+        eb_q[eb_half_i][eb_coord_i] <= eb_data_i;
+      end
+      if (issue_i && (alu_i.op == M_SWAP)) begin
+        eb_cur_q <= ~eb_cur_q;
+      end
+    end
+  end
+
+  assign eb_cur_o = eb_cur_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  write_conflict_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(mul_we & alu_bank_we)))
+  else $error("multiplier and ALU write the same bank entry in one cycle");
+
+  mul_we_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mul_we))
+  else $error("multiplier write enables not onehot");
+
+  alu_we_onehot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alu_bank_we))
+  else $error("ALU write enables not onehot");
+
+  mul_src_defined_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && mul_i.en |-> src_defined(
+      mul_i.a
+  ) && src_defined(
+      mul_i.b
+  ))
+  else $error("multiply field uses an undefined source code");
+
+  alu_src_a_defined_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && alu_reads_a(
+      alu_i.op
+  ) |-> src_defined(
+      alu_i.a
+  ))
+  else $error("ALU field source a is an undefined code");
+
+  alu_src_b_defined_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && alu_reads_b(
+      alu_i.op
+  ) |-> src_defined(
+      alu_i.b
+  ))
+  else $error("ALU field source b is an undefined code");
+
+  alu_op_defined_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> op_defined(alu_i.op))
+  else $error("undefined ALU op issued");
+
+  eb_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eb_we_i |-> !$isunknown(
+      {eb_half_i, eb_coord_i}
+  ))
+  else $error("entry-buffer write address unknown");
+`endif
+
+endmodule
