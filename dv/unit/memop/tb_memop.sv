@@ -1,0 +1,579 @@
+// ============================================================================
+// tb_memop.sv : memory-op unit testbench with a behavioural RAM
+// ============================================================================
+
+module tb_memop;
+  import bdl_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  localparam bdl_cfg_t Cfg = BDL_CFG_DEFAULT;
+  localparam logic CtxId = 1'b1;
+  localparam int unsigned NumAccesses = 3000;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned ScratchBase = Cfg.num_slots * SLOT_ROWS + (CtxId ? SCRATCH_ROWS : 0);
+
+  typedef struct {
+    bit          write;
+    bit          cleanup;
+    int unsigned row;
+    fe_t         wdata;
+    bit          half;
+    int unsigned coord;
+    bit          zero_after;
+  } ram_expect_t;
+
+  typedef struct {
+    int unsigned cycle;
+    bit          half;
+    int unsigned coord;
+    fe_t         data;
+  } eb_expect_t;
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  logic clear_i = 1'b0;
+  phase_t phase_i = '0;
+  logic req_i = 1'b0;
+  logic write_i = 1'b0;
+  amode_e amode_i = AM_COMB;
+  logic [6:0] param_i = '0;
+  logic [MAX_BASES-1:0][2:0] slots_i = '0;
+  logic [2:0] base_i = '0;
+  logic [4:0] comb_idx_i = '0;
+  logic [3:0] digit_i = '0;
+  row_t tb_row_i;
+  logic tb_quad_i;
+  logic tb_start_i = 1'b0;
+  logic [2:0] build_slot_i = '0;
+  logic [4:0] tb_column_i = '0;
+  logic [4:0] tb_table_i = '0;
+  logic [5:0] tb_kind_i = '0;
+  logic [1:0] tb_coord_i = '0;
+  logic tb_step_i = 1'b0;
+  logic [1:0] tb_action_i = '0;
+  logic tb_flag_i = 1'b0;
+  logic tb_subtract_o;
+  logic tb_build_ok_o;
+  logic tb_fault_o;
+  fe_t wdata_i = '0;
+  logic eb_cur_i = 1'b0;
+  bdl_ram_req_t ram_req_o;
+  bdl_ram_rsp_t ram_rsp_i = '0;
+  logic eb_we_o;
+  logic eb_half_o;
+  logic [1:0] eb_coord_o;
+  fe_t eb_data_o;
+  logic ram_busy_o;
+  logic eb_busy_o;
+  logic fault_o;
+
+  bdl_memop #(
+      .Cfg  (Cfg),
+      .CtxId(CtxId)
+  ) dut (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .phase_i   (phase_i),
+      .req_i     (req_i),
+      .write_i   (write_i),
+      .amode_i   (amode_i),
+      .param_i   (param_i),
+      .slots_i   (slots_i),
+      .base_i    (base_i),
+      .comb_idx_i(comb_idx_i),
+      .digit_i   (digit_i),
+      .tb_row_i  (tb_row_i),
+      .tb_quad_i (tb_quad_i),
+      .wdata_i   (wdata_i),
+      .eb_cur_i  (eb_cur_i),
+      .ram_req_o (ram_req_o),
+      .ram_rsp_i (ram_rsp_i),
+      .eb_we_o   (eb_we_o),
+      .eb_half_o (eb_half_o),
+      .eb_coord_o(eb_coord_o),
+      .eb_data_o (eb_data_o),
+      .ram_busy_o(ram_busy_o),
+      .eb_busy_o (eb_busy_o),
+      .fault_o   (fault_o)
+  );
+
+  bdl_tbuild #(
+      .Cfg  (Cfg),
+      .CtxId(CtxId)
+  ) u_tbuild (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .start_i     (tb_start_i),
+      .build_slot_i(build_slot_i),
+      .column_i    (tb_column_i),
+      .table_i     (tb_table_i),
+      .kind_i      (tb_kind_i),
+      .coord_i     (tb_coord_i),
+      .write_i     (write_i),
+      .row_o       (tb_row_i),
+      .quad_o      (tb_quad_i),
+      .step_i      (tb_step_i),
+      .action_i    (tb_action_i),
+      .flag_i      (tb_flag_i),
+      .subtract_o  (tb_subtract_o),
+      .build_ok_o  (tb_build_ok_o),
+      .fault_o     (tb_fault_o)
+  );
+
+  always #50 clk_i = ~clk_i;
+
+  // --------------------------------------------------------------------------
+  // Behavioural RAM and expectations
+  // --------------------------------------------------------------------------
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  fe_t ram[int unsigned];
+  bit bad_parity[int unsigned];
+  bdl_ram_rsp_t rsp_at[int unsigned];
+  ram_expect_t req_q[$];
+  eb_expect_t eb_q[$];
+  int unsigned next_req_cycle;
+  bit fault_at[int unsigned];
+  int unsigned faults = 0;
+  int unsigned row_reads = 0;
+  int unsigned row_writes = 0;
+  int unsigned zero_writes = 0;
+  int unsigned cleanup_reads = 0;
+  int unsigned tb_faults = 0;
+
+  function automatic void error(input string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic fe_t ram_value(input int unsigned row);
+    return ram.exists(row) ? ram[row] : {8{32'(row) ^ 32'h5a5a_0000}};
+  endfunction
+
+  function automatic bit own(input int unsigned c);
+    return 1'((c % 4) & 1) == CtxId;
+  endfunction
+
+  // Table-builder address kinds
+  function automatic int unsigned slot_entry(input int unsigned tbl, input int unsigned entry);
+    return build_slot_i * SLOT_ROWS + (32 * tbl + entry) * ENTRY_ROWS;
+  endfunction
+
+  function automatic int unsigned lowest_bit(input int unsigned value);
+    for (int unsigned i = 0; i < 5; i++) if (value[i]) return i;
+    return 0;
+  endfunction
+
+  function automatic void tb_model(input bit write, output int unsigned first,
+                                   output int unsigned rows);
+    int unsigned step;
+    int unsigned tbl;
+    step  = 31 - 32'(tb_column_i);
+    tbl   = 32'(tb_table_i);
+    rows  = 3;
+    first = 0;
+    unique case (tb_kind_i)
+      6'd0: first = slot_entry(tbl, step ^ (step >> 1));
+      6'd1: first = slot_entry(3 - tbl, step);
+      6'd2: first = slot_entry(tbl, 32'(tb_column_i) + 1);
+      6'd3: begin
+        first = ScratchBase + 4 * (4 * lowest_bit(step) + tbl);
+        rows  = 4;
+      end
+      6'd4: begin
+        first = ScratchBase + 4 * (19 - tbl);
+        rows  = 4;
+      end
+      6'd5: first = slot_entry(tbl, 0);
+      default: ;
+    endcase
+    if (write) first += 32'(tb_coord_i);
+  endfunction
+
+  // Issue of one access: expected requests in order
+  function automatic void expect_access(input bit write, input amode_e amode, input fe_t wdata,
+                                        input bit half);
+    int unsigned first;
+    int unsigned rows;
+    ram_expect_t entry;
+    first = 0;
+    rows  = 4;
+    unique case (amode)
+      AM_COMB: begin
+        first = slots_i[base_i] * SLOT_ROWS + (32 * param_i[1:0] + 32'(comb_idx_i)) * ENTRY_ROWS;
+        rows  = ENTRY_ROWS;
+      end
+      AM_SCR:  first = ScratchBase + 32'(param_i);
+      AM_SDIG: first = ScratchBase + 32'(param_i) + 4 * digit_i;
+      AM_TB: begin
+        tb_model(write, first, rows);
+      end
+      default: ;
+    endcase
+    if (write) rows = 1;
+    if (req_q.size() == 0) begin
+      next_req_cycle = own(cycle + 1) ? cycle + 1 : cycle + 2;
+    end
+    for (int unsigned i = 0; i < rows; i++) begin
+      entry.write      = write;
+      entry.cleanup    = 1'b0;
+      entry.row        = first + i;
+      entry.wdata      = write ? wdata : '0;
+      entry.half       = half;
+      entry.coord      = i;
+      entry.zero_after = !write && amode == AM_COMB && i == rows - 1;
+      req_q.push_back(entry);
+    end
+  endfunction
+
+  function automatic int unsigned pending(input bit half);
+    int unsigned count;
+    count = 0;
+    foreach (req_q[i]) if (!req_q[i].write && !req_q[i].cleanup && req_q[i].half == half) count++;
+    foreach (eb_q[i]) if (eb_q[i].half == half) count++;
+    return count;
+  endfunction
+
+  function automatic bit busy_model();
+    int unsigned left;
+    bit cleanup;
+    left = 0;
+    cleanup = 1'b0;
+    foreach (req_q[i]) begin
+      if (req_q[i].cleanup) cleanup = 1'b1;
+      else left++;
+    end
+    return cleanup || left > 1 || (left == 1 && !own(cycle));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Checker, sampled at every rising edge
+  // --------------------------------------------------------------------------
+  always @(posedge clk_i) begin
+    bit cleanup;
+    if (rst_ni) begin
+      // Busy flags
+      if (ram_busy_o !== busy_model()) begin
+        error($sformatf("ram_busy_o = %b, expected %b", ram_busy_o, busy_model()));
+      end
+      if (eb_busy_o !== (pending(eb_cur_i) != 0)) begin
+        error($sformatf("eb_busy_o = %b, expected %b", eb_busy_o, pending(eb_cur_i) != 0));
+      end
+
+      // RAM port
+      if (ram_req_o.valid) begin
+        cleanup = (req_q.size() != 0) && req_q[0].cleanup;
+        if (!own(cycle)) error("request outside the own port cycle");
+        if (req_q.size() == 0) begin
+          error("unexpected RAM request");
+        end else if (req_q[0].cleanup) begin
+          if (ram_req_o.we || ram_req_o.row != row_t'(req_q[0].row)) error("bad clean-up read");
+          cleanup_reads++;
+          void'(req_q.pop_front());
+        end else begin
+          if (cycle != next_req_cycle) error("row request not in the expected port cycle");
+          if (ram_req_o.we != req_q[0].write || ram_req_o.row != row_t'(req_q[0].row) ||
+              ram_req_o.wdata != req_q[0].wdata) begin
+            error($sformatf(
+                  "request row %0d we %b, expected row %0d we %b",
+                  ram_req_o.row,
+                  ram_req_o.we,
+                  req_q[0].row,
+                  req_q[0].write
+                  ));
+          end
+          if (req_q[0].write) begin
+            ram[req_q[0].row] = req_q[0].wdata;
+            row_writes++;
+          end else begin
+            eb_q.push_back('{cycle + RAM_RD_LAT, req_q[0].half, req_q[0].coord,
+                           ram_value(req_q[0].row)});
+            if (bad_parity.exists(req_q[0].row)) fault_at[cycle+RAM_RD_LAT+1] = 1'b1;
+            if (req_q[0].zero_after) begin
+              eb_q.push_back('{cycle + RAM_RD_LAT + 1, req_q[0].half, 3, '0});
+            end
+            row_reads++;
+          end
+          void'(req_q.pop_front());
+          next_req_cycle = cycle + 2;
+        end
+        if (!ram_req_o.we) begin
+          rsp_at[cycle+RAM_RD_LAT] = '{
+              valid: 1'b1,
+              rdata: ram_value(32'(ram_req_o.row)),
+              perr: bad_parity.exists(32'(ram_req_o.row)) || cleanup
+          };
+        end
+      end else if (req_q.size() != 0 && !req_q[0].cleanup && cycle == next_req_cycle) begin
+        error("expected row request missing");
+      end else if (ram_req_o != '0) begin
+        error("idle request port not zero");
+      end
+
+      // Entry-buffer writes
+      if (eb_we_o) begin
+        if (eb_q.size() == 0 || eb_q[0].cycle != cycle) begin
+          error("unexpected entry-buffer write");
+        end else begin
+          if (eb_half_o != eb_q[0].half || eb_coord_o != 2'(eb_q[0].coord) ||
+              eb_data_o != eb_q[0].data) begin
+            error($sformatf(
+                  "entry-buffer write half %b coord %0d, expected half %b coord %0d",
+                  eb_half_o,
+                  eb_coord_o,
+                  eb_q[0].half,
+                  eb_q[0].coord
+                  ));
+          end
+          if (eb_q[0].coord == 3 && eb_q[0].data == '0) zero_writes++;
+          void'(eb_q.pop_front());
+        end
+      end else if (eb_q.size() != 0 && eb_q[0].cycle == cycle) begin
+        error("expected entry-buffer write missing");
+      end
+
+      // Parity fault
+      if (fault_o) begin
+        faults++;
+        if (!fault_at.exists(cycle)) error("unexpected fault_o");
+      end else if (fault_at.exists(cycle)) begin
+        error("parity error not reported");
+      end
+      if (fault_at.exists(cycle)) fault_at.delete(cycle);
+
+      // Issue and clear take effect at this edge
+      if (clear_i) begin
+        req_q.delete();
+        eb_q.delete();
+        req_q.push_back('{1'b0, 1'b1, ScratchBase, '0, 1'b0, 0, 1'b0});
+      end else if (req_i) begin
+        if (ram_busy_o) error("test issued while busy");
+        expect_access(write_i, amode_i, wdata_i, !eb_cur_i);
+      end
+    end
+
+    // Phase and RAM response of the next cycle
+    phase_i <= phase_t'((cycle + 1) % 4);
+    if (rsp_at.exists(cycle + 1)) begin
+      ram_rsp_i <= rsp_at[cycle+1];
+      rsp_at.delete(cycle + 1);
+    end else begin
+      ram_rsp_i <= '0;
+    end
+    cycle++;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stimulus
+  // --------------------------------------------------------------------------
+  function automatic fe_t random_fe();
+    fe_t value;
+    for (int unsigned i = 0; i < FE_W / 32; i++) value[i*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  task automatic scramble_inputs();
+    write_i      = 1'($urandom());
+    amode_i      = amode_e'($urandom_range(3));
+    param_i      = 7'($urandom());
+    base_i       = 3'($urandom());
+    comb_idx_i   = 5'($urandom());
+    digit_i      = 4'($urandom_range(8));
+    tb_kind_i    = 6'($urandom_range(5));
+    tb_column_i  = 5'($urandom_range(30));
+    tb_table_i   = 5'((tb_kind_i == 6'd4) ? $urandom_range(19) : $urandom_range(3));
+    tb_coord_i   = 2'($urandom_range(tb_kind_i inside {6'd3, 6'd4} ? 3 : 2));
+    build_slot_i = 3'($urandom_range(Cfg.num_slots - 1));
+    wdata_i      = random_fe();
+    for (int unsigned i = 0; i < MAX_BASES; i++) slots_i[i] = 3'($urandom_range(Cfg.num_slots - 1));
+  endtask
+
+  task automatic issue(input bit write, input amode_e amode);
+    while (ram_busy_o) begin
+      if (!req_i && $urandom_range(99) < 20) eb_cur_i = !eb_cur_i;
+      @(negedge clk_i);
+    end
+    scramble_inputs();
+    write_i = write;
+    amode_i = amode;
+    if (amode == AM_SDIG) param_i = 7'($urandom_range(SCRATCH_ROWS - 4 - 32));
+    if (amode == AM_SCR) param_i = 7'($urandom_range(SCRATCH_ROWS - 4));
+    req_i = 1'b1;
+    @(negedge clk_i);
+    req_i = 1'b0;
+    scramble_inputs();
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) begin
+      if ($urandom_range(99) < 20) eb_cur_i = !eb_cur_i;
+      @(negedge clk_i);
+    end
+  endtask
+
+  task automatic drain();
+    while (req_q.size() != 0 || eb_q.size() != 0) @(negedge clk_i);
+    idle(2);
+  endtask
+
+  task automatic clear();
+    @(negedge clk_i);
+    clear_i = 1'b1;
+    @(negedge clk_i);
+    clear_i = 1'b0;
+  endtask
+
+  task automatic tb_step(input int unsigned action, input bit flag);
+    @(negedge clk_i);
+    tb_step_i   = 1'b1;
+    tb_action_i = 2'(action);
+    tb_flag_i   = flag;
+    @(negedge clk_i);
+    tb_step_i = 1'b0;
+    tb_flag_i = 1'b0;
+  endtask
+
+  // Gray-walk subtract flag, build-failed and release check
+  task automatic check_tb_flags();
+    int unsigned step;
+    int unsigned bit_index;
+    int unsigned previous;
+    int unsigned current;
+    for (int unsigned column = 0; column < 31; column++) begin
+      tb_column_i = 5'(column);
+      #1;
+      step      = 31 - column;
+      previous  = (step - 1) ^ ((step - 1) >> 1);
+      current   = step ^ (step >> 1);
+      bit_index = lowest_bit(previous ^ current);
+      if (tb_subtract_o !== !current[bit_index]) begin
+        error($sformatf("Gray step %0d subtract flag %b", step, tb_subtract_o));
+      end
+    end
+
+    @(negedge clk_i);
+    tb_start_i = 1'b1;
+    @(negedge clk_i);
+    tb_start_i = 1'b0;
+    if (!tb_build_ok_o) error("build-failed not cleared at start");
+    tb_step(1, 1'b0);
+    if (!tb_build_ok_o) error("build-failed set by a clear flag");
+    tb_step(2, 1'b0);
+    tb_step(1, 1'b1);
+    if (tb_build_ok_o) error("build-failed not set");
+    tb_step(1, 1'b0);
+    if (tb_build_ok_o) error("build-failed not sticky");
+    @(negedge clk_i);
+    tb_start_i = 1'b1;
+    @(negedge clk_i);
+    tb_start_i = 1'b0;
+    if (!tb_build_ok_o) error("build-failed not cleared at start");
+    tb_step(1, 1'b1);
+    clear();
+    if (!tb_build_ok_o) error("build-failed not cleared by clear");
+    drain();
+  endtask
+
+  always @(posedge clk_i) begin
+    if (rst_ni && tb_fault_o !== ($past(
+            tb_step_i
+        ) && $past(
+            tb_action_i
+        ) == 2'd2 && $past(
+            tb_flag_i
+        ))) begin
+      error("release-check fault");
+    end
+    if (tb_fault_o) tb_faults++;
+  end
+
+  int unsigned seed = 1;
+  amode_e mode;
+  bit write;
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    void'($urandom(seed));
+
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+
+    // Directed: each mode read, the two write modes, back to back
+    issue(1'b0, AM_COMB);
+    issue(1'b0, AM_SCR);
+    issue(1'b0, AM_SDIG);
+    issue(1'b0, AM_TB);
+    issue(1'b1, AM_SCR);
+    issue(1'b1, AM_TB);
+    issue(1'b0, AM_SCR);
+    drain();
+
+    // Random mix with random gaps and swaps
+    for (int unsigned i = 0; i < NumAccesses; i++) begin
+      write = ($urandom_range(99) < 30);
+      mode  = amode_e'($urandom_range(3));
+      if (write) mode = ($urandom_range(1) != 0) ? AM_SCR : AM_TB;
+      issue(write, mode);
+      if ($urandom_range(99) < 40) idle($urandom_range(6));
+    end
+    drain();
+
+    // Parity errors on job reads
+    for (int unsigned i = 0; i < SCRATCH_ROWS; i += 2) bad_parity[ScratchBase+i] = 1'b1;
+    issue(1'b0, AM_SCR);
+    drain();
+    issue(1'b0, AM_SDIG);
+    drain();
+    bad_parity.delete();
+    if (faults == 0) error("no parity fault seen");
+
+    // Clear in the middle of a read, then the clean-up read with bad parity
+    issue(1'b0, AM_SCR);
+    clear();
+    drain();
+    issue(1'b0, AM_COMB);
+    idle(1);
+    clear();
+    drain();
+    issue(1'b1, AM_SCR);
+    clear();
+    drain();
+    if (cleanup_reads != 3) error("clean-up reads missing");
+
+    issue(1'b0, AM_SDIG);
+    drain();
+
+    check_tb_flags();
+    tb_step(2, 1'b1);
+    tb_step(2, 1'b0);
+    tb_step(1, 1'b1);
+    @(negedge clk_i);
+    if (tb_faults != 1) error("release-check fault count");
+
+    $display("%0d row reads, %0d row writes, %0d zero writes, %0d clean-up reads, %0d faults",
+             row_reads, row_writes, zero_writes, cleanup_reads, faults);
+    if (errors == 0) begin
+      $display("PASS tb_memop");
+      $finish;
+    end else begin
+      $display("FAIL tb_memop: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk_i);
+    $display("FAIL tb_memop: watchdog expired");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,389 @@
+// ============================================================================
+// bdl_pseq.sv : microcode sequencer of one context
+// ============================================================================
+
+module bdl_pseq
+  import bdl_pkg::*;
+#(
+    localparam int unsigned PcW = 12,
+    localparam int unsigned CountW = 8,
+    localparam int unsigned NumCounters = 3
+) (
+    input  logic                                      clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+    input  logic                                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                      start_i,
+    input  logic        [        PcW-1:0]             entry_i,
+    input  logic        [            3:0]             num_bases_i,
+    input  logic                                      abort_i,
+    input  logic                                      issue_i,
+    output logic        [        PcW-1:0]             rom_addr_o,
+    input  uop_t                                      rom_word_i,
+    input  logic                                      rom_illegal_i,
+    output uop_mul_t                                  mul_o,
+    output uop_alu_t                                  alu_o,
+    output bdl_sb_req_t                               sb_o,
+    output logic        [NumCounters-1:0][CountW-1:0] loop_cnt_o,
+    output logic                                      busy_o,
+    output logic                                      done_o,
+    output logic                                      fault_o
+);
+
+  // --------------------------------------------------------------------------
+  // Types and widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned LoopDepth = 3;
+  localparam int unsigned CallDepth = 4;
+  localparam int unsigned LoopLevelW = $clog2(LoopDepth + 1);
+  localparam int unsigned CallLevelW = $clog2(CallDepth + 1);
+  localparam int unsigned CounterIdxW = $clog2(NumCounters);
+  localparam int unsigned RepW = 5;
+  localparam int unsigned DrainW = $clog2(L_MUL);
+  localparam int unsigned FlagBase = BANK_DEPTH;
+  localparam int unsigned DigitBase = BANK_DEPTH + NUM_FLAGS;
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE  = 2'd0,
+    SEQ_RUN   = 2'd1,
+    SEQ_DRAIN = 2'd2
+  } seq_state_e;
+
+  typedef struct packed {
+    logic [CounterIdxW-1:0] counter;
+    logic [PcW-1:0]         body;
+  } loop_frame_t;
+
+  typedef struct packed {
+    logic [LoopLevelW-1:0] loops;
+    logic [PcW-1:0]        ret;
+  } call_frame_t;
+
+  // --------------------------------------------------------------------------
+  // Scoreboard mask of a word
+  // --------------------------------------------------------------------------
+  function automatic logic is_eb(input logic [6:2] group);
+    return group == SRC_EB[6:2];
+  endfunction
+
+  function automatic logic [SB_RES-1:0] bank_bit(input src_t src);
+    return (src[6:4] == SRC_BANK[6:4]) ? SB_RES'(1) << src[3:0] : '0;
+  endfunction
+
+  function automatic logic [SB_RES-1:0] flag_bit(input logic [2:0] flag);
+    return SB_RES'(1) << (FlagBase + 32'(flag));
+  endfunction
+
+  function automatic logic [SB_RES-1:0] digit_bit(input logic [2:0] digit);
+    return SB_RES'(1) << (DigitBase + 32'(digit));
+  endfunction
+
+  function automatic logic reads_a(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL,
+          S_RES:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic reads_b(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic writes_bank(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_LUT: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the order bits do not enter the mask
+  function automatic bdl_sb_req_t sb_of(input uop_mul_t mul, input uop_alu_t alu);
+    /* verilator lint_on UNUSEDSIGNAL */
+    bdl_sb_req_t sb;
+    logic        use_a;
+    logic        use_b;
+    logic        sdig;
+
+    use_a = reads_a(alu.op);
+    use_b = reads_b(alu.op);
+    sdig  = amode_e'(alu.imm[9:8]) == AM_SDIG;
+    sb    = '0;
+
+    // Multiply field
+    if (mul.en) begin
+      sb.rd      = bank_bit(mul.a) | bank_bit(mul.b);
+      sb.eb_rd   = is_eb(mul.a[6:2]) || is_eb(mul.b[6:2]);
+      sb.mul_en  = 1'b1;
+      sb.mul_dst = 5'(mul.dst);
+    end
+
+    // ALU sources
+    if (use_a) begin
+      sb.rd |= bank_bit(alu.a);
+      sb.eb_rd |= is_eb(alu.a[6:2]);
+    end
+    if (use_b) begin
+      sb.rd |= bank_bit(alu.b);
+      sb.eb_rd |= is_eb(alu.b[6:2]);
+    end
+
+    // Flags and digits read
+    unique case (alu.op)
+      A_CNEG, A_CSEL, S_RES, S_VERD: sb.rd |= flag_bit(alu.flag);
+      A_FLOP:                        sb.rd |= flag_bit(alu.imm[2:0]) | flag_bit(alu.imm[5:3]);
+      A_LUT:                         sb.rd |= digit_bit(alu.imm[2:0]);
+      M_RD, M_WR:                    sb.rd |= sdig ? digit_bit(3'd0) : '0;
+      S_TB:                          sb.rd |= (alu.imm[1:0] != 2'd0) ? flag_bit(alu.flag) : '0;
+      default:                       ;
+    endcase
+
+    // ALU destinations
+    if (writes_bank(alu.op)) begin
+      sb.alu_wr = SB_RES'(1) << alu.dst;
+    end
+    unique case (alu.op)
+      A_EQ, A_LTM, A_BIT, A_FLOP, A_FSET: sb.alu_wr |= flag_bit(alu.flag);
+      A_ROOT16: sb.alu_wr |= flag_bit(alu.flag) | digit_bit(alu.imm[2:0]);
+      S_DIG: sb.alu_wr |= flag_bit(alu.flag) | digit_bit(3'd0);
+      S_TB: sb.alu_wr |= (alu.imm[1:0] == 2'd0) ? flag_bit(alu.flag) : '0;
+      default: ;
+    endcase
+
+    sb.ram = (alu.op == M_RD) || (alu.op == M_WR);
+    return sb;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  // Both stacks shift, so the top frame is always entry 0.
+  seq_state_e state_q;
+  logic [PcW-1:0] pc_q;
+  uop_t word_q;
+  bdl_sb_req_t sb_q;
+  logic [RepW-1:0] rep_q;
+  logic [NumCounters-1:0][CountW-1:0] count_q;
+  loop_frame_t [LoopDepth-1:0] loop_q;
+  logic [LoopLevelW-1:0] loop_level_q;
+  call_frame_t [CallDepth-1:0] call_q;
+  logic [CallLevelW-1:0] call_level_q;
+  logic [DrainW-1:0] drain_q;
+  logic fault_q;
+
+  logic running;
+  logic last_issue;
+  loop_frame_t loop_top;
+  call_frame_t call_top;
+  logic [PcW-1:0] pc_next;
+  logic loop_exit;
+  logic [CountW-1:0] loop_count;
+
+  assign running = (state_q == SEQ_RUN);
+  assign last_issue = running && issue_i && (rep_q == '0);
+  assign pc_next = pc_q + PcW'(1);
+  assign loop_top = loop_q[0];
+  assign call_top = call_q[0];
+  assign loop_exit = (count_q[loop_top.counter] == '0);
+  assign loop_count = word_q.ctl.nbase ? CountW'(num_bases_i) : word_q.ctl.target[CountW-1:0];
+
+  // --------------------------------------------------------------------------
+  // Next fetch address
+  // --------------------------------------------------------------------------
+  // The address assumes that the current word issues for the last time. The
+  // ROM word is registered only then, so a stall just repeats the lookup.
+  always_comb begin
+    rom_addr_o = '0;
+    unique case (state_q)
+      SEQ_IDLE: rom_addr_o = entry_i;
+      SEQ_RUN: begin
+        unique case (word_q.ctl.op)
+          C_ENDL:         rom_addr_o = loop_exit ? pc_next : loop_top.body;
+          C_CALL, C_JUMP: rom_addr_o = word_q.ctl.target;
+          C_RET:          rom_addr_o = call_top.ret;
+          default:        rom_addr_o = pc_next;
+        endcase
+      end
+      default:  ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Control checks
+  // --------------------------------------------------------------------------
+  logic load;
+  logic word_bad;
+  logic ctl_bad;
+  logic state_bad;
+  logic fault_d;
+
+  assign load = (state_q == SEQ_IDLE && start_i) || (last_issue && word_q.ctl.op != C_END);
+  assign word_bad = rom_illegal_i || (rom_word_i.ctl.op > C_END);
+
+  always_comb begin
+    ctl_bad = 1'b0;
+    if (last_issue) begin
+      unique case (word_q.ctl.op)
+        C_LOOP: begin
+          ctl_bad = (loop_level_q == LoopLevelW'(LoopDepth)) || (word_q.ctl.cnt >= 2'(NumCounters)) ||
+              (loop_count == '0);
+        end
+        C_ENDL: begin
+          ctl_bad = (loop_level_q == '0) || (word_q.ctl.cnt != 2'(loop_top.counter));
+        end
+        C_CALL:  ctl_bad = (call_level_q == CallLevelW'(CallDepth));
+        C_RET:   ctl_bad = (call_level_q == '0) || (call_top.loops != loop_level_q);
+        default: ;
+      endcase
+    end
+  end
+
+  assign state_bad = !(state_q inside {SEQ_IDLE, SEQ_RUN, SEQ_DRAIN});
+  assign fault_d   = state_bad || ctl_bad || (load && word_bad);
+
+  // --------------------------------------------------------------------------
+  // Sequencer state
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SEQ_IDLE;
+      drain_q <= '0;
+      fault_q <= 1'b0;
+    end else begin
+      fault_q <= fault_d;
+      if (abort_i || fault_d) begin
+        state_q <= SEQ_IDLE;
+        drain_q <= '0;
+      end else begin
+        unique case (state_q)
+          SEQ_IDLE: begin
+            if (start_i) begin
+              state_q <= SEQ_RUN;
+            end
+          end
+          SEQ_RUN: begin
+            if (last_issue && word_q.ctl.op == C_END) begin
+              state_q <= SEQ_DRAIN;
+              drain_q <= DrainW'(L_MUL - 1);
+            end
+          end
+          SEQ_DRAIN: begin
+            if (drain_q == '0) begin
+              state_q <= SEQ_IDLE;
+            end else begin
+              drain_q <= drain_q - DrainW'(1);
+            end
+          end
+          default: state_q <= SEQ_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Current word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_q   <= '0;
+      word_q <= '0;
+      sb_q   <= '0;
+      rep_q  <= '0;
+    end else if (load) begin
+      pc_q   <= rom_addr_o;
+      word_q <= rom_word_i;
+      sb_q   <= sb_of(rom_word_i.mul, rom_word_i.alu);
+      rep_q  <= rom_word_i.ctl.rep;
+    end else if (running && issue_i && rep_q != '0) begin
+      rep_q <= rep_q - RepW'(1);
+    end
+  end
+
+  // Loop and call stacks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q      <= '0;
+      loop_q       <= '0;
+      loop_level_q <= '0;
+      call_q       <= '0;
+      call_level_q <= '0;
+    end else if (state_q == SEQ_IDLE) begin
+      if (start_i) begin
+        count_q      <= '0;
+        loop_level_q <= '0;
+        call_level_q <= '0;
+      end
+    end else if (last_issue && !ctl_bad) begin
+      unique case (word_q.ctl.op)
+        C_LOOP: begin
+          count_q[word_q.ctl.cnt[CounterIdxW-1:0]] <= loop_count - CountW'(1);
+          loop_q <= {
+            loop_q[LoopDepth-2:0], loop_frame_t'{word_q.ctl.cnt[CounterIdxW-1:0], pc_next}
+          };
+          loop_level_q <= loop_level_q + LoopLevelW'(1);
+        end
+        C_ENDL: begin
+          if (loop_exit) begin
+            loop_q       <= {loop_frame_t'('0), loop_q[LoopDepth-1:1]};
+            loop_level_q <= loop_level_q - LoopLevelW'(1);
+          end else begin
+            count_q[loop_top.counter] <= count_q[loop_top.counter] - CountW'(1);
+          end
+        end
+        C_CALL: begin
+          call_q       <= {call_q[CallDepth-2:0], call_frame_t'{loop_level_q, pc_next}};
+          call_level_q <= call_level_q + CallLevelW'(1);
+        end
+        C_RET: begin
+          call_q       <= {call_frame_t'('0), call_q[CallDepth-1:1]};
+          call_level_q <= call_level_q - CallLevelW'(1);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  always_comb begin
+    sb_o       = sb_q;
+    sb_o.valid = running;
+  end
+
+  assign mul_o      = word_q.mul;
+  assign alu_o      = word_q.alu;
+  assign loop_cnt_o = count_q;
+  assign busy_o     = (state_q != SEQ_IDLE);
+  assign done_o     = (state_q == SEQ_DRAIN) && (drain_q == '0);
+  assign fault_o    = fault_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  issue_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> running)
+  else $error("issue without a valid word");
+
+  start_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == SEQ_IDLE)
+  else $error("start while the sequencer is busy");
+
+  call_level_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) call_level_q <= CallLevelW'(CallDepth))
+  else $error("call stack level out of range");
+
+  drain_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+      last_issue && word_q.ctl.op == C_END |-> ##L_MUL done_o)
+  else $error("done not exactly L_MUL cycles after the last issue");
+
+  done_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o)
+  else $error("done longer than one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,162 @@
+// ============================================================================
+// bdl_tbuild.sv : table-builder addressing and flags
+// ============================================================================
+
+module bdl_tbuild
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
+    parameter logic CtxId = 1'b0,
+    localparam int unsigned EntryIdxW = 5,
+    localparam int unsigned ChainIdxW = 5
+) (
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                 clear_i,
+    input  logic                 start_i,
+    input  logic [          2:0] build_slot_i,
+    input  logic [EntryIdxW-1:0] column_i,
+    input  logic [ChainIdxW-1:0] table_i,
+    input  logic [          5:0] kind_i,
+    input  logic [          1:0] coord_i,
+    input  logic                 write_i,
+    output row_t                 row_o,
+    output logic                 quad_o,
+    input  logic                 step_i,
+    input  logic [          1:0] action_i,
+    input  logic                 flag_i,
+    output logic                 subtract_o,
+    output logic                 build_ok_o,
+    output logic                 fault_o
+);
+
+  // --------------------------------------------------------------------------
+  // Types and widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned TableIdxW = 2;
+  localparam int unsigned BitIdxW = 3;
+  localparam int unsigned ChainBases = 20;
+  localparam int unsigned ScratchOffW = 7;
+
+  typedef enum logic [5:0] {
+    TB_GRAY  = 6'd0,
+    TB_FWD   = 6'd1,
+    TB_BWD   = 6'd2,
+    TB_BASE  = 6'd3,
+    TB_CHAIN = 6'd4,
+    TB_IDENT = 6'd5
+  } tb_kind_e;
+
+  typedef enum logic [1:0] {
+    TB_ACT_SUB     = 2'd0,
+    TB_ACT_FAILED  = 2'd1,
+    TB_ACT_RELEASE = 2'd2
+  } tb_action_e;
+
+  localparam row_t ScratchBase = scratch_row(Cfg, CtxId);
+
+  function automatic row_t entry_row(input logic [2:0] slot, input logic [TableIdxW-1:0] tbl,
+                                     input logic [EntryIdxW-1:0] entry);
+    row_t index;
+    index = row_t'({tbl, entry});
+    return slot_row(slot) + (index << 1) + index;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Walk position
+  // --------------------------------------------------------------------------
+  // s runs 1..31 while loop counter 0 counts 30..0.
+  logic [EntryIdxW-1:0] step;
+  logic [EntryIdxW-1:0] gray;
+  logic [  BitIdxW-1:0] low_bit;
+  logic [TableIdxW-1:0] tbl;
+
+  assign step = EntryIdxW'(31) - column_i;
+  assign gray = step ^ (step >> 1);
+  assign tbl  = table_i[TableIdxW-1:0];
+
+  always_comb begin
+    low_bit = '0;
+    for (int i = EntryIdxW - 1; i >= 0; i--) begin
+      if (step[i]) begin
+        low_bit = BitIdxW'(i);
+      end
+    end
+  end
+
+  // Entering g(s) clears bit b(s) exactly when bit b(s)+1 of s is set.
+  logic [EntryIdxW:0] step_ext;
+
+  assign step_ext   = {1'b0, step};
+  assign subtract_o = step_ext[low_bit+BitIdxW'(1)];
+
+  // --------------------------------------------------------------------------
+  // Row address
+  // --------------------------------------------------------------------------
+  row_t first_row;
+  logic [ScratchOffW-1:0] chain_group;
+
+  assign chain_group = ScratchOffW'(ChainBases - 1) - ScratchOffW'(table_i);
+
+  always_comb begin
+    first_row = '0;
+    quad_o    = 1'b0;
+    unique case (tb_kind_e'(kind_i))
+      TB_GRAY:  first_row = entry_row(build_slot_i, tbl, gray);
+      TB_FWD:   first_row = entry_row(build_slot_i, ~tbl, step);
+      TB_BWD:   first_row = entry_row(build_slot_i, tbl, column_i + EntryIdxW'(1));
+      TB_IDENT: first_row = entry_row(build_slot_i, tbl, '0);
+      TB_BASE: begin
+        first_row = ScratchBase + row_t'({low_bit, tbl, 2'b00});
+        quad_o    = 1'b1;
+      end
+      TB_CHAIN: begin
+        first_row = ScratchBase + row_t'({chain_group, 2'b00});
+        quad_o    = 1'b1;
+      end
+      default:  ;
+    endcase
+  end
+
+  assign row_o = first_row + (write_i ? row_t'(coord_i) : '0);
+
+  // --------------------------------------------------------------------------
+  // Build flags
+  // --------------------------------------------------------------------------
+  logic failed_q;
+  logic fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= 1'b0;
+      fault_q  <= 1'b0;
+    end else if (clear_i || start_i) begin
+      failed_q <= 1'b0;
+      fault_q  <= 1'b0;
+    end else begin
+      fault_q <= step_i && (tb_action_e'(action_i) == TB_ACT_RELEASE) && flag_i;
+      if (step_i && (tb_action_e'(action_i) == TB_ACT_FAILED) && flag_i) begin
+        failed_q <= 1'b1;
+      end
+    end
+  end
+
+  assign build_ok_o = !failed_q;
+  assign fault_o    = fault_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  zeroized_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !failed_q && !fault_q)
+  else $error("table-builder flags survive clear");
+
+  action_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_i |-> action_i != 2'd3)
+  else $error("undefined table-builder action");
+`endif
+
+endmodule
