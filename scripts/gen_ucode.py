@@ -1,0 +1,1155 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_ucode.py : microcode assembler, routines and ROM writer
+# =============================================================================
+"""Assemble the engine microcode and write the ROM package and module."""
+import argparse
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import gen_tsqrt  # noqa: E402
+import ucode_sim as sim  # noqa: E402
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+ADDR_W = 12
+REP_MAX = 32
+
+ALU = sim.ALU
+CTL = sim.CTL
+AM = sim.AM
+KC = sim.KC
+FLOP = sim.PK.enums["flag_fn_e"]
+TB = sim.TB_KINDS
+
+
+# =============================================================================
+# Sources
+# =============================================================================
+def K(name):
+    return sim.SRC_K + KC[name]
+
+
+def EB(coord):
+    return sim.SRC_EB + coord
+
+
+def OPL(index):
+    return sim.SRC_OPL + index
+
+
+def OPH(index):
+    return sim.SRC_OPH + index
+
+
+ZERO = K("K_ZERO")
+ONE = K("K_ONE")
+MONE = K("K_MONE")
+PT = sim.SRC_PT
+ENTROPY = sim.SRC_Z
+OPLI = sim.SRC_OPLI
+OPHI = sim.SRC_OPHI
+FONE = 7
+
+
+def blank():
+    return {
+        "ctl": {"op": CTL["C_NEXT"], "cnt": 0, "nbase": 0, "rep": 0, "target": 0},
+        "mul": {"en": 0, "order": 0, "dst": 0, "a": ZERO, "b": ZERO},
+        "alu": {"op": ALU["A_NOP"], "order": 0, "dst": 0, "a": ZERO, "b": ZERO, "flag": 0, "imm": 0},
+    }
+
+
+# =============================================================================
+# Block scheduler
+# =============================================================================
+class Op:
+    """One multiply or ALU field with its dependences."""
+
+    def __init__(self, kind, fields, extra_reads=(), extra_writes=()):
+        self.kind = kind
+        self.fields = fields
+        word = blank()
+        word[kind] = dict(word[kind], **fields)
+        reads, writes, eb_rd, ram = sim.sb_view(word)
+        self.reads = set(reads) | set(extra_reads)
+        self.writes = dict(writes)
+        for res in extra_writes:
+            self.writes[res] = 1
+        if eb_rd:
+            self.reads.add("EB")
+
+
+def make_word(ops):
+    word = blank()
+    for op in ops:
+        word[op.kind] = dict(word[op.kind], **op.fields)
+    return word
+
+
+class Scheduler:
+    """Orders a straight-line block for in-order issue and pairs fields."""
+
+    def __init__(self, ops, timing):
+        self.ops = ops
+        self.timing = timing
+        n = len(ops)
+        self.preds = [dict() for _ in range(n)]
+        self.succs = [dict() for _ in range(n)]
+        last_write = {}
+        readers = {}
+        for j, op in enumerate(ops):
+            for res in op.reads:
+                if res in last_write:
+                    i = last_write[res]
+                    self._edge(i, j, "raw", ops[i].writes[res])
+            for res in op.writes:
+                for i in readers.get(res, ()):
+                    if i != j:
+                        self._edge(i, j, "strict" if res == "EB" else "war", 0)
+                if res in last_write:
+                    self._edge(last_write[res], j, "raw", 1)
+            for res in op.reads:
+                readers.setdefault(res, []).append(j)
+            for res in op.writes:
+                last_write[res] = j
+                readers[res] = []
+        self.prio = [0] * n
+        for i in range(n - 1, -1, -1):
+            own = sim.L_MUL if ops[i].kind == "mul" else sim.L_ALU
+            self.prio[i] = max([own] + [lat + self.prio[j] for j, (kind, lat) in self.succs[i].items()])
+
+    def _edge(self, i, j, kind, lat):
+        old = self.preds[j].get(i)
+        if old:
+            kind = "raw" if "raw" in (kind, old[0]) else ("strict" if "strict" in (kind, old[0]) else kind)
+            lat = max(lat, old[1])
+        self.preds[j][i] = (kind, lat)
+        self.succs[i][j] = (kind, lat)
+
+    def run(self):
+        done = set()
+        words = []
+        remaining = list(range(len(self.ops)))
+        while remaining:
+            ready = [j for j in remaining if all(i in done for i in self.preds[j])]
+            best = None
+            for j in ready:
+                t = self.timing.earliest(make_word([self.ops[j]]))
+                key = (t, -self.prio[j], j)
+                if best is None or key < best[0]:
+                    best = (key, j)
+            (t_best, _, _), chosen = best
+            group = [chosen]
+            partner = None
+            for j in remaining:
+                if j == chosen or self.ops[j].kind == self.ops[chosen].kind:
+                    continue
+                pending = [i for i in self.preds[j] if i not in done]
+                if pending and (pending != [chosen] or self.preds[j][chosen][0] != "war"):
+                    continue
+                if set(self.ops[j].writes) & set(self.ops[chosen].writes):
+                    continue
+                word = make_word([self.ops[chosen], self.ops[j]])
+                if self.timing.earliest(word) == t_best:
+                    key = (-self.prio[j], j)
+                    if partner is None or key < partner[0]:
+                        partner = (key, j)
+            if partner:
+                group.append(partner[1])
+            word = make_word([self.ops[k] for k in group])
+            self.timing.commit(word, self.timing.earliest(word))
+            words.append(word)
+            for k in group:
+                done.add(k)
+                remaining.remove(k)
+        return words
+
+
+# =============================================================================
+# Assembler
+# =============================================================================
+class Asm:
+    def __init__(self):
+        self.words = []
+        self.labels = {}
+        self.fixups = []
+        self.block = []
+        self.timing = sim.Timing()
+        self.barrier = 0
+        self.loop_starts = []
+
+    # fields
+    def _op(self, kind, fields, extra_reads=(), extra_writes=()):
+        self.block.append(Op(kind, fields, extra_reads, extra_writes))
+
+    def mul(self, dst, a, b, order=0):
+        self._op("mul", {"en": 1, "order": order, "dst": dst, "a": a, "b": b})
+
+    def alu(self, op, dst=0, a=ZERO, b=ZERO, flag=0, imm=0, order=0, reads=(), writes=()):
+        self._op("alu", {"op": ALU[op], "order": order, "dst": dst, "a": a, "b": b,
+                         "flag": flag, "imm": imm}, reads, writes)
+
+    def add(self, dst, a, b, order=0):
+        self.alu("A_ADD", dst, a, b, order=order)
+
+    def sub(self, dst, a, b, order=0):
+        self.alu("A_SUB", dst, a, b, order=order)
+
+    def mov(self, dst, a):
+        self.alu("A_MOV", dst, a)
+
+    def cneg(self, dst, a, flag):
+        self.alu("A_CNEG", dst, a, flag=flag)
+
+    def csel(self, dst, a, b, flag):
+        self.alu("A_CSEL", dst, a, b, flag=flag)
+
+    def eq(self, flag, a, b):
+        self.alu("A_EQ", a=a, b=b, flag=flag)
+
+    def ltm(self, flag, a):
+        self.alu("A_LTM", a=a, flag=flag)
+
+    def bit(self, flag, a, index):
+        self.alu("A_BIT", a=a, flag=flag, imm=index)
+
+    def flop(self, flag, fn, first, second):
+        self.alu("A_FLOP", flag=flag, imm=(FLOP[fn] << 8) | (second << 3) | first)
+
+    def fset(self, flag, value):
+        self.alu("A_FSET", flag=flag, imm=value)
+
+    def root16(self, flag, digit, a):
+        self.alu("A_ROOT16", a=a, flag=flag, imm=digit)
+
+    def lut(self, dst, row, digit):
+        self.alu("A_LUT", dst, imm=(row << 4) | digit)
+
+    def mrd(self, mode, param):
+        reads = ["SCL"] if mode in ("AM_COMB",) else []
+        self.alu("M_RD", imm=(AM[mode] << 8) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
+
+    def mwr(self, mode, param, src):
+        self.alu("M_WR", a=src, imm=(AM[mode] << 8) | param, writes=["MEM"])
+
+    def swap(self):
+        self.alu("M_SWAP", writes=["EB"])
+
+    def scl(self, reg, src, by_counter=False):
+        self.alu("S_SCL", a=src, imm=8 if by_counter else reg, writes=["SCL"])
+
+    def dig(self, flag, of_order):
+        self.alu("S_DIG", flag=flag, imm=int(of_order), reads=["SCL"])
+
+    def res(self, src, flag):
+        self.alu("S_RES", a=src, flag=flag, writes=["RES"])
+
+    def verd(self, flag):
+        self.alu("S_VERD", flag=flag, writes=["VERD"])
+
+    def tb(self, action, flag):
+        self.alu("S_TB", flag=flag, imm=action, writes=["TB"])
+
+    # squaring runs
+    def sqr(self, dst, src, count, order=0):
+        if count == 0:
+            if dst != src:
+                self.mov(dst, src)
+            return
+        if dst != src:
+            self.mul(dst, src, src, order)
+            count -= 1
+        while count:
+            run = min(count, REP_MAX)
+            self.flush()
+            word = blank()
+            word["mul"].update(en=1, order=order, dst=dst, a=dst, b=dst)
+            word["ctl"]["rep"] = run - 1
+            for _ in range(run):
+                self.timing.commit(word, self.timing.earliest(word))
+            self.words.append(word)
+            count -= run
+
+    # control
+    def flush(self):
+        if self.block:
+            self.words.extend(Scheduler(self.block, self.timing).run())
+            self.block = []
+
+    def label(self, name):
+        self.flush()
+        assert name not in self.labels, name
+        self.labels[name] = len(self.words)
+        self.barrier = len(self.words)
+
+    def _control(self, op, **fields):
+        self.flush()
+        last = self.words[-1] if self.words else None
+        if (last is None or len(self.words) <= self.barrier or last["ctl"]["op"] != CTL["C_NEXT"]
+                or (op == "C_LOOP" and last["ctl"]["rep"])):
+            last = blank()
+            self.words.append(last)
+            self.timing.commit(last, self.timing.earliest(last))
+        last["ctl"].update(op=CTL[op], **fields)
+        return len(self.words) - 1
+
+    def loop(self, cnt, count=None, nbase=False):
+        self._control("C_LOOP", cnt=cnt, nbase=int(nbase), target=0 if nbase else count)
+        self.barrier = len(self.words)
+        self.loop_starts.append(cnt)
+
+    def endl(self, cnt):
+        assert self.loop_starts.pop() == cnt
+        self._control("C_ENDL", cnt=cnt)
+        self.barrier = len(self.words)
+
+    def call(self, name):
+        index = self._control("C_CALL")
+        self.fixups.append((index, name))
+        self.barrier = len(self.words)
+
+    def ret(self):
+        self._control("C_RET")
+        self.barrier = len(self.words)
+
+    def end(self):
+        self._control("C_END")
+        self.barrier = len(self.words)
+
+    def resolve(self):
+        self.flush()
+        for index, name in self.fixups:
+            self.words[index]["ctl"]["target"] = self.labels[name]
+
+
+# =============================================================================
+# Point arithmetic
+# =============================================================================
+# A point is five bank entries (X, Y, Z, T, scratch) in extended coordinates.
+def madd_first(a, pt, yp, ym, t2d, plain_z=True, z2=None, neg=None):
+    x, y, z, t, u = pt
+    a.sub(u, y, x)
+    a.add(y, y, x)
+    if neg is not None:
+        a.cneg(t, t, neg)
+    a.mul(x, u, ym)
+    a.mul(y, y, yp)
+    a.mul(t, t, t2d)
+    if plain_z:
+        a.add(z, z, z)
+    else:
+        a.mul(z, z, z2)
+
+
+def madd_second(a, pt, need_t=True):
+    x, y, z, t, u = pt
+    a.sub(u, y, x)
+    a.add(y, y, x)
+    a.sub(x, z, t)
+    a.add(z, z, t)
+    if need_t:
+        a.mul(t, u, y)
+    a.mul(y, z, y)
+    a.mul(z, x, z)
+    a.mul(x, u, x)
+
+
+def madd(a, pt, entry, need_t=True):
+    madd_first(a, pt, *entry)
+    madd_second(a, pt, need_t)
+
+
+def add_cached(a, pt, entry, need_t=True, neg=None):
+    """Full addition with (Y+X, Y-X, 2Z, 2dT); neg flags a subtracted entry."""
+    yp, ym, z2, t2d = entry
+    madd_first(a, pt, yp, ym, t2d, plain_z=False, z2=z2, neg=neg)
+    madd_second(a, pt, need_t)
+
+
+def dbl(a, pt, need_t=True):
+    x, y, z, t, u = pt
+    a.add(u, x, y)
+    a.mul(x, x, x)
+    a.mul(y, y, y)
+    a.mul(z, z, z)
+    a.mul(u, u, u)
+    a.add(t, x, y)
+    a.sub(y, y, x)
+    a.sub(u, u, t)
+    a.add(z, z, z)
+    a.sub(z, z, y)
+    a.mul(x, u, z)
+    a.mul(z, z, y)
+    a.mul(y, y, t)
+    if need_t:
+        a.mul(t, u, t)
+
+
+def select_entry(a, flag, temps):
+    """Entry-buffer sums swapped for a negative digit."""
+    a.csel(temps[0], EB(1), EB(0), flag)
+    a.csel(temps[1], EB(0), EB(1), flag)
+    return (temps[0], temps[1], EB(2), EB(3))
+
+
+def to_extended(a, pt):
+    x, y, z, t, _ = pt
+    a.mul(t, x, y)
+    a.mul(x, x, z)
+    a.mul(y, y, z)
+    a.mul(z, z, z)
+
+
+def store_cached(a, pt, mode, param, temps):
+    x, y, z, t, _ = pt
+    a.add(temps[0], y, x)
+    a.sub(temps[1], y, x)
+    a.add(temps[2], z, z)
+    a.mul(temps[3], t, K("K_D2"))
+    for coord in range(4):
+        a.mwr(mode, param + coord, temps[coord])
+
+
+def identity(a, pt, zm):
+    x, y, z, t, _ = pt
+    a.mov(x, ZERO)
+    a.mov(y, zm)
+    a.mov(z, zm)
+    a.mov(t, ZERO)
+
+
+def reduce_scalar(a, dst, low, high, temp):
+    a.mul(dst, low, K("K_R2"), order=1)
+    a.mul(temp, high, K("K_R3"), order=1)
+    a.add(dst, dst, temp, order=1)
+    a.mul(dst, dst, ONE, order=1)
+
+
+def negate_flag(a, flag):
+    a.flop(flag, "FN_ANDN", FONE, flag)
+
+
+# =============================================================================
+# Exponentiation chains
+# =============================================================================
+def pow_2k1(a, out, base, temp):
+    """out = base^(2^250 - 1), Ed25519 chain; also returns base^11 in temp[0]."""
+    t0, t1, t2, t3 = temp
+    a.mul(t0, base, base)
+    a.sqr(t1, t0, 2)
+    a.mul(t1, base, t1)
+    a.mul(t0, t0, t1)
+    a.mul(t2, t0, t0)
+    a.mul(t1, t1, t2)
+    a.sqr(t2, t1, 5)
+    a.mul(t1, t2, t1)
+    a.sqr(t2, t1, 10)
+    a.mul(t2, t2, t1)
+    a.sqr(t3, t2, 20)
+    a.mul(t2, t3, t2)
+    a.sqr(t2, t2, 10)
+    a.mul(t1, t2, t1)
+    a.sqr(t2, t1, 50)
+    a.mul(t2, t2, t1)
+    a.sqr(t3, t2, 100)
+    a.mul(t2, t3, t2)
+    a.sqr(t2, t2, 50)
+    a.mul(out, t2, t1)
+
+
+def windows(exponent, width):
+    """Sliding windows, most significant first: (squarings before, odd value)."""
+    bits = bin(exponent)[2:]
+    out = []
+    i = 0
+    pending = 0
+    while i < len(bits):
+        if bits[i] == "0":
+            pending += 1
+            i += 1
+            continue
+        j = min(i + width, len(bits))
+        while bits[j - 1] == "0":
+            j -= 1
+        out.append((pending + (j - i) if out else 0, int(bits[i:j], 2)))
+        pending = 0
+        i = j
+    return out, pending
+
+
+def pow_window(a, out, base, exponent, temps, width):
+    square = temps[0]
+    odd = {1: base}
+    if width > 1:
+        a.mul(square, base, base)
+        for value in range(3, 1 << width, 2):
+            odd[value] = temps[value // 2]
+            a.mul(odd[value], odd[value - 2], square)
+    runs, tail = windows(exponent, width)
+    first = True
+    for squares, value in runs:
+        if first:
+            a.mov(out, odd[value])
+            first = False
+            continue
+        a.sqr(out, out, squares)
+        a.mul(out, out, odd[value])
+    a.sqr(out, out, tail)
+
+
+def window_cost(exponent, width):
+    runs, tail = windows(exponent, width)
+    return sum(s for s, _ in runs) + tail + len(runs) - 1 + (1 << (width - 1) if width > 1 else 0)
+
+
+def best_width(exponent, temps):
+    widths = [w for w in range(1, 7) if (1 << (w - 1)) <= temps]
+    return min(widths, key=lambda w: window_cost(exponent, w))
+
+
+# =============================================================================
+# Routines
+# =============================================================================
+A_PT = (0, 1, 2, 3, 4)
+B_PT = (5, 6, 7, 8, 9)
+ZM = 14
+TBL = 80
+SAVE = 116
+CURVE_TAGS = ["ed", "jj"]
+
+
+def inversion(a, curve):
+    """r4 = r2^(p-2); clobbers r2..r15 apart from r0, r1."""
+    a.label("inv_" + CURVE_TAGS[curve.index])
+    if curve.index == 0:
+        pow_2k1(a, 6, 2, (5, 7, 8, 9))
+        a.sqr(6, 6, 5)
+        a.mul(4, 6, 5)
+    else:
+        temps = list(range(5, 16))
+        exponent = curve.p - 2
+        pow_window(a, 4, 2, exponent, temps, best_width(exponent, len(temps)))
+    a.ret()
+
+
+def sqrt_ratio(a, curve):
+    """r0 = sqrt(u/v) for u = r3, v = r4, flag 4 = root found; keeps r1."""
+    u, v = 3, 4
+    if curve.index == 0:
+        a.mul(5, v, v)
+        a.mul(5, 5, v)
+        a.mul(6, 5, 5)
+        a.mul(6, 6, v)
+        a.mul(5, u, 5)
+        a.mul(6, u, 6)
+        pow_2k1(a, 7, 6, (8, 9, 10, 11))
+        a.sqr(7, 7, 2)
+        a.mul(7, 7, 6)
+        a.mul(0, 5, 7)
+        a.mul(2, 0, 0)
+        a.mul(2, v, 2)
+        a.eq(4, 2, u)
+        a.sub(7, ZERO, u)
+        a.eq(3, 2, 7)
+        a.mul(2, 0, K("K_SQRTM1"))
+        a.csel(0, 2, 0, 3)
+        a.flop(4, "FN_OR", 4, 3)
+        return
+
+    p = curve.p
+    two_adic = 32
+    odd = (p - 1) >> two_adic
+    assert odd & 1 and odd << two_adic == p - 1
+
+    # tv2 = v^(2^32 - 1)
+    a.mul(5, v, v)
+    a.mul(5, 5, v)
+    for k in (2, 4, 8, 16):
+        a.sqr(6, 5, k)
+        a.mul(5, 6, 5)
+
+    # tv5 = (u v^(2^33 - 1))^((t-1)/2) tv2
+    a.mul(6, 5, 5)
+    a.mul(6, 6, v)
+    a.mul(6, u, 6)
+    exponent = (odd - 1) // 2
+    temps = list(range(8, 16))
+    pow_window(a, 7, 6, exponent, temps, best_width(exponent, len(temps)))
+    a.mul(7, 7, 5)
+
+    # candidate root x0 and the root of unity b
+    a.mul(0, 7, u)
+    a.mul(5, 7, v)
+    a.mul(8, 0, 5)
+    for i in range(1, 8):
+        a.sqr(8 + i, 7 + i, 4)
+
+    # digits of log_c(b), four bits at a time
+    temps = [2, 5, 6, 7]
+    partial = {j: 15 - j for j in range(1, 8)}
+    spin = 0
+
+    def lut_temp():
+        nonlocal spin
+        spin += 1
+        return temps[spin % len(temps)]
+
+    a.root16(3, 0, 15)
+    for i in range(7):
+        for j in range(i + 1, 8):
+            reg = lut_temp()
+            a.lut(reg, i + 7 - j, i)
+            a.mul(partial[j], partial[j], reg)
+        reg = lut_temp()
+        a.lut(reg, 8 + i, i)
+        a.mul(0, 0, reg)
+        a.root16(3, i + 1, partial[i + 1])
+    reg = lut_temp()
+    a.lut(reg, 15, 7)
+    a.mul(0, 0, reg)
+
+    # the root holds only for a square
+    a.mul(2, 0, 0)
+    a.mul(2, v, 2)
+    a.eq(4, 2, u)
+
+
+def decompress(a, curve):
+    """r0, r1 = x, y of the point (the generator when rejected)."""
+    a.label("decomp_" + CURVE_TAGS[curve.index])
+    a.fset(FONE, 1)
+    a.bit(6, PT, 255)
+    a.alu("A_CLR255", 1, PT)
+    a.ltm(5, 1)
+    a.mul(1, 1, K("K_R2"))
+    a.csel(1, 1, K("K_GY"), 5)
+    a.mul(2, 1, 1)
+    a.sub(3, 2, MONE)
+    a.mul(4, 2, K("K_D"))
+    a.add(4, 4, MONE)
+    sqrt_ratio(a, curve)
+
+    a.eq(3, 0, ZERO)
+    a.flop(3, "FN_AND", 3, 6)
+    a.mul(2, 0, ONE)
+    a.bit(2, 2, 0)
+    a.flop(2, "FN_XOR", 2, 6)
+    a.cneg(0, 0, 2)
+
+    a.flop(5, "FN_AND", 5, 4)
+    a.flop(5, "FN_ANDN", 5, 3)
+    negate_flag(a, 5)
+    a.verd(5)
+    a.csel(0, K("K_GX"), 0, 5)
+    a.csel(1, K("K_GY"), 1, 5)
+    a.ret()
+
+
+def var_pairs(a):
+    """k P and l P for P = (r0, r1); k P left in r0..r3, both checks recorded."""
+    a.label("var_pairs")
+    a.fset(FONE, 1)
+    a.mul(ZM, ENTROPY, K("K_R2"))
+
+    # multiples 0..8 of P, cached, in scratch
+    a.add(2, MONE, MONE)
+    for coord, src in enumerate((MONE, MONE, 2, ZERO)):
+        a.mwr("AM_SCR", TBL + coord, src)
+    a.mul(3, 0, 1)
+    a.mov(2, MONE)
+    temps = (10, 11, 12, 13)
+    store_cached(a, A_PT, "AM_SCR", TBL + 4, temps)
+    dbl(a, A_PT)
+    store_cached(a, A_PT, "AM_SCR", TBL + 8, temps)
+    a.mrd("AM_SCR", TBL + 4)
+    a.swap()
+    for k in range(4):
+        a.mov(B_PT[k], A_PT[k])
+    add_cached(a, B_PT, (EB(0), EB(1), EB(2), EB(3)))
+    store_cached(a, B_PT, "AM_SCR", TBL + 12, temps)
+    dbl(a, A_PT)
+    store_cached(a, A_PT, "AM_SCR", TBL + 16, temps)
+    dbl(a, B_PT)
+    store_cached(a, B_PT, "AM_SCR", TBL + 24, temps)
+    add_cached(a, B_PT, (EB(0), EB(1), EB(2), EB(3)))
+    store_cached(a, B_PT, "AM_SCR", TBL + 28, temps)
+    for k in range(4):
+        a.mov(B_PT[k], A_PT[k])
+    add_cached(a, B_PT, (EB(0), EB(1), EB(2), EB(3)))
+    store_cached(a, B_PT, "AM_SCR", TBL + 20, temps)
+    dbl(a, A_PT)
+    store_cached(a, A_PT, "AM_SCR", TBL + 32, temps)
+
+    # small order: 8P is the identity
+    a.eq(0, A_PT[0], ZERO)
+    a.verd(0)
+
+    identity(a, A_PT, ZM)
+    identity(a, B_PT, ZM)
+
+    # window pairs, k P in A and l P in B
+    a.loop(0, 64)
+    a.dig(0, False)
+    a.mrd("AM_SDIG", TBL)
+    a.swap()
+    a.dig(1, True)
+    a.mrd("AM_SDIG", TBL)
+    entry_k = select_entry(a, 0, (10, 11))
+    for n in range(4):
+        dbl(a, A_PT, need_t=n == 3)
+        dbl(a, B_PT, need_t=n == 3)
+    add_cached(a, A_PT, entry_k, need_t=False, neg=0)
+    a.swap()
+    entry_l = select_entry(a, 1, (12, 13))
+    add_cached(a, B_PT, entry_l, need_t=False, neg=1)
+    a.endl(0)
+
+    # subgroup: l P is the identity
+    to_extended(a, A_PT)
+    a.eq(2, B_PT[0], ZERO)
+    a.eq(3, B_PT[1], B_PT[2])
+    a.flop(2, "FN_AND", 2, 3)
+    negate_flag(a, 2)
+    a.verd(2)
+    a.ret()
+
+
+def release_checks(a):
+    """Extended point r0..r3 on the curve and X Y = Z T, else a fault."""
+    a.label("release")
+    a.fset(FONE, 1)
+    a.mul(4, 0, 0)
+    a.mul(5, 1, 1)
+    a.mul(6, 2, 2)
+    a.mul(7, 3, 3)
+    a.mul(7, 7, K("K_D"))
+    a.mul(8, 0, 1)
+    a.mul(9, 2, 3)
+    a.sub(5, 5, 4)
+    a.sub(5, 5, 6)
+    a.sub(5, 5, 7)
+    a.eq(0, 5, ZERO)
+    a.eq(1, 8, 9)
+    a.flop(0, "FN_AND", 0, 1)
+    negate_flag(a, 0)
+    a.tb(2, 0)
+    a.ret()
+
+
+def encode(a):
+    """Affine result from r0, r1 and the inverse in r4, checked and written."""
+    a.label("encode")
+    a.mul(0, 0, 4)
+    a.mul(1, 1, 4)
+    a.mul(2, 0, 0)
+    a.mul(3, 1, 1)
+    a.mul(5, 2, 3)
+    a.mul(5, 5, K("K_D"))
+    a.sub(3, 3, 2)
+    a.add(5, 5, MONE)
+    a.eq(0, 3, 5)
+    negate_flag(a, 0)
+    a.tb(2, 0)
+    a.mul(6, 0, ONE)
+    a.mul(7, 1, ONE)
+    a.bit(1, 6, 0)
+    a.res(7, 1)
+    a.ret()
+
+
+def commit2(a):
+    a.label("commit2")
+    a.fset(FONE, 1)
+    for base in range(2):
+        reduce_scalar(a, 10 + base, OPL(base), OPH(base), 12 + base)
+        a.scl(base, 10 + base)
+    a.mul(ZM, ENTROPY, K("K_R2"))
+    identity(a, A_PT, ZM)
+    identity(a, B_PT, ZM)
+
+    def fetch(table):
+        a.loop(1, 2)
+        a.mrd("AM_COMB", table)
+        a.swap()
+        a.endl(1)
+
+    def first(pt):
+        madd_first(a, pt, EB(0), EB(1), EB(2))
+
+    a.loop(0, 13)
+    fetch(0)
+    dbl(a, A_PT)
+    dbl(a, B_PT)
+    for table in range(4):
+        first(A_PT)
+        a.swap()
+        first(B_PT)
+        if table < 3:
+            fetch(table + 1)
+        madd_second(a, A_PT, need_t=table < 3)
+        madd_second(a, B_PT, need_t=table < 3)
+    a.endl(0)
+
+    # join the two accumulators
+    to_extended(a, A_PT)
+    to_extended(a, B_PT)
+    x, y, z, t, u = B_PT
+    a.add(u, y, x)
+    a.sub(y, y, x)
+    a.add(z, z, z)
+    a.mul(t, t, K("K_D2"))
+    add_cached(a, A_PT, (u, y, z, t))
+    a.ret()
+
+
+def commitn(a):
+    a.label("commitn")
+    a.fset(FONE, 1)
+    a.loop(1, nbase=True)
+    reduce_scalar(a, 10, OPLI, OPHI, 11)
+    a.scl(0, 10, by_counter=True)
+    a.endl(1)
+    a.mul(ZM, ENTROPY, K("K_R2"))
+    identity(a, A_PT, ZM)
+
+    a.loop(0, 13)
+    dbl(a, A_PT)
+    a.loop(1, nbase=True)
+    a.mrd("AM_COMB", 0)
+    a.swap()
+    for table in range(4):
+        if table < 3:
+            a.mrd("AM_COMB", table + 1)
+        madd(a, A_PT, (EB(0), EB(1), EB(2)))
+        if table < 3:
+            a.swap()
+    a.endl(1)
+    a.endl(0)
+    a.ret()
+
+
+def build(a):
+    """Chain, Gray walk and normalization of the slot from P = (r0, r1)."""
+    a.label("build_walk")
+    a.fset(FONE, 1)
+    a.mul(ZM, ENTROPY, K("K_R2"))
+    x, y, z, t, u = A_PT
+    a.mul(t, x, y)
+    a.mul(t, t, ZM)
+    a.mul(x, x, ZM)
+    a.mul(y, y, ZM)
+    a.mov(z, ZM)
+
+    # bases 2^(13m) P
+    a.loop(1, 20)
+    store_cached(a, A_PT, "AM_TB", TB["CHAIN"] << 2, (5, 6, 7, 8))
+    a.loop(0, 12)
+    dbl(a, A_PT, need_t=False)
+    a.endl(0)
+    dbl(a, A_PT)
+    a.endl(1)
+
+    # Gray-code walk
+    a.loop(1, 4)
+    a.mwr("AM_TB", TB["IDENT"] << 2, MONE)
+    a.mwr("AM_TB", (TB["IDENT"] << 2) + 1, MONE)
+    a.mwr("AM_TB", (TB["IDENT"] << 2) + 2, ZERO)
+    identity(a, A_PT, ZM)
+    a.loop(0, 31)
+    a.tb(0, 0)
+    a.mrd("AM_TB", TB["BASE"] << 2)
+    a.swap()
+    add_cached(a, A_PT, select_entry(a, 0, (10, 11)), neg=0)
+    for coord in range(3):
+        a.mwr("AM_TB", (TB["GRAY"] << 2) + coord, A_PT[coord])
+    a.endl(0)
+    a.endl(1)
+
+    # forward pass of Montgomery's trick
+    a.mov(4, MONE)
+    a.loop(1, 4)
+    a.loop(0, 31)
+    a.mrd("AM_TB", TB["FWD"] << 2)
+    a.swap()
+    a.mul(0, EB(0), 4)
+    a.mul(1, EB(1), 4)
+    a.mul(4, 4, EB(2))
+    a.mwr("AM_TB", TB["FWD"] << 2, 0)
+    a.mwr("AM_TB", (TB["FWD"] << 2) + 1, 1)
+    a.endl(0)
+    a.endl(1)
+    a.mov(2, 4)
+    a.ret()
+
+    a.label("build_back")
+    a.fset(FONE, 1)
+    a.add(9, MONE, MONE)
+    a.loop(1, 4)
+    a.loop(0, 31)
+    a.mrd("AM_TB", TB["BWD"] << 2)
+    a.swap()
+    a.mul(0, EB(0), 4)
+    a.mul(1, EB(1), 4)
+    a.mul(4, 4, EB(2))
+    a.add(2, 1, 0)
+    a.sub(3, 1, 0)
+    a.mwr("AM_TB", TB["BWD"] << 2, 2)
+    a.mwr("AM_TB", (TB["BWD"] << 2) + 1, 3)
+    a.mul(5, 0, 1)
+    a.mul(6, 5, K("K_D2"))
+    a.mwr("AM_TB", (TB["BWD"] << 2) + 2, 6)
+    a.mul(7, 2, 3)
+    a.mul(8, 6, 5)
+    a.add(7, 7, 7)
+    a.add(8, 8, 9)
+    a.eq(0, 7, 8)
+    negate_flag(a, 0)
+    a.tb(1, 0)
+    a.endl(0)
+    a.endl(1)
+    a.ret()
+
+
+# =============================================================================
+# Program
+# =============================================================================
+MODE_ORDER = ["MODE_COMMIT2", "MODE_COMMITN", "MODE_VARMUL", "MODE_BUILD", "MODE_REDUCE", "MODE_VALIDATE"]
+
+
+class Program:
+    def __init__(self):
+        a = Asm()
+        self.asm = a
+        self.entries = {}
+        self.tsqrt = [(None, None), (self._root16(), self._ts_lut())]
+
+        a.label("none")
+        a.end()
+
+        # job routines, one per mode and curve
+        for curve in sim.CURVES:
+            tag = CURVE_TAGS[curve.index]
+            for mode in MODE_ORDER:
+                a.label("%s_%s" % (mode, tag))
+                self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
+                getattr(self, "_" + mode.lower())(a, tag)
+
+        # shared subroutines
+        commit2(a)
+        commitn(a)
+        var_pairs(a)
+        release_checks(a)
+        encode(a)
+        build(a)
+        for curve in sim.CURVES:
+            inversion(a, curve)
+            decompress(a, curve)
+        a.resolve()
+        self.words = a.words
+        self.labels = a.labels
+        assert len(self.words) <= 1 << ADDR_W
+
+    # job routines
+    @staticmethod
+    def _finish(a, tag):
+        a.call("release")
+        a.call("inv_" + tag)
+        a.call("encode")
+        a.end()
+
+    def _mode_commit2(self, a, tag):
+        a.call("commit2")
+        self._finish(a, tag)
+
+    def _mode_commitn(self, a, tag):
+        a.call("commitn")
+        self._finish(a, tag)
+
+    def _mode_varmul(self, a, tag):
+        a.fset(FONE, 1)
+        reduce_scalar(a, 10, OPL(0), OPH(0), 11)
+        a.scl(0, 10)
+        a.call("decomp_" + tag)
+        a.call("var_pairs")
+        self._finish(a, tag)
+
+    @staticmethod
+    def _check_point(a, tag):
+        a.scl(0, ZERO)
+        a.call("decomp_" + tag)
+
+    def _mode_validate(self, a, tag):
+        self._check_point(a, tag)
+        a.call("var_pairs")
+        a.end()
+
+    def _mode_build(self, a, tag):
+        self._check_point(a, tag)
+        a.mwr("AM_SCR", SAVE, 0)
+        a.mwr("AM_SCR", SAVE + 1, 1)
+        a.mwr("AM_SCR", SAVE + 2, ZERO)
+        a.mwr("AM_SCR", SAVE + 3, ZERO)
+        a.call("var_pairs")
+        a.mrd("AM_SCR", SAVE)
+        a.swap()
+        a.mov(0, EB(0))
+        a.mov(1, EB(1))
+        a.call("build_walk")
+        a.call("inv_" + tag)
+        a.call("build_back")
+        a.end()
+
+    @staticmethod
+    def _mode_reduce(a, tag):
+        reduce_scalar(a, 0, OPL(0), OPL(1), 1)
+        a.fset(0, 0)
+        a.res(0, 0)
+        a.end()
+
+    # tables of the Jubjub square root
+    @staticmethod
+    def _root16():
+        return [gen_tsqrt.mont(pow(gen_tsqrt.W, k, gen_tsqrt.P)) for k in range(16)]
+
+    @staticmethod
+    def _ts_lut():
+        return [[gen_tsqrt.mont(gen_tsqrt.lut(s, d)) for d in range(16)] for s in range(16)]
+
+    # queries
+    def encoded(self):
+        return [sim.encode(word) for word in self.words]
+
+    def entry(self, mode, curve):
+        return self.labels[self.entries.get((mode, curve), "none")]
+
+    def has(self, mode, curve):
+        return (mode, curve) in self.entries
+
+
+# =============================================================================
+# Writers
+# =============================================================================
+BANNER = "// " + "=" * 76
+
+
+def check_layout():
+    """The packed word layout against the field widths of bdl_pkg."""
+    layout = sim.UOP_LAYOUT
+    assert list(layout) == ["ctl", "mul", "alu"]
+    assert layout["alu"] == (0, 37) and layout["mul"] == (37, 20) and layout["ctl"] == (57, 23)
+    alu = {name: (lsb, width) for name, lsb, width in sim.SUB_LAYOUT["alu"]}
+    assert alu["imm"] == (0, 10) and alu["flag"] == (10, 3) and alu["op"] == (32, 5)
+    ctl = {name: (lsb, width) for name, lsb, width in sim.SUB_LAYOUT["ctl"]}
+    assert ctl["target"] == (0, 12) and ctl["op"] == (20, 3)
+    assert sim.UOP_W == 80
+    probe = blank()
+    probe["ctl"]["op"] = CTL["C_END"]
+    expect = CTL["C_END"] << 77
+    for lsb in (44, 37, 20, 13):
+        expect |= ZERO << lsb
+    assert sim.encode(probe) == expect
+
+
+def write_pkg(program, path):
+    modes = sim.PK.enums["mode_e"]
+    lines = [BANNER, "// bdl_ucode_pkg.sv : microcode entry points (generated)", BANNER, "",
+             "// Generated by scripts/gen_ucode.py. Do not edit.", "", "package bdl_ucode_pkg;", ""]
+    lines.append("  localparam int unsigned UCODE_DEPTH = %d;" % len(program.words))
+    lines.append("  localparam int unsigned UCODE_AW = %d;" % ADDR_W)
+    lines.append("")
+    lines.append("  localparam logic [UCODE_AW-1:0] ENTRY_NONE = %d'd%d;" % (ADDR_W, program.labels["none"]))
+    for mode in MODE_ORDER:
+        for curve in sim.CURVES:
+            lines.append("  localparam logic [UCODE_AW-1:0] ENTRY_%s_%s = %d'd%d;" % (
+                mode[5:], curve.name.upper(), ADDR_W, program.entry(modes[mode], curve.index)))
+    lines.append("")
+    lines.append("  function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,")
+    lines.append("                                                input bdl_pkg::curve_e curve);")
+    lines.append("    logic jubjub;")
+    lines.append("    jubjub = curve == bdl_pkg::CURVE_JUBJUB;")
+    lines.append("    unique case (mode)")
+    for mode in MODE_ORDER:
+        lines.append("      bdl_pkg::%s: return jubjub ? ENTRY_%s_JUBJUB : ENTRY_%s_ED25519;" % (
+            mode, mode[5:], mode[5:]))
+    lines.append("      default: return ENTRY_NONE;")
+    lines.append("    endcase")
+    lines.append("  endfunction")
+    lines.append("")
+    lines.append("endpackage")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def comment(word):
+    parts = []
+    ctl, mul, alu = word["ctl"], word["mul"], word["alu"]
+    if mul["en"]:
+        parts.append("mul%s r%d" % ("l" if mul["order"] else "", mul["dst"]))
+    if alu["op"]:
+        parts.append(sim.OP_NAME[alu["op"]].lower())
+    if ctl["op"]:
+        parts.append(sim.CTL_NAME[ctl["op"]][2:].lower())
+    if ctl["rep"]:
+        parts.append("x%d" % (ctl["rep"] + 1))
+    return ", ".join(parts) or "nop"
+
+
+def write_rom(program, path):
+    names = {}
+    for name, index in program.labels.items():
+        names.setdefault(index, []).append(name)
+    lines = [BANNER, "// bdl_ucode_rom.sv : microcode ROM, two read ports (generated)", BANNER, "",
+             "// Generated by scripts/gen_ucode.py. Do not edit.", "",
+             "module bdl_ucode_rom",
+             "  import bdl_pkg::*;",
+             "(",
+             "    input  logic [1:0][bdl_ucode_pkg::UCODE_AW-1:0] addr_i,",
+             "    output uop_t [1:0]                              word_o,",
+             "    output logic [1:0]                              illegal_o",
+             ");", "",
+             "  function automatic uop_t rom_word(input logic [bdl_ucode_pkg::UCODE_AW-1:0] addr);",
+             "    uop_t word;",
+             "    unique case (addr)"]
+    for index, value in enumerate(program.encoded()):
+        for name in names.get(index, []):
+            lines.append("      // %s" % name)
+        text = comment(program.words[index])
+        lines.append("      12'd%-4d: word = 80'h%020x;  // %s" % (index, value, text))
+    lines += ["      default: word = '0;",
+              "    endcase",
+              "    return word;",
+              "  endfunction", "",
+              "  for (genvar port = 0; port < 2; port++) begin : g_port",
+              "    assign word_o[port]    = rom_word(addr_i[port]);",
+              "    assign illegal_o[port] = 32'(addr_i[port]) >= bdl_ucode_pkg::UCODE_DEPTH;",
+              "  end", "",
+              "endmodule"]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="microcode assembler")
+    parser.add_argument("--check", action="store_true", help="simulate every routine")
+    parser.add_argument("--only", nargs="*", help="modes to check (MODE_...)")
+    parser.add_argument("--runs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default=str(ROOT / "rtl"))
+    args = parser.parse_args(argv)
+    check_layout()
+    program = Program()
+    if args.check:
+        checker = sim.Checker(program, seed=args.seed, runs=args.runs)
+        errors = checker.check_all(args.only)
+        checker.report()
+        print("%d words, %d errors" % (len(program.words), errors))
+        return 1 if errors else 0
+    out = pathlib.Path(args.out)
+    write_pkg(program, out / "bdl_ucode_pkg.sv")
+    write_rom(program, out / "bdl_ucode_rom.sv")
+    print("%d words" % len(program.words))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,980 @@
+#!/usr/bin/env python3
+# =============================================================================
+# ucode_sim.py : instruction-level microcode simulator and checks
+# =============================================================================
+"""Instruction-level model of the micro-op sequencer and its issue timing."""
+import pathlib
+import random
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PKG = ROOT / "rtl" / "bdl_pkg.sv"
+R = 1 << 256
+
+
+# =============================================================================
+# Package parsing
+# =============================================================================
+def _int(text):
+    text = text.strip().replace("_", "")
+    match = re.fullmatch(r"(\d+)?'([hdb])([0-9a-fA-F]+)", text)
+    if match:
+        return int(match.group(3), {"h": 16, "d": 10, "b": 2}[match.group(2)])
+    return int(text)
+
+
+class Package:
+    """Enums, source codes, widths, struct layouts and curves of bdl_pkg."""
+
+    def __init__(self, path=PKG):
+        text = re.sub(r"//[^\n]*", "", pathlib.Path(path).read_text())
+        self.enums = {}
+        self.widths = {}
+        self.consts = {}
+        for match in re.finditer(r"localparam int unsigned (\w+)\s*=\s*([^;]+);", text):
+            try:
+                self.consts[match.group(1)] = _int(match.group(2))
+            except ValueError:
+                pass
+        for match in re.finditer(r"typedef enum logic \[(\d+):0\] \{(.*?)\} (\w+);", text, re.S):
+            members = {}
+            for item in match.group(2).split(","):
+                name, value = item.split("=")
+                members[name.strip()] = _int(value)
+            self.enums[match.group(3)] = members
+            self.widths[match.group(3)] = int(match.group(1)) + 1
+        for match in re.finditer(r"typedef enum logic \{(.*?)\} (\w+);", text, re.S):
+            self.enums[match.group(2)] = {
+                item.split("=")[0].strip(): _int(item.split("=")[1]) for item in match.group(1).split(",")}
+            self.widths[match.group(2)] = 1
+        for match in re.finditer(r"typedef logic \[(\d+):0\] (\w+);", text):
+            self.widths[match.group(2)] = int(match.group(1)) + 1
+        self.src = {m.group(1): _int(m.group(2))
+                    for m in re.finditer(r"localparam src_t (\w+)\s*=\s*([^;]+);", text)}
+        self.structs = {}
+        for match in re.finditer(r"typedef struct packed \{(.*?)\} (\w+);", text, re.S):
+            fields = []
+            for line in match.group(1).split(";"):
+                line = line.strip()
+                if not line:
+                    continue
+                parts = line.split()
+                name = parts[-1]
+                kind = " ".join(parts[:-1])
+                fields.append((name, kind))
+            self.structs[match.group(2)] = fields
+        self.curves = [self._curve(text, "CURVE_ED25519_CFG"), self._curve(text, "CURVE_JUBJUB_CFG")]
+
+    def width(self, kind):
+        kind = kind.strip()
+        if kind == "logic":
+            return 1
+        match = re.fullmatch(r"logic \[(\d+):0\]", kind)
+        if match:
+            return int(match.group(1)) + 1
+        if kind in self.widths:
+            return self.widths[kind]
+        if kind in self.structs:
+            return sum(w for _, _, w in self.layout(kind))
+        raise KeyError(kind)
+
+    def layout(self, struct):
+        """Fields as (name, lsb, width), the first declared field at the top."""
+        fields = self.structs[struct]
+        widths = [self.width(kind) for _, kind in fields]
+        out = []
+        lsb = sum(widths)
+        for (name, _), width in zip(fields, widths):
+            lsb -= width
+            out.append((name, lsb, width))
+        return out
+
+    @staticmethod
+    def _curve(text, name):
+        start = text.index("localparam bdl_curve_t %s" % name)
+        block = text[start:text.index("};", start)]
+        values = [(m.group(1), _int(m.group(2))) for m in
+                  re.finditer(r"(\w+):\s*(\d+'h[0-9a-fA-F_]+|'0)", block.replace("'0", "0'h0"))]
+        keys = ["p", "p_r1", "p_r2", "p_r3", "p_ninv", "l", "l_r1", "l_r2", "l_r3", "l_ninv"]
+        curve = dict(zip(keys, [v for _, v in values[:10]]))
+        for key, value in values[10:]:
+            curve[key] = value
+        return curve
+
+
+PK = Package()
+ALU = PK.enums["alu_op_e"]
+CTL = PK.enums["ctl_op_e"]
+KC = PK.enums["const_e"]
+AM = PK.enums["amode_e"]
+MODES = PK.enums["mode_e"]
+L_MUL = PK.consts["L_MUL"]
+L_ALU = PK.consts["L_ALU"]
+MUL_SLOT = PK.consts["MUL_SLOT"]
+RAM_RD_LAT = PK.consts["RAM_RD_LAT"]
+SLOT_ROWS = PK.consts["SLOT_ENTRIES"] * PK.consts["ENTRY_ROWS"]
+SCRATCH_ROWS = PK.consts["SCRATCH_ROWS"]
+OP_NAME = {v: k for k, v in ALU.items()}
+CTL_NAME = {v: k for k, v in CTL.items()}
+
+SRC_BANK = PK.src["SRC_BANK"]
+SRC_EB = PK.src["SRC_EB"]
+SRC_K = PK.src["SRC_K"]
+SRC_OPL = PK.src["SRC_OPL"]
+SRC_OPH = PK.src["SRC_OPH"]
+SRC_PT = PK.src["SRC_PT"]
+SRC_Z = PK.src["SRC_Z"]
+SRC_OPLI = PK.src["SRC_OPLI"]
+SRC_OPHI = PK.src["SRC_OPHI"]
+
+FLAG_RES = 16
+DIGIT_RES = 24
+
+# ALU ops by the sources and state they use
+READS_A = {"A_ADD", "A_SUB", "A_CNEG", "A_CSEL", "A_MOV", "A_CLR255", "A_EQ", "A_LTM", "A_BIT",
+           "A_ROOT16", "M_WR", "S_SCL", "S_RES"}
+READS_B = {"A_ADD", "A_SUB", "A_CSEL", "A_EQ"}
+READS_FLAG = {"A_CNEG", "A_CSEL", "S_RES", "S_VERD"}
+WRITES_BANK = {"A_ADD", "A_SUB", "A_CNEG", "A_CSEL", "A_MOV", "A_CLR255", "A_LUT"}
+WRITES_FLAG = {"A_EQ", "A_LTM", "A_BIT", "A_FLOP", "A_FSET", "A_ROOT16", "S_DIG"}
+TB_KINDS = {"GRAY": 0, "FWD": 1, "BWD": 2, "BASE": 3, "CHAIN": 4, "IDENT": 5}
+
+
+# =============================================================================
+# Word encoding
+# =============================================================================
+UOP_LAYOUT = {name: (lsb, width) for name, lsb, width in PK.layout("uop_t")}
+SUB_LAYOUT = {
+    "ctl": PK.layout("uop_ctl_t"),
+    "mul": PK.layout("uop_mul_t"),
+    "alu": PK.layout("uop_alu_t"),
+}
+UOP_W = sum(width for _, width in UOP_LAYOUT.values())
+
+
+def encode(word):
+    value = 0
+    for part, (lsb, width) in UOP_LAYOUT.items():
+        sub = 0
+        for name, flsb, fwidth in SUB_LAYOUT[part]:
+            field = word[part][name]
+            assert 0 <= field < (1 << fwidth), (part, name, field)
+            sub |= field << flsb
+        assert sub < (1 << width)
+        value |= sub << lsb
+    return value
+
+
+def decode(value):
+    word = {}
+    for part, (lsb, width) in UOP_LAYOUT.items():
+        sub = (value >> lsb) & ((1 << width) - 1)
+        word[part] = {name: (sub >> flsb) & ((1 << fwidth) - 1)
+                      for name, flsb, fwidth in SUB_LAYOUT[part]}
+    return word
+
+
+# =============================================================================
+# Scoreboard view of a word
+# =============================================================================
+def bank_src(src):
+    return src < 16
+
+
+def eb_src(src):
+    return SRC_EB <= src < SRC_EB + 4
+
+
+def sb_view(word):
+    """Resources read and written (with latency), eb_rd and ram of a word."""
+    mul, alu = word["mul"], word["alu"]
+    reads, writes = set(), {}
+    eb_rd = False
+    if mul["en"]:
+        for src in (mul["a"], mul["b"]):
+            if bank_src(src):
+                reads.add(src)
+            eb_rd |= eb_src(src)
+        writes[mul["dst"]] = L_MUL
+    name = OP_NAME[alu["op"]]
+    used = []
+    if name in READS_A:
+        used.append(alu["a"])
+    if name in READS_B:
+        used.append(alu["b"])
+    for src in used:
+        if bank_src(src):
+            reads.add(src)
+        eb_rd |= eb_src(src)
+    flag = FLAG_RES + alu["flag"]
+    imm = alu["imm"]
+    if name in READS_FLAG or (name == "S_TB" and imm & 3 in (1, 2)):
+        reads.add(flag)
+    if name == "A_FLOP":
+        reads.add(FLAG_RES + (imm & 7))
+        reads.add(FLAG_RES + ((imm >> 3) & 7))
+    if name == "A_LUT":
+        reads.add(DIGIT_RES + (imm & 7))
+    if name == "M_RD" and (imm >> 8) == AM["AM_SDIG"]:
+        reads.add(DIGIT_RES)
+    if name in WRITES_BANK:
+        writes[alu["dst"]] = L_ALU
+    if name in WRITES_FLAG or (name == "S_TB" and imm & 3 == 0):
+        writes[flag] = L_ALU
+    if name == "A_ROOT16":
+        writes[DIGIT_RES + (imm & 7)] = L_ALU
+    if name == "S_DIG":
+        writes[DIGIT_RES] = L_ALU
+    return reads, writes, eb_rd, name in ("M_RD", "M_WR")
+
+
+def rd_rows(alu):
+    """Rows moved by a memory op."""
+    name = OP_NAME[alu["op"]]
+    if name == "M_WR":
+        return 1
+    mode = alu["imm"] >> 8
+    if mode == AM["AM_COMB"]:
+        return 3
+    if mode == AM["AM_TB"] and (alu["imm"] >> 2) & 0x3F not in (TB_KINDS["BASE"], TB_KINDS["CHAIN"]):
+        return 3
+    return 4
+
+
+# =============================================================================
+# Issue timing of one context
+# =============================================================================
+class Timing:
+    """Issue rules of bdl_slot_sched for one context."""
+
+    def __init__(self, ctx=0):
+        self.ctx = ctx
+        self.ready = {}
+        self.slot_last = [-MUL_SLOT] * 4
+        self.ram_free = 0
+        self.half_ready = [0, 0]
+        self.cur = 0
+        self.last = 0
+        self.scl0 = -100
+
+    def earliest(self, word, view=None):
+        reads, writes, eb_rd, ram = view or sb_view(word)
+        t = self.last + 1
+        for res in reads | set(writes):
+            t = max(t, self.ready.get(res, 0))
+        if eb_rd:
+            t = max(t, self.half_ready[self.cur])
+        if ram:
+            t = max(t, self.ram_free)
+        if word["mul"]["en"]:
+            while self.slot_last[t % 4] > t - MUL_SLOT:
+                t += 1
+        return t
+
+    def _first_port(self, t):
+        return t + 1 if (t + 1) % 2 == self.ctx else t + 2
+
+    def commit(self, word, t, view=None):
+        reads, writes, eb_rd, ram = view or sb_view(word)
+        self.last = t
+        for res, lat in writes.items():
+            self.ready[res] = t + lat
+        if word["mul"]["en"]:
+            self.slot_last[t % 4] = t
+        alu = word["alu"]
+        name = OP_NAME[alu["op"]]
+        if name == "M_SWAP":
+            self.cur ^= 1
+        elif name == "M_RD":
+            first = self._first_port(t)
+            last = first + 2 * (rd_rows(alu) - 1)
+            zero_write = int(alu["imm"] >> 8 == AM["AM_COMB"])
+            self.half_ready[self.cur ^ 1] = last + RAM_RD_LAT + 1 + zero_write
+            self.ram_free = last
+        elif name == "M_WR":
+            self.ram_free = self._first_port(t)
+        elif name == "S_SCL" and not (alu["imm"] & 8) and (alu["imm"] & 7) == 0:
+            self.scl0 = t
+
+
+# =============================================================================
+# Curve arithmetic (affine, a = -1)
+# =============================================================================
+class Curve:
+    def __init__(self, index):
+        cfg = PK.curves[index]
+        self.index = index
+        self.name = ["ed25519", "jubjub"][index]
+        self.cfg = cfg
+        self.p = cfg["p"]
+        self.l = cfg["l"]
+        self.d = cfg["d"]
+        self.g = (cfg["gx"], cfg["gy"])
+        p = self.p
+        assert (-self.g[0] ** 2 + self.g[1] ** 2 - 1 - self.d * self.g[0] ** 2 * self.g[1] ** 2) % p == 0
+        for mod, pre in ((self.p, "p"), (self.l, "l")):
+            assert cfg[pre + "_r1"] == R % mod
+            assert cfg[pre + "_r2"] == R * R % mod
+            assert cfg[pre + "_r3"] == R ** 3 % mod
+            assert (cfg[pre + "_ninv"] * mod) % (1 << 64) == (1 << 64) - 1
+        assert cfg["d_m"] == self.d * R % p
+        assert cfg["d2_m"] == 2 * self.d * R % p
+        assert cfg["gx_m"] == self.g[0] * R % p and cfg["gy_m"] == self.g[1] * R % p
+        if index == 0:
+            assert pow(cfg["sqrtm1_m"] * pow(R, -1, p), 2, p) == p - 1
+        assert self.mul(self.l, self.g) == (0, 1)
+
+    def mont(self, x, order=0):
+        return x * R % (self.l if order else self.p)
+
+    def add(self, a, b):
+        p, d = self.p, self.d
+        (x1, y1), (x2, y2) = a, b
+        k = d * x1 * x2 * y1 * y2 % p
+        x3 = (x1 * y2 + y1 * x2) * pow(1 + k, -1, p) % p
+        y3 = (y1 * y2 + x1 * x2) * pow(1 - k, -1, p) % p
+        return (x3, y3)
+
+    def mul(self, k, pt):
+        acc = (0, 1)
+        for bit in bin(k)[2:] if k else "":
+            acc = self.add(acc, acc)
+            if bit == "1":
+                acc = self.add(acc, pt)
+        return acc
+
+    def sqrt(self, a):
+        p = self.p
+        a %= p
+        if a == 0:
+            return 0
+        if pow(a, (p - 1) // 2, p) != 1:
+            return None
+        q, s = p - 1, 0
+        while q % 2 == 0:
+            q, s = q // 2, s + 1
+        z = 2
+        while pow(z, (p - 1) // 2, p) != p - 1:
+            z += 1
+        m, c, t, r = s, pow(z, q, p), pow(a, q, p), pow(a, (q + 1) // 2, p)
+        while t != 1:
+            i, t2 = 0, t
+            while t2 != 1:
+                t2, i = t2 * t2 % p, i + 1
+            b = pow(c, 1 << (m - i - 1), p)
+            m, c, t, r = i, b * b % p, t * b * b % p, r * b % p
+        return r
+
+    def x_of(self, y):
+        p = self.p
+        u = (y * y - 1) % p
+        v = (self.d * y * y + 1) % p
+        return self.sqrt(u * pow(v, -1, p))
+
+    def encode(self, pt):
+        return pt[1] | ((pt[0] & 1) << 255)
+
+    def decode(self, enc):
+        """Affine point or None, with every rejection of the engine."""
+        y, sign = enc & ((1 << 255) - 1), enc >> 255
+        if y >= self.p:
+            return None
+        x = self.x_of(y)
+        if x is None or (x == 0 and sign):
+            return None
+        if x & 1 != sign:
+            x = self.p - x
+        pt = (x, y)
+        if self.mul(8, pt) == (0, 1) or self.mul(self.l, pt) != (0, 1):
+            return None
+        return pt
+
+    def random_point(self, rng):
+        while True:
+            y = rng.randrange(self.p)
+            x = self.x_of(y)
+            if x is not None:
+                return (x if rng.getrandbits(1) else (-x) % self.p, y)
+
+    def torsion(self, rng):
+        """A point of order exactly 8."""
+        while True:
+            pt = self.mul(self.l, self.random_point(rng))
+            if self.mul(4, pt) != (0, 1):
+                return pt
+
+    def niels(self, pt):
+        x, y = pt
+        p = self.p
+        return [self.mont((y + x) % p), self.mont((y - x) % p), self.mont(2 * self.d * x * y % p)]
+
+
+CURVES = [Curve(0), Curve(1)]
+
+
+def comb_table(curve, pt):
+    """The 128 entries (y+x, y-x, 2dxy) of one slot, Montgomery form."""
+    entries = []
+    for t in range(4):
+        bases = [curve.mul(1 << (52 * i + 13 * t), pt) for i in range(5)]
+        for e in range(32):
+            acc = (0, 1)
+            for i in range(5):
+                if e >> i & 1:
+                    acc = curve.add(acc, bases[i])
+            entries.append(curve.niels(acc))
+    return entries
+
+
+def recode(k):
+    digits, carry = [], 0
+    for i in range(64):
+        nib = ((k >> (4 * i)) & 15) + carry
+        carry = 1 if nib >= 8 else 0
+        digits.append(nib - 16 * carry)
+    assert carry == 0 and sum(dig << (4 * i) for i, dig in enumerate(digits)) == k
+    return digits
+
+
+# =============================================================================
+# Machine
+# =============================================================================
+class SimError(Exception):
+    pass
+
+
+class Job:
+    def __init__(self, mode, curve, num_bases=1, slots=None, build_slot=0, opl=None, oph=None,
+                 pt=0, z=1, num_slots=8, ctx=0):
+        self.mode = mode
+        self.curve = curve
+        self.num_bases = num_bases
+        self.slots = slots or list(range(8))
+        self.build_slot = build_slot
+        self.opl = (opl or []) + [0] * (8 - len(opl or []))
+        self.oph = (oph or []) + [0] * (8 - len(oph or []))
+        self.pt = pt
+        self.z = z
+        self.num_slots = num_slots
+        self.ctx = ctx
+
+
+class Machine:
+    def __init__(self, rom, job, ram, tsqrt):
+        self.rom = rom
+        self.job = job
+        self.curve = CURVES[job.curve]
+        self.ram = ram
+        self.root16, self.ts_lut = tsqrt
+        self.bank = [0] * 16
+        self.flags = [0] * 8
+        self.digits = [0] * 8
+        self.scalars = [0] * 8
+        self.eb = [[None] * 4, [None] * 4]
+        self.cur = 0
+        self.counters = [0, 0, 0]
+        self.loops = []
+        self.calls = []
+        self.result = None
+        self.verdict = 0
+        self.build_failed = 0
+        self.fault = 0
+        self.timing = Timing(job.ctx)
+        self.issues = 0
+        self.mul_issues = 0
+        self.profile = []
+
+    # modulus and constants
+    def mod(self, order):
+        return self.curve.l if order else self.curve.p
+
+    def const(self, k, order):
+        cfg = self.curve.cfg
+        mod = self.mod(order)
+        table = {
+            KC["K_ZERO"]: 0,
+            KC["K_ONE"]: 1,
+            KC["K_MONE"]: R % mod,
+            KC["K_R2"]: R * R % mod,
+            KC["K_R3"]: R ** 3 % mod,
+            KC["K_D"]: cfg["d_m"],
+            KC["K_D2"]: cfg["d2_m"],
+            KC["K_SQRTM1"]: cfg["sqrtm1_m"],
+            KC["K_GX"]: cfg["gx_m"],
+            KC["K_GY"]: cfg["gy_m"],
+        }
+        if k not in table:
+            raise SimError("undefined constant %d" % k)
+        return table[k]
+
+    def src(self, code, order):
+        job = self.job
+        if code < 16:
+            return self.bank[code]
+        if eb_src(code):
+            value = self.eb[self.cur][code - SRC_EB]
+            if value is None:
+                raise SimError("entry buffer coordinate never loaded")
+            return value
+        if SRC_K <= code < SRC_K + 32:
+            return self.const(code - SRC_K, order)
+        if SRC_OPL <= code < SRC_OPL + 8:
+            return job.opl[code - SRC_OPL]
+        if SRC_OPH <= code < SRC_OPH + 8:
+            return job.oph[code - SRC_OPH]
+        if code == SRC_PT:
+            return job.pt
+        if code == SRC_Z:
+            return job.z | 1
+        if code == SRC_OPLI:
+            return job.opl[self.counters[1] % 8]
+        if code == SRC_OPHI:
+            return job.oph[self.counters[1] % 8]
+        raise SimError("undefined source 0x%02x" % code)
+
+    # table RAM addressing
+    def slot_row(self, slot):
+        if slot >= self.job.num_slots:
+            raise SimError("slot %d outside the RAM" % slot)
+        return slot * SLOT_ROWS
+
+    def scratch(self, row):
+        assert 0 <= row < SCRATCH_ROWS
+        return self.job.num_slots * SLOT_ROWS + self.job.ctx * SCRATCH_ROWS + row
+
+    def entry_row(self, t, e):
+        assert 0 <= t < 4 and 0 <= e < 32
+        return self.slot_row(self.job.build_slot) + (32 * t + e) * 3
+
+    def comb_index(self, base, t, j):
+        scalar = self.scalars[base]
+        return sum(((scalar >> (52 * i + 13 * t + j)) & 1) << i for i in range(5))
+
+    def tb_gray(self):
+        s = 31 - self.counters[0]
+        t = self.counters[1]
+        if not (1 <= s <= 31 and t < 4):
+            raise SimError("table-builder counters out of range")
+        return s, t, s ^ (s >> 1), (s & -s).bit_length() - 1
+
+    def address(self, alu, write):
+        """First row of a memory op and the number of rows."""
+        imm = alu["imm"]
+        mode, param = imm >> 8, imm & 0xFF
+        c0, c1 = self.counters[0], self.counters[1]
+        if mode == AM["AM_COMB"]:
+            if write:
+                raise SimError("AM_COMB write")
+            base = c1 % 8
+            t = param & 3
+            if not 0 <= c0 < 13:
+                raise SimError("comb column out of range")
+            e = self.comb_index(base, t, c0)
+            return self.slot_row(self.job.slots[base]) + (32 * t + e) * 3, 3
+        if mode == AM["AM_SCR"]:
+            return self.scratch(param & 0x7F), 1 if write else 4
+        if mode == AM["AM_SDIG"]:
+            if write:
+                raise SimError("AM_SDIG write")
+            return self.scratch((param & 0x7F) + 4 * self.digits[0]), 4
+        kind, coord = param >> 2, param & 3
+        if kind == TB_KINDS["GRAY"]:
+            s, t, g, b = self.tb_gray()
+            row, rows = self.entry_row(t, g), 3
+        elif kind == TB_KINDS["FWD"]:
+            row, rows = self.entry_row(3 - c1, 31 - c0), 3
+        elif kind == TB_KINDS["BWD"]:
+            row, rows = self.entry_row(c1, c0 + 1), 3
+        elif kind == TB_KINDS["BASE"]:
+            if write:
+                raise SimError("BASE write")
+            s, t, g, b = self.tb_gray()
+            return self.scratch(4 * (4 * b + t)), 4
+        elif kind == TB_KINDS["CHAIN"]:
+            return self.scratch(4 * (19 - c1) + (coord if write else 0)), 1 if write else 4
+        elif kind == TB_KINDS["IDENT"]:
+            row, rows = self.entry_row(c1, 0), 3
+        else:
+            raise SimError("undefined table-builder kind %d" % kind)
+        if write:
+            if coord > 2:
+                raise SimError("slot coordinate 3 written")
+            return row + coord, 1
+        return row, rows
+
+    # one issue of a word
+    def execute(self, word):
+        mul, alu = word["mul"], word["alu"]
+        name = OP_NAME.get(alu["op"])
+        if name is None:
+            raise SimError("illegal ALU op %d" % alu["op"])
+        if name == "M_SWAP" and mul["en"] and (eb_src(mul["a"]) or eb_src(mul["b"])):
+            raise SimError("swap and entry-buffer read in one word")
+        view = sb_view(word)
+        t = self.timing.earliest(word, view)
+        if name == "S_DIG" and t < self.timing.scl0 + 4:
+            raise SimError("S_DIG within 4 cycles of S_SCL")
+        self.timing.commit(word, t, view)
+        self.issues += 1
+
+        # operands at issue
+        if mul["en"]:
+            mod = self.mod(mul["order"])
+            ma, mb = self.src(mul["a"], mul["order"]), self.src(mul["b"], mul["order"])
+            if mb >= mod:
+                raise SimError("multiplier operand b not below the modulus")
+            product = ma * mb * pow(R, -1, mod) % mod
+            self.mul_issues += 1
+        order = alu["order"]
+        mod = self.mod(order)
+        a = self.src(alu["a"], order) if name in READS_A else None
+        b = self.src(alu["b"], order) if name in READS_B else None
+        f = alu["flag"]
+        imm = alu["imm"]
+        fl = self.flags
+
+        def bank_write(value):
+            self.bank[alu["dst"]] = value
+
+        def ranged(*values):
+            for value in values:
+                if value >= mod:
+                    raise SimError("%s operand not below the modulus" % name)
+
+        if name == "A_NOP":
+            pass
+        elif name == "A_ADD":
+            ranged(a, b)
+            bank_write((a + b) % mod)
+        elif name == "A_SUB":
+            ranged(a, b)
+            bank_write((a - b) % mod)
+        elif name == "A_CNEG":
+            ranged(a)
+            bank_write((mod - a) % mod if fl[f] else a)
+        elif name == "A_CSEL":
+            bank_write(a if fl[f] else b)
+        elif name == "A_MOV":
+            bank_write(a)
+        elif name == "A_CLR255":
+            bank_write(a & ((1 << 255) - 1))
+        elif name == "A_EQ":
+            fl[f] = int(a == b)
+        elif name == "A_LTM":
+            fl[f] = int(a < mod)
+        elif name == "A_BIT":
+            fl[f] = (a >> (imm & 0xFF)) & 1
+        elif name == "A_FLOP":
+            f0, f1 = fl[imm & 7], fl[(imm >> 3) & 7]
+            fl[f] = [f0 & f1, f0 | f1, f0 & (1 - f1), f0 ^ f1][(imm >> 8) & 3]
+        elif name == "A_FSET":
+            fl[f] = imm & 1
+        elif name == "A_ROOT16":
+            if self.job.curve != 1:
+                raise SimError("A_ROOT16 on Ed25519")
+            match = [k for k in range(16) if self.root16[k] == a]
+            self.digits[imm & 7] = match[0] if match else 0
+            fl[f] = int(bool(match))
+        elif name == "A_LUT":
+            bank_write(self.ts_lut[(imm >> 4) & 15][self.digits[imm & 7]])
+        elif name == "M_RD":
+            row, rows = self.address(alu, False)
+            half = self.eb[self.cur ^ 1]
+            for c in range(4):
+                if c < rows:
+                    if row + c not in self.ram:
+                        raise SimError("read of unwritten row %d" % (row + c))
+                    half[c] = self.ram[row + c]
+                else:
+                    half[c] = 0
+        elif name == "M_WR":
+            row, _ = self.address(alu, True)
+            self.ram[row] = a
+        elif name == "M_SWAP":
+            self.cur ^= 1
+        elif name == "S_SCL":
+            if a >= 1 << 253:
+                raise SimError("scalar register value too wide")
+            self.scalars[self.counters[1] % 8 if imm & 8 else imm & 7] = a
+        elif name == "S_DIG":
+            index = self.counters[0]
+            if not 0 <= index < 64:
+                raise SimError("window index out of range")
+            value = self.scalars[0] if not imm & 1 else self.curve.l
+            digit = recode(value)[index]
+            fl[f] = int(digit < 0)
+            self.digits[0] = abs(digit)
+        elif name == "S_RES":
+            self.result = (a & ((1 << 255) - 1)) | (fl[f] << 255)
+        elif name == "S_VERD":
+            self.verdict |= fl[f]
+        elif name == "S_TB":
+            action = imm & 3
+            if action == 0:
+                s, t, g, b = self.tb_gray()
+                fl[f] = int(not (g >> b) & 1)
+            elif action == 1:
+                self.build_failed |= fl[f]
+            elif action == 2:
+                self.fault |= fl[f]
+            else:
+                raise SimError("undefined S_TB action")
+        else:
+            raise SimError("unsupported op %s" % name)
+        if mul["en"]:
+            self.bank[mul["dst"]] = product
+
+    def run(self, entry, limit=400000):
+        pc = entry
+        while True:
+            if not 0 <= pc < len(self.rom):
+                raise SimError("pc outside the ROM")
+            word = self.rom[pc]
+            ctl = word["ctl"]
+            op = CTL_NAME.get(ctl["op"])
+            if op is None:
+                raise SimError("illegal control op")
+            for _ in range(ctl["rep"] + 1):
+                self.execute(word)
+            if self.issues > limit:
+                raise SimError("routine does not end")
+            if op == "C_NEXT":
+                pc += 1
+            elif op == "C_LOOP":
+                count = self.job.num_bases if ctl["nbase"] else ctl["target"] & 0xFF
+                if not 1 <= count <= 255 or ctl["cnt"] > 2:
+                    raise SimError("bad loop count")
+                if len(self.loops) >= 3 or any(c == ctl["cnt"] for c, _, _ in self.loops):
+                    raise SimError("loop stack")
+                self.loops.append((ctl["cnt"], pc + 1, len(self.calls)))
+                self.counters[ctl["cnt"]] = count - 1
+                pc += 1
+            elif op == "C_ENDL":
+                if not self.loops or self.loops[-1][0] != ctl["cnt"]:
+                    raise SimError("C_ENDL does not match its loop")
+                cnt, start, depth = self.loops[-1]
+                if depth != len(self.calls):
+                    raise SimError("loop crosses a call")
+                if self.counters[cnt] == 0:
+                    self.loops.pop()
+                    pc += 1
+                else:
+                    self.counters[cnt] -= 1
+                    pc = start
+            elif op == "C_CALL":
+                if len(self.calls) >= 4:
+                    raise SimError("call stack overflow")
+                self.calls.append(pc + 1)
+                pc = ctl["target"]
+                self.profile.append([pc, self.timing.last, None])
+            elif op == "C_RET":
+                if not self.calls:
+                    raise SimError("call stack underflow")
+                if self.loops and self.loops[-1][2] == len(self.calls):
+                    raise SimError("loop left open in a subroutine")
+                pc = self.calls.pop()
+                open_calls = [p for p in self.profile if p[2] is None]
+                open_calls[-1][2] = self.timing.last
+            elif op == "C_JUMP":
+                pc = ctl["target"]
+            elif op == "C_END":
+                if self.loops or self.calls:
+                    raise SimError("routine ends inside a loop or call")
+                return self.timing.last + L_MUL
+            else:
+                raise SimError("illegal control op")
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+def random_scalar(rng, wide):
+    low = rng.getrandbits(256)
+    high = rng.getrandbits(256) if wide else 0
+    return low, high
+
+
+class Checker:
+    def __init__(self, program, seed=1, runs=2):
+        self.program = program
+        self.rom = [decode(value) for value in program.encoded()]
+        self.tsqrt = program.tsqrt
+        self.rng = random.Random(seed)
+        self.runs = runs
+        self.errors = 0
+        self.cycles = {}
+        self.calls = {}
+        self.ctx = 0
+
+    def fail(self, what, detail):
+        self.errors += 1
+        print("FAIL %s: %s" % (what, detail))
+
+    def run(self, name, job, ram):
+        job.ctx = self.ctx
+        entry = self.program.entry(job.mode, job.curve)
+        machine = Machine(self.rom, job, ram, self.tsqrt[job.curve])
+        try:
+            cycles = machine.run(entry)
+        except SimError as err:
+            self.fail(name, "simulator stopped: %s" % err)
+            return None
+        key = (name, CURVES[job.curve].name, job.ctx)
+        if key in self.cycles and self.cycles[key][0] != cycles:
+            self.fail(name, "cycle count varies with the data")
+        self.cycles[key] = (cycles, machine.mul_issues, machine.issues)
+        names = {index: label for label, index in self.program.labels.items()}
+        for target, start, stop in machine.profile:
+            label = names[target]
+            if label == "commitn":
+                label = "commitn_%d" % job.num_bases
+            self.calls[(label, CURVES[job.curve].name, job.ctx)] = stop - start
+        if machine.fault:
+            self.fail(name, "release check raised a fault")
+        return machine
+
+    def slot_ram(self, curve, bases):
+        ram = {}
+        for slot, pt in enumerate(bases):
+            for n, entry in enumerate(comb_table(curve, pt)):
+                for c in range(3):
+                    ram[slot * SLOT_ROWS + 3 * n + c] = entry[c]
+        return ram
+
+    def check_commit(self, curve, count, mode):
+        rng = self.rng
+        bases = [curve.mul(rng.randrange(1, curve.l), curve.g) for _ in range(count)]
+        ram = self.slot_ram(curve, bases)
+        scalars = [random_scalar(rng, rng.getrandbits(1)) for _ in range(count)]
+        if rng.getrandbits(1):
+            scalars[0] = (curve.l - 1, 0)
+        expect = (0, 1)
+        for pt, (low, high) in zip(bases, scalars):
+            expect = curve.add(expect, curve.mul(((high << 256) + low) % curve.l, pt))
+        order = list(range(count))
+        rng.shuffle(order)
+        slots = [0] * 8
+        ram2 = {}
+        for base, slot in enumerate(order):
+            slots[base] = slot
+            for n in range(SLOT_ROWS):
+                ram2[slot * SLOT_ROWS + n] = ram[base * SLOT_ROWS + n]
+        job = Job(MODES[mode], curve.index, num_bases=count, slots=slots,
+                  opl=[s[0] for s in scalars], oph=[s[1] for s in scalars], z=rng.getrandbits(256))
+        name = mode if mode == "MODE_COMMIT2" else "%s_%d" % (mode, count)
+        machine = self.run(name, job, ram2)
+        if machine and machine.result != curve.encode(expect):
+            self.fail(name, "%s result %x expected %x" % (curve.name, machine.result, curve.encode(expect)))
+
+    def check_reduce(self, curve):
+        rng = self.rng
+        for low, high in [(rng.getrandbits(256), rng.getrandbits(256)), ((1 << 256) - 1, (1 << 256) - 1),
+                          (curve.l, 0), (curve.l - 1, 0)]:
+            job = Job(MODES["MODE_REDUCE"], curve.index, opl=[low, high], z=rng.getrandbits(256))
+            machine = self.run("MODE_REDUCE", job, {})
+            expect = ((high << 256) + low) % curve.l
+            if machine and machine.result != expect:
+                self.fail("MODE_REDUCE", "%s result %x expected %x" % (curve.name, machine.result, expect))
+
+    def point_cases(self, curve):
+        """Encodings with their decoded point (None when rejected)."""
+        rng = self.rng
+        cases = []
+        pt = curve.mul(rng.randrange(1, curve.l), curve.g)
+        cases.append(("valid", curve.encode(pt)))
+        y = curve.p + rng.randrange(min(19, (1 << 255) - curve.p))
+        cases.append(("y>=p", y | (rng.getrandbits(1) << 255)))
+        while True:
+            y = rng.randrange(curve.p)
+            if curve.x_of(y) is None:
+                break
+        cases.append(("non-square", y))
+        cases.append(("x=0 sign", 1 | (1 << 255)))
+        cases.append(("small-order", curve.encode(curve.torsion(rng))))
+        cases.append(("mixed-order", curve.encode(curve.add(pt, curve.torsion(rng)))))
+        cases.append(("order-2", curve.p - 1))
+        return [(label, enc, curve.decode(enc)) for label, enc in cases]
+
+    def check_varmul(self, curve, mode):
+        rng = self.rng
+        cases = self.point_cases(curve)
+        scalars = [random_scalar(rng, rng.getrandbits(1)) for _ in cases]
+        if mode == "MODE_VARMUL":
+            cases += [cases[0]] * 3
+            scalars += [(0, 0), (curve.l, 0), ((1 << 256) - 1, (1 << 256) - 1)]
+        for (label, enc, pt), (low, high) in zip(cases, scalars):
+            job = Job(MODES[mode], curve.index, opl=[low], oph=[high], pt=enc, z=rng.getrandbits(256))
+            ram = {}
+            if mode == "MODE_BUILD":
+                job.build_slot = rng.randrange(8)
+            machine = self.run(mode, job, ram)
+            if not machine:
+                continue
+            if machine.verdict != (pt is None):
+                self.fail(mode, "%s %s verdict %d" % (curve.name, label, machine.verdict))
+                continue
+            if pt is None:
+                continue
+            if mode == "MODE_VARMUL":
+                k = ((high << 256) + low) % curve.l
+                expect = curve.encode(curve.mul(k, pt))
+                if machine.result != expect:
+                    self.fail(mode, "%s result %x expected %x" % (curve.name, machine.result, expect))
+            if mode == "MODE_BUILD":
+                if machine.build_failed:
+                    self.fail(mode, "%s on-curve check failed on a valid table" % curve.name)
+                base = job.build_slot * SLOT_ROWS
+                for n, entry in enumerate(comb_table(curve, pt)):
+                    got = [ram.get(base + 3 * n + c) for c in range(3)]
+                    if got != entry:
+                        self.fail(mode, "%s entry %d differs" % (curve.name, n))
+                        break
+
+    def check_all(self, only=None):
+        for curve in CURVES:
+            for mode in ["MODE_REDUCE", "MODE_COMMIT2", "MODE_COMMITN", "MODE_VALIDATE",
+                         "MODE_VARMUL", "MODE_BUILD"]:
+                if only and mode not in only:
+                    continue
+                if not self.program.has(MODES[mode], curve.index):
+                    print("SKIP %s %s: no routine" % (mode, curve.name))
+                    continue
+                for run in range(self.runs):
+                    self.ctx = run % 2
+                    if mode == "MODE_REDUCE":
+                        self.check_reduce(curve)
+                    elif mode == "MODE_COMMIT2":
+                        self.check_commit(curve, 2, mode)
+                    elif mode == "MODE_COMMITN":
+                        for count in (1, 2, 8):
+                            self.check_commit(curve, count, mode)
+                    else:
+                        self.check_varmul(curve, mode)
+        return self.errors
+
+    def report(self):
+        def table(title, rows, extra):
+            print("%-18s %-8s %8s %8s%s" % (title, "curve", "ctx 0", "ctx 1", extra))
+            keys = sorted({(name, curve) for name, curve, _ in rows})
+            for name, curve in keys:
+                cells = [rows.get((name, curve, ctx)) for ctx in (0, 1)]
+                counts = ["%8s" % ("-" if cell is None else (cell[0] if isinstance(cell, tuple) else cell))
+                          for cell in cells]
+                first = next(cell for cell in cells if cell is not None)
+                more = " %6d %7d" % first[1:] if isinstance(first, tuple) else ""
+                print("%-18s %-8s %s %s%s" % (name, curve, counts[0], counts[1], more))
+
+        table("routine", self.cycles, " %6s %7s" % ("mults", "issues"))
+        print()
+        table("subroutine", self.calls, "")
+
+
+def main():
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+    import gen_ucode
+    return gen_ucode.main(["--check"] + sys.argv[1:])
+
+
+if __name__ == "__main__":
+    sys.exit(main())
