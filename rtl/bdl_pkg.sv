@@ -2,6 +2,9 @@
 // bdl_pkg.sv : configuration, bus types and unit interfaces
 // ============================================================================
 
+// Each build uses a subset of the shared constants and functions
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNUSEDSIGNAL */
 package bdl_pkg;
 
   // --------------------------------------------------------------------------
@@ -607,3 +610,5 @@ package bdl_pkg;
   } bdl_sb_req_t;
 
 endpackage
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNUSEDPARAM */

@@ -10,7 +10,10 @@ module bdl_rst_sync (
 
   localparam int unsigned Stages = 2;
 
+  // The release assertion samples the chain on the clock
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert asynchronously, release on the clock
   always_ff @(posedge clk_i or negedge rst_ni) begin

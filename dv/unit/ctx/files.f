@@ -1,0 +1,4 @@
+rtl/bdl_pkg.sv
+rtl/bdl_ctx.sv
+dv/unit/ctx/bdl_engine_model.sv
+dv/unit/ctx/tb_ctx.sv

@@ -1,0 +1,1022 @@
+// ============================================================================
+// tb_ctx.sv : context job controller testbench
+// ============================================================================
+
+module tb_ctx;
+  import bdl_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  localparam int unsigned ClkHalf = 5;
+  localparam int unsigned ResetCycles = 3;
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned DefaultSeed = 1;
+  localparam int unsigned RandomJobs = 60;
+  localparam int unsigned MaxBeats = 32;
+  localparam int unsigned ZeroCycles = 4;
+  localparam int unsigned StateWaitMax = 2000;
+
+  // Context state codes, used to place aborts
+  localparam logic [3:0] StIdle = 4'b0000;
+  localparam logic [3:0] StStart = 4'b0011;
+  localparam logic [3:0] StFetch = 4'b0101;
+  localparam logic [3:0] StAlign = 4'b0110;
+  localparam logic [3:0] StRun = 4'b1001;
+  localparam logic [3:0] StZero = 4'b1010;
+  localparam logic [3:0] StDone = 4'b1100;
+  localparam logic [3:0] StIllegal = 4'b0111;
+
+  typedef enum int unsigned {
+    AT_NONE,
+    AT_START,
+    AT_FETCH,
+    AT_ENTROPY,
+    AT_ALIGN,
+    AT_RUN,
+    AT_ZERO,
+    AT_DONE
+  } abort_at_e;
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  phase_t phase;
+  logic desc_valid;
+  bdl_desc_t desc;
+  logic desc_ready;
+  logic fetch;
+  bdl_opnd_beat_t opnd;
+  logic opnd_done;
+  logic opnd_err;
+  logic abort;
+  logic commit;
+  logic done_valid;
+  bdl_job_done_t done;
+  logic done_ready;
+  fe_t result;
+  logic result_clear;
+  logic [1:0][2:0] key_slot;
+  key_t [1:0] key_data;
+  logic [1:0] key_valid;
+  bdl_claim_req_t claim;
+  claim_e claim_answer;
+  bdl_release_t release_req;
+  logic entropy_valid;
+  logic [31:0] entropy;
+  logic entropy_ready;
+  logic flush;
+  logic kill;
+  bdl_sb_req_t sb;
+  logic eb_busy;
+  logic ram_busy;
+  bdl_mul_req_t mul;
+  bdl_ram_req_t ram_req;
+  logic [11:0] rom_addr;
+  logic fault;
+
+  bdl_ctx #(
+      .Cfg  (BDL_CFG_DEFAULT),
+      .CtxId(1'b0)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .desc_valid_i   (desc_valid),
+      .desc_i         (desc),
+      .desc_ready_o   (desc_ready),
+      .fetch_o        (fetch),
+      .opnd_i         (opnd),
+      .opnd_done_i    (opnd_done),
+      .opnd_err_i     (opnd_err),
+      .abort_i        (abort),
+      .commit_i       (commit),
+      .done_valid_o   (done_valid),
+      .done_o         (done),
+      .done_ready_i   (done_ready),
+      .result_o       (result),
+      .result_clear_i (result_clear),
+      .key_slot_o     (key_slot),
+      .key_data_i     (key_data),
+      .key_valid_i    (key_valid),
+      .claim_o        (claim),
+      .claim_i        (claim_answer),
+      .release_o      (release_req),
+      .entropy_valid_i(entropy_valid),
+      .entropy_i      (entropy),
+      .entropy_ready_o(entropy_ready),
+      .phase_i        (phase),
+      .flush_o        (flush),
+      .kill_o         (kill),
+      .sb_o           (sb),
+      .eb_busy_o      (eb_busy),
+      .ram_busy_o     (ram_busy),
+      .issue_i        (1'b0),
+      .mul_o          (mul),
+      .mul_rsp_i      ('0),
+      .ram_req_o      (ram_req),
+      .ram_rsp_i      ('0),
+      .rom_addr_o     (rom_addr),
+      .rom_word_i     ('0),
+      .rom_illegal_i  (1'b0),
+      .fault_o        (fault)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkHalf) clk = ~clk;
+  end
+
+  // --------------------------------------------------------------------------
+  // Error count and frame phase
+  // --------------------------------------------------------------------------
+  int errors;
+  int cycle;
+
+  function automatic void fail(input string what);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, what);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+    end else begin
+      phase <= phase + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Key slot model
+  // --------------------------------------------------------------------------
+  key_t keys[NUM_KEYS];
+  logic [NUM_KEYS-1:0] keys_valid;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      key_data[k]  = keys[key_slot[k]];
+      key_valid[k] = keys_valid[key_slot[k]];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entropy source
+  // --------------------------------------------------------------------------
+  bit entropy_on;
+  bit entropy_taken;
+
+  always @(negedge clk) begin
+    if (!rst_n || !entropy_on) begin
+      entropy_valid <= 1'b0;
+      entropy       <= '0;
+    end else if (!entropy_valid || entropy_taken) begin
+      entropy_valid <= entropy_on && ($urandom_range(0, 3) != 0);
+      entropy       <= $urandom;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Monitors
+  // --------------------------------------------------------------------------
+  int n_fetch;
+  int n_claim;
+  bdl_claim_req_t last_claim;
+  int n_release;
+  bit last_built_ok;
+  int n_start;
+  int last_start_cycle;
+  phase_t last_start_phase;
+  int n_opnd_done;
+  int last_opnd_done_cycle;
+  phase_t last_opnd_done_phase;
+  int n_entropy;
+  logic [31:0] last_entropy_word;
+  int last_entropy_cycle;
+  phase_t last_entropy_phase;
+  int n_fault;
+  int n_kill;
+  int n_flush;
+  int n_done;
+  bdl_job_done_t last_done;
+  fe_t last_done_result;
+  bit tb_claimed;
+  bit done_seen;
+  logic [3:0] ready_phases_seen;
+
+  always @(posedge clk) begin
+    entropy_taken = entropy_valid && entropy_ready;
+    if (rst_n) begin
+      if (fetch) n_fetch++;
+      if (claim.valid) begin
+        n_claim++;
+        last_claim = claim;
+        if (claim_answer == CLAIM_OK) tb_claimed = 1'b1;
+      end
+      if (release_req.valid) begin
+        n_release++;
+        last_built_ok = release_req.built_ok;
+        if (!tb_claimed) fail("release without a claim");
+        tb_claimed = 1'b0;
+      end
+      if (dut.u_engine.start_i) begin
+        n_start++;
+        last_start_cycle = cycle;
+        last_start_phase = phase;
+      end
+      if (opnd_done) begin
+        n_opnd_done++;
+        last_opnd_done_cycle = cycle;
+        last_opnd_done_phase = phase;
+      end
+      if (entropy_taken) begin
+        n_entropy++;
+        last_entropy_word  = entropy;
+        last_entropy_cycle = cycle;
+        last_entropy_phase = phase;
+      end
+      if (fault) n_fault++;
+      if (kill) n_kill++;
+      if (flush) n_flush++;
+      if (done_valid && !done_seen) begin
+        if (tb_claimed) fail("done offered before the claims were released");
+        if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
+            || dut.u_engine.z_i != '0)
+          fail("operands not zeroized when done is offered");
+        if (!done.has_result && result != '0) fail("result buffer holds data without a result");
+      end
+      done_seen = done_valid;
+      if (done_valid && done_ready) begin
+        n_done++;
+        last_done        = done;
+        last_done_result = result;
+        done_seen        = 1'b0;
+      end
+      // Ports stay quiet while the context has no job
+      if (dut.state_q == StIdle && (fetch || claim.valid || entropy_ready || done_valid))
+        fail("activity while idle");
+    end else begin
+      tb_claimed = 1'b0;
+      done_seen  = 1'b0;
+    end
+    cycle <= cycle + 1;
+  end
+
+  // Nothing is offered or taken while the context is in reset
+  bit reset_held;
+
+  always @(negedge clk) begin
+    if (!rst_n && reset_held) begin
+      if (desc_ready || fetch || done_valid || claim.valid || release_req.valid || entropy_ready
+          || flush || kill || fault || result != '0)
+        fail("port active in reset");
+      if (dut.u_engine.opl_i != '0 || dut.u_engine.pt_i != '0 || dut.u_engine.z_i != '0
+          || dut.u_engine.oph_i != '0)
+        fail("operands not cleared in reset");
+    end
+    reset_held = !rst_n;
+  end
+
+  // --------------------------------------------------------------------------
+  // Job stimulus
+  // --------------------------------------------------------------------------
+  bdl_desc_t job_desc;
+  word_t job_beats[MaxBeats];
+  int job_err_after;
+  int job_gap_max;
+  int job_done_delay;
+  int job_clear_delay;
+  abort_at_e job_abort_at;
+  int job_abort_delay;
+  bit job_release_reset;
+  bit job_over;
+  bit abort_sent;
+  logic [3:0] abort_state;
+  int job_fetch_base;
+
+  function automatic bit mode_has_point(input mode_e mode);
+    return mode inside {MODE_VARMUL, MODE_BUILD, MODE_VALIDATE};
+  endfunction
+
+  function automatic bit mode_has_result(input mode_e mode);
+    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_REDUCE};
+  endfunction
+
+  function automatic bit mode_claims(input mode_e mode);
+    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD};
+  endfunction
+
+  function automatic logic [MAX_SLOTS-1:0] expected_mask(input bdl_desc_t d);
+    logic [MAX_SLOTS-1:0] mask;
+    int count;
+    mask  = '0;
+    count = (d.mode == MODE_COMMITN) ? int'(d.num_bases) : 2;
+    if (d.mode == MODE_BUILD) return '0;
+    for (int b = 0; b < count; b++) mask[d.slots[b]] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bit key_bad(input bdl_desc_t d);
+    for (int k = 0; k < 2; k++) begin
+      if (d.key_sel[k].en && !keys_valid[d.key_sel[k].slot]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Operand buffer as the engine should see it
+  task automatic expected_operands(output fe_t [7:0] opl, output fe_t [7:0] oph, output fe_t pt);
+    int nbeats;
+    opl    = '0;
+    oph    = '0;
+    pt     = '0;
+    nbeats = int'(opnd_beats(job_desc.mode, job_desc.num_bases));
+    for (int b = 0; b < nbeats; b++) begin
+      if (mode_has_point(job_desc.mode)) begin
+        if (b < 4) pt[b*64+:64] = job_beats[b];
+        else opl[0][(b-4)*64+:64] = job_beats[b];
+      end else begin
+        opl[b/4][(b%4)*64+:64] = job_beats[b];
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (job_desc.key_sel[k].en) begin
+        opl[job_desc.key_sel[k].scalar] = keys[job_desc.key_sel[k].slot][255:0];
+        oph[job_desc.key_sel[k].scalar] = keys[job_desc.key_sel[k].slot][511:256];
+      end
+    end
+  endtask
+
+  function automatic fe_t model_result(input fe_t [7:0] opl, input fe_t [7:0] oph, input fe_t pt,
+                                       input fe_t z);
+    fe_t sum;
+    sum = pt + z;
+    for (int s = 0; s < 8; s++) begin
+      sum = sum + (opl[s] ^ {opl[s][127:0], opl[s][255:128]}) + oph[s];
+    end
+    return sum;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Drivers
+  // --------------------------------------------------------------------------
+  task automatic drive_desc();
+    @(negedge clk);
+    desc_valid = 1'b1;
+    desc       = job_desc;
+    if (job_release_reset) rst_n = 1'b1;
+    #1;
+    while (!desc_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    desc_valid = 1'b0;
+    desc       = '0;
+  endtask
+
+  task automatic drive_operands();
+    int nbeats;
+    nbeats = int'(opnd_beats(job_desc.mode, job_desc.num_bases));
+    while (!job_over && n_fetch == job_fetch_base) @(negedge clk);
+    if (job_over) return;
+    @(negedge clk);
+    for (int b = 0; b < nbeats; b++) begin
+      if (job_err_after == b || job_over || abort_sent) break;
+      repeat ($urandom_range(0, job_gap_max)) @(negedge clk);
+      if (abort_sent) break;
+      opnd.valid = 1'b1;
+      opnd.idx   = 6'(b);
+      opnd.data  = job_beats[b];
+      @(negedge clk);
+      opnd = '0;
+    end
+    if (abort_sent || job_over) return;
+    repeat ($urandom_range(0, job_gap_max)) @(negedge clk);
+    opnd_done = 1'b1;
+    opnd_err  = (job_err_after >= 0);
+    @(negedge clk);
+    opnd_done = 1'b0;
+    opnd_err  = 1'b0;
+  endtask
+
+  task automatic take_done();
+    bit has_result;
+    @(negedge clk);
+    while (!done_valid) @(negedge clk);
+    repeat (job_done_delay) @(negedge clk);
+    has_result = done.has_result;
+    done_ready = 1'b1;
+    @(negedge clk);
+    done_ready = 1'b0;
+    job_over   = 1'b1;
+    if (has_result) begin
+      repeat (job_clear_delay) @(negedge clk);
+      result_clear = 1'b1;
+      @(negedge clk);
+      result_clear = 1'b0;
+    end
+    @(negedge clk);
+    if (result != '0) fail("result buffer not cleared");
+  endtask
+
+  task automatic inject_abort();
+    logic [3:0] target;
+    int waited;
+    if (job_abort_at == AT_NONE) return;
+    unique case (job_abort_at)
+      AT_START: target = StStart;
+      AT_FETCH, AT_ENTROPY: target = StFetch;
+      AT_ALIGN: target = StAlign;
+      AT_RUN: target = StRun;
+      AT_ZERO: target = StZero;
+      default: target = StDone;
+    endcase
+    @(negedge clk);
+    waited = 0;
+    while (!job_over && waited < StateWaitMax &&
+           !(dut.state_q == target
+             && (job_abort_at != AT_ENTROPY || (dut.opnd_in_q && !dut.entropy_in_q)))) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (job_over || waited >= StateWaitMax) begin
+      fail($sformatf("abort point %s not reached", job_abort_at.name()));
+      return;
+    end
+    repeat (job_abort_delay) @(negedge clk);
+    abort       = 1'b1;
+    abort_sent  = 1'b1;
+    abort_state = dut.state_q;
+    @(negedge clk);
+    abort  = 1'b0;
+    waited = 1;
+    while (waited <= int'(ZEROIZE_MAX) && !(done_valid && done.code == ST_ABORTED)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited > int'(ZEROIZE_MAX)) begin
+      fail($sformatf("abort in state %b not ended within %0d cycles", abort_state, ZEROIZE_MAX));
+    end else if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
+                 || dut.u_engine.z_i != '0 || result != '0 || done.has_result) begin
+      fail("aborted job not zeroized");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One job, driven and checked
+  // --------------------------------------------------------------------------
+  int jobs_run;
+
+  task automatic run_job();
+    fe_t [7:0] exp_opl;
+    fe_t [7:0] exp_oph;
+    fe_t exp_pt;
+    fe_t exp_z;
+    status_e exp_code;
+    bit exp_claim;
+    bit exp_fetch;
+    bit exp_start;
+    bit exp_engine_done;
+    bit exp_result;
+    bit exp_built_ok;
+    int exp_faults;
+    int base_claim;
+    int base_release;
+    int base_start;
+    int base_fault;
+    int base_kill;
+    int base_done;
+    int base_entropy;
+    int base_clears;
+    int base_aborts;
+    int ready_cycle;
+    phase_t ready_phase;
+    int exp_start_cycle;
+    int latency;
+    int fault_at;
+    bit invalid;
+    bit build_ok;
+
+    latency        = int'(dut.u_engine.latency);
+    fault_at       = int'(dut.u_engine.fault_at);
+    invalid        = dut.u_engine.invalid;
+    build_ok       = dut.u_engine.build_ok;
+
+    job_over       = 1'b0;
+    abort_sent     = 1'b0;
+    job_fetch_base = n_fetch;
+    base_claim     = n_claim;
+    base_release   = n_release;
+    base_start     = n_start;
+    base_fault     = n_fault;
+    base_kill      = n_kill;
+    base_done      = n_done;
+    base_entropy   = n_entropy;
+    base_clears    = dut.u_engine.clears;
+    base_aborts    = dut.u_engine.aborts;
+
+    fork
+      drive_desc();
+      drive_operands();
+      take_done();
+      inject_abort();
+    join
+    jobs_run++;
+
+    // Expected outcome
+    exp_claim = mode_claims(job_desc.mode) && !key_bad(job_desc) && job_abort_at != AT_START;
+    exp_fetch = !key_bad(job_desc) && job_abort_at != AT_START &&
+        (!mode_claims(job_desc.mode) || claim_answer == CLAIM_OK);
+    exp_start = exp_fetch && job_err_after < 0
+        && !(job_abort_at inside {AT_FETCH, AT_ENTROPY, AT_ALIGN});
+    exp_engine_done = exp_start && (fault_at == 0 || fault_at >= latency) && job_abort_at != AT_RUN;
+    exp_faults = 0;
+    if (job_abort_at == AT_START) exp_code = ST_ABORTED;
+    else if (key_bad(job_desc)) exp_code = ST_KEY;
+    else if (mode_claims(job_desc.mode) && claim_answer == CLAIM_SLOT) exp_code = ST_SLOT;
+    else if (mode_claims(job_desc.mode) && claim_answer != CLAIM_OK) exp_code = ST_BUSY;
+    else if (job_abort_at != AT_NONE) exp_code = ST_ABORTED;
+    else if (job_err_after >= 0) exp_code = ST_BUS_ERR;
+    else if (fault_at != 0 && fault_at <= latency) exp_code = ST_FAULT;
+    else if (job_desc.mode == MODE_BUILD && !invalid && !build_ok) exp_code = ST_FAULT;
+    else if (invalid) exp_code = ST_INVALID;
+    else exp_code = ST_OK;
+    if (exp_start && fault_at != 0 && fault_at <= latency && job_abort_at != AT_RUN) exp_faults = 1;
+    if (exp_engine_done && job_desc.mode == MODE_BUILD && !invalid && !build_ok) exp_faults = 1;
+    exp_result = (exp_code == ST_OK) && mode_has_result(job_desc.mode);
+    // The claims are released before done is offered, so an abort while done
+    // waits leaves a finished build in place.
+    exp_built_ok = job_desc.mode == MODE_BUILD && exp_engine_done && !invalid && build_ok
+        && (fault_at == 0 || fault_at > latency) && job_abort_at inside {AT_NONE, AT_DONE};
+
+    // Status
+    if (n_done != base_done + 1) fail($sformatf("%0d done handshakes", n_done - base_done));
+    if (last_done.code != exp_code)
+      fail($sformatf(
+           "%s job ended with %s, expected %s (abort %s)",
+           job_desc.mode.name(),
+           last_done.code.name(),
+           exp_code.name(),
+           job_abort_at.name()
+           ));
+    if (last_done.has_result != exp_result) fail("has_result wrong");
+    if (last_done.cycles != (exp_engine_done ? 32'(latency) : 32'd0))
+      fail($sformatf("cycles %0d, expected %0d", last_done.cycles, exp_engine_done ? latency : 0));
+
+    // Claim and release
+    if (n_claim != base_claim + int'(exp_claim))
+      fail($sformatf("%0d claims, expected %0d", n_claim - base_claim, exp_claim));
+    if (exp_claim) begin
+      if (last_claim.build != (job_desc.mode == MODE_BUILD)) fail("claim build bit wrong");
+      if (last_claim.curve != job_desc.curve) fail("claim curve wrong");
+      if (job_desc.mode == MODE_BUILD && last_claim.build_slot != job_desc.build_slot)
+        fail("claim build slot wrong");
+      if (job_desc.mode != MODE_BUILD && last_claim.use_mask != expected_mask(job_desc))
+        fail($sformatf("claim mask %b, expected %b", last_claim.use_mask, expected_mask(job_desc)));
+    end
+    if (n_release != base_release + int'(exp_claim && claim_answer == CLAIM_OK))
+      fail("release count wrong");
+    if (exp_claim && claim_answer == CLAIM_OK && last_built_ok != exp_built_ok)
+      fail($sformatf(
+           "%s job released with built_ok %b (abort %s)",
+           job_desc.mode.name(),
+           last_built_ok,
+           job_abort_at.name()
+           ));
+
+    // Fetch, entropy and frame-aligned start
+    if (n_fetch != job_fetch_base + int'(exp_fetch)) fail("fetch count wrong");
+    if (n_start != base_start + int'(exp_start)) fail("engine start count wrong");
+    if (!exp_fetch && n_entropy != base_entropy) fail("entropy taken without a fetch");
+    if (exp_start) begin
+      if (n_entropy != base_entropy + 1) fail("entropy words taken");
+      if (last_opnd_done_cycle >= last_entropy_cycle) begin
+        ready_cycle = last_opnd_done_cycle;
+        ready_phase = last_opnd_done_phase;
+      end else begin
+        ready_cycle = last_entropy_cycle;
+        ready_phase = last_entropy_phase;
+      end
+      ready_phases_seen[2'(ready_phase+2'd2)] = 1'b1;
+      exp_start_cycle = ready_cycle + 2 + int'(2'(2'd2 - ready_phase));
+      if (last_start_phase != 2'd0) fail("engine started outside phase 0");
+      if (last_start_cycle != exp_start_cycle)
+        fail($sformatf("start in cycle %0d, expected %0d", last_start_cycle, exp_start_cycle));
+      expected_operands(exp_opl, exp_oph, exp_pt);
+      exp_z = FE_W'(last_entropy_word | 32'd1);
+      if (dut.u_engine.snap_opl != exp_opl)
+        fail($sformatf("%s scalars wrong", job_desc.mode.name()));
+      if (dut.u_engine.snap_oph != exp_oph) fail("key high words wrong");
+      if (dut.u_engine.snap_pt != exp_pt) fail("point wrong");
+      if (dut.u_engine.snap_z != exp_z) fail("entropy word wrong");
+      if (exp_result && last_done_result != model_result(exp_opl, exp_oph, exp_pt, exp_z))
+        fail("result wrong");
+    end
+    if (!exp_result && last_done_result != '0) fail("result buffer not empty at handshake");
+
+    // Faults and zeroization
+    if (n_fault != base_fault + exp_faults)
+      fail($sformatf("%0d fault pulses, expected %0d", n_fault - base_fault, exp_faults));
+    if (dut.u_engine.clears != base_clears + 1) fail("engine not cleared once");
+    if (dut.u_engine.aborts != base_aborts + int'(exp_start && job_abort_at == AT_RUN))
+      fail("engine abort count wrong");
+    if (n_kill != base_kill + int'(ZeroCycles)) fail("multiplier kill length wrong");
+    if (n_flush != n_kill) fail("flush and kill differ");
+    if (dut.u_engine.param_changes != 0) fail("job parameters changed while busy");
+    if (dut.u_engine.bad_starts != 0) fail("bad engine start");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Job set-up
+  // --------------------------------------------------------------------------
+  task automatic default_knobs();
+    job_err_after          = -1;
+    job_gap_max            = 3;
+    job_done_delay         = $urandom_range(0, 4);
+    job_clear_delay        = $urandom_range(0, 6);
+    job_abort_at           = AT_NONE;
+    job_abort_delay        = 0;
+    job_release_reset      = 1'b0;
+    claim_answer           = CLAIM_OK;
+    entropy_on             = 1'b1;
+    dut.u_engine.latency   = $urandom_range(12, 60);
+    dut.u_engine.result_at = $urandom_range(2, dut.u_engine.latency - 1);
+    dut.u_engine.fault_at  = 0;
+    dut.u_engine.invalid   = 1'b0;
+    dut.u_engine.build_ok  = 1'b1;
+  endtask
+
+  task automatic random_job(input mode_e mode);
+    int scalars;
+    job_desc            = '0;
+    job_desc.mode       = mode;
+    job_desc.curve      = curve_e'($urandom_range(0, 1));
+    job_desc.num_bases  = (mode == MODE_COMMITN) ? 4'($urandom_range(1, 8)) : 4'd2;
+    job_desc.build_slot = 3'($urandom);
+    job_desc.tag        = 16'($urandom);
+    for (int b = 0; b < MAX_BASES; b++) job_desc.slots[b] = 3'($urandom);
+    scalars = (mode == MODE_COMMITN) ? int'(job_desc.num_bases)
+            : (mode == MODE_VARMUL) ? 1 : (mode inside {MODE_COMMIT2, MODE_REDUCE}) ? 2 : 0;
+    for (int k = 0; k < 2; k++) begin
+      if (scalars > 0 && $urandom_range(0, 3) == 0) begin
+        job_desc.key_sel[k].en     = 1'b1;
+        job_desc.key_sel[k].slot   = 3'($urandom);
+        job_desc.key_sel[k].scalar = 3'($urandom_range(0, scalars - 1));
+      end
+    end
+    for (int b = 0; b < MaxBeats; b++) job_beats[b] = {$urandom, $urandom};
+    default_knobs();
+  endtask
+
+  task automatic load_keys();
+    for (int s = 0; s < NUM_KEYS; s++) begin
+      for (int w = 0; w < KEY_W / 32; w++) keys[s][w*32+:32] = $urandom;
+    end
+    keys_valid = '1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic test_modes();
+    mode_e modes[6] = '{
+        MODE_COMMIT2,
+        MODE_COMMITN,
+        MODE_VARMUL,
+        MODE_BUILD,
+        MODE_REDUCE,
+        MODE_VALIDATE
+    };
+    foreach (modes[m]) begin
+      random_job(modes[m]);
+      job_desc.key_sel = '0;
+      run_job();
+    end
+    for (int j = 0; j < int'(RandomJobs); j++) begin
+      random_job(modes[$urandom_range(0, 5)]);
+      run_job();
+    end
+  endtask
+
+  task automatic test_key_status();
+    load_keys();
+    random_job(MODE_COMMIT2);
+    keys_valid[5] = 1'b0;
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd5, scalar: 3'd1};
+    run_job();
+    random_job(MODE_VARMUL);
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd2, scalar: 3'd0};
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd5, scalar: 3'd0};
+    run_job();
+    // A disabled select on a cleared slot is not checked
+    random_job(MODE_REDUCE);
+    job_desc.key_sel[0] = '{en: 1'b0, slot: 3'd5, scalar: 3'd0};
+    job_desc.key_sel[1] = '0;
+    run_job();
+    load_keys();
+  endtask
+
+  task automatic test_slot_status();
+    random_job(MODE_COMMIT2);
+    job_desc.key_sel = '0;
+    claim_answer = CLAIM_SLOT;
+    run_job();
+    random_job(MODE_COMMITN);
+    job_desc.num_bases = 4'd8;
+    claim_answer = CLAIM_SLOT;
+    run_job();
+    random_job(MODE_BUILD);
+    claim_answer = CLAIM_BUSY;
+    run_job();
+    // Modes without slots ignore the claim answer
+    random_job(MODE_VALIDATE);
+    claim_answer = CLAIM_BUSY;
+    run_job();
+  endtask
+
+  task automatic test_key_override();
+    random_job(MODE_COMMIT2);
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd3, scalar: 3'd1};
+    run_job();
+    random_job(MODE_COMMIT2);
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd0, scalar: 3'd0};
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd7, scalar: 3'd1};
+    run_job();
+    random_job(MODE_COMMITN);
+    job_desc.num_bases  = 4'd8;
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd1, scalar: 3'd6};
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd2, scalar: 3'd6};
+    run_job();
+    random_job(MODE_VARMUL);
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd4, scalar: 3'd0};
+    run_job();
+  endtask
+
+  task automatic test_bus_error();
+    random_job(MODE_COMMITN);
+    job_desc.num_bases = 4'd4;
+    job_err_after = 0;
+    run_job();
+    random_job(MODE_BUILD);
+    job_err_after = 3;
+    run_job();
+    random_job(MODE_COMMIT2);
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd6, scalar: 3'd0};
+    job_err_after = 7;
+    run_job();
+  endtask
+
+  task automatic test_alignment();
+    for (int j = 0; j < 16; j++) begin
+      random_job(MODE_REDUCE);
+      job_gap_max = j % 5;
+      run_job();
+    end
+    if (ready_phases_seen != '1)
+      fail($sformatf("operands ready in phases %b only", ready_phases_seen));
+  endtask
+
+  task automatic test_engine_end();
+    // Fault inside the routine
+    random_job(MODE_VARMUL);
+    dut.u_engine.fault_at = dut.u_engine.latency / 2;
+    run_job();
+    // Fault with done
+    random_job(MODE_COMMIT2);
+    dut.u_engine.fault_at = dut.u_engine.latency;
+    run_job();
+    // Build that fails its entry checks
+    random_job(MODE_BUILD);
+    dut.u_engine.build_ok = 1'b0;
+    run_job();
+    // Invalid points
+    random_job(MODE_VARMUL);
+    dut.u_engine.invalid = 1'b1;
+    run_job();
+    random_job(MODE_BUILD);
+    dut.u_engine.invalid  = 1'b1;
+    dut.u_engine.build_ok = 1'b0;
+    run_job();
+    random_job(MODE_VALIDATE);
+    dut.u_engine.invalid = 1'b1;
+    run_job();
+    // Fault pulse with no job
+    repeat (3) @(negedge clk);
+    begin
+      int base;
+      base = n_fault;
+      dut.u_engine.fault_now = 1'b1;
+      @(negedge clk);
+      dut.u_engine.fault_now = 1'b0;
+      repeat (4) @(negedge clk);
+      if (n_fault != base + 1) fail("idle engine fault not forwarded");
+      if (done_valid || dut.state_q != StIdle) fail("idle engine fault started a job end");
+    end
+  endtask
+
+  task automatic test_abort();
+    abort_at_e points[7] = '{AT_START, AT_FETCH, AT_ENTROPY, AT_ALIGN, AT_RUN, AT_ZERO, AT_DONE};
+    mode_e modes[3] = '{MODE_BUILD, MODE_COMMIT2, MODE_VARMUL};
+    foreach (points[p]) begin
+      foreach (modes[m]) begin
+        random_job(modes[m]);
+        if (modes[m] == MODE_COMMIT2)
+          job_desc.key_sel[0] = '{en: 1'b1, slot: 3'($urandom), scalar: 3'd1};
+        job_abort_at = points[p];
+        unique case (points[p])
+          AT_FETCH: job_abort_delay = $urandom_range(0, 3);
+          AT_RUN:   job_abort_delay = $urandom_range(0, dut.u_engine.latency - 2);
+          AT_ZERO:  job_abort_delay = $urandom_range(0, ZeroCycles - 1);
+          AT_DONE: begin
+            job_abort_delay = $urandom_range(0, 3);
+            job_done_delay  = job_abort_delay + 2;
+          end
+          default:  job_abort_delay = 0;
+        endcase
+        if (points[p] == AT_ENTROPY) entropy_on = 1'b0;
+        run_job();
+        entropy_on = 1'b1;
+      end
+    end
+    test_abort_idle();
+  endtask
+
+  // Abort after the done handshake, while the ring still writes the result
+  task automatic test_abort_idle();
+    int base_done;
+    random_job(MODE_VARMUL);
+    job_desc.key_sel = '0;
+    base_done = n_done;
+    job_over = 1'b0;
+    abort_sent = 1'b0;
+    job_fetch_base = n_fetch;
+    fork
+      drive_desc();
+      drive_operands();
+    join_none
+    @(negedge clk);
+    while (!done_valid) @(negedge clk);
+    done_ready = 1'b1;
+    @(negedge clk);
+    done_ready = 1'b0;
+    job_over   = 1'b1;
+    wait fork;
+    if (last_done.code != ST_OK || !last_done.has_result) fail("result job did not end OK");
+    if (result == '0) fail("result buffer empty before the write");
+    repeat (2) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    if (result != '0) fail("abort in idle left the result buffer");
+    repeat (10) @(negedge clk);
+    if (n_done != base_done + 1 || done_valid) fail("abort in idle produced a done");
+    if (!desc_ready) fail("context not idle after an idle abort");
+  endtask
+
+  task automatic test_illegal_state();
+    int base_fault;
+    int base_release;
+    // In the middle of a build
+    random_job(MODE_BUILD);
+    dut.u_engine.latency = 50;
+    base_fault = n_fault;
+    base_release = n_release;
+    job_over = 1'b0;
+    abort_sent = 1'b0;
+    job_fetch_base = n_fetch;
+    fork
+      drive_desc();
+      drive_operands();
+    join_none
+    @(negedge clk);
+    while (dut.state_q != StRun) @(negedge clk);
+    repeat (5) @(negedge clk);
+    force dut.state_q = StIllegal;
+    @(posedge clk);
+    #1;
+    release dut.state_q;
+    @(negedge clk);
+    while (!done_valid) @(negedge clk);
+    if (done.code != ST_FAULT || done.has_result) fail("illegal state did not end with a fault");
+    if (n_release != base_release + 1 || last_built_ok) fail("illegal state left the build claim");
+    done_ready = 1'b1;
+    @(negedge clk);
+    done_ready = 1'b0;
+    job_over   = 1'b1;
+    wait fork;
+    if (n_fault == base_fault) fail("illegal state raised no fault");
+    // With no job
+    repeat (4) @(negedge clk);
+    base_fault = n_fault;
+    force dut.state_q = StIllegal;
+    @(posedge clk);
+    #1;
+    release dut.state_q;
+    repeat (ZeroCycles + 4) @(negedge clk);
+    if (n_fault == base_fault) fail("idle illegal state raised no fault");
+    if (done_valid || dut.state_q != StIdle) fail("idle illegal state did not return to idle");
+  endtask
+
+  task automatic test_reset();
+    // Reset in the middle of a job, then a descriptor waiting as reset ends
+    abort_at_e points[2] = '{AT_FETCH, AT_RUN};
+    foreach (points[p]) begin
+      random_job(MODE_COMMIT2);
+      job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd2, scalar: 3'd0};
+      dut.u_engine.latency = 80;
+      job_over = 1'b0;
+      abort_sent = 1'b0;
+      job_fetch_base = n_fetch;
+      fork
+        begin
+          fork
+            drive_desc();
+            drive_operands();
+          join
+        end
+        begin
+          @(negedge clk);
+          while (dut.state_q != (points[p] == AT_FETCH ? StFetch : StRun)) @(negedge clk);
+          repeat (2) @(negedge clk);
+        end
+      join_any
+      disable fork;
+      rst_n        = 1'b0;
+      desc_valid   = 1'b0;
+      desc         = '0;
+      opnd         = '0;
+      opnd_done    = 1'b0;
+      opnd_err     = 1'b0;
+      done_ready   = 1'b0;
+      result_clear = 1'b0;
+      abort        = 1'b0;
+      repeat (ResetCycles) @(negedge clk);
+      if (dut.u_engine.running) fail("engine still running in reset");
+      // Descriptor offered in the first cycle after reset
+      random_job(MODE_COMMIT2);
+      job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd1, scalar: 3'd1};
+      job_release_reset   = 1'b1;
+      run_job();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main sequence and watchdog
+  // --------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = DefaultSeed;
+    void'($urandom(seed));
+    errors            = 0;
+    cycle             = 0;
+    jobs_run          = 0;
+    ready_phases_seen = '0;
+    rst_n             = 1'b0;
+    desc_valid        = 1'b0;
+    desc              = '0;
+    opnd              = '0;
+    opnd_done         = 1'b0;
+    opnd_err          = 1'b0;
+    abort             = 1'b0;
+    done_ready        = 1'b0;
+    result_clear      = 1'b0;
+    entropy_on        = 1'b1;
+    claim_answer      = CLAIM_OK;
+    load_keys();
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_modes();
+    test_key_status();
+    test_slot_status();
+    test_key_override();
+    test_bus_error();
+    test_alignment();
+    test_engine_end();
+    test_abort();
+    test_illegal_state();
+    test_reset();
+
+    repeat (10) @(negedge clk);
+    $display("%0d jobs run", jobs_run);
+    if (errors == 0) begin
+      $display("PASS tb_ctx");
+      $finish;
+    end else begin
+      $display("FAIL tb_ctx: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL tb_ctx: watchdog after %0d cycles", WatchdogCycles);
+    $fatal(1);
+  end
+
+  // The ring raises commit when it offers the status write, after the done handshake
+  always @(posedge clk) begin
+    commit <= rst_n && done_valid && done_ready;
+  end
+
+endmodule

@@ -1,0 +1,705 @@
+// ============================================================================
+// bdl_ctx.sv : job controller of one context
+// ============================================================================
+
+module bdl_ctx
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
+    parameter logic CtxId = 1'b0,
+    localparam int unsigned RomAddrW = 12
+) (
+    input  logic                               clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+    input  logic                               rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Descriptor and operands
+    input  logic                               desc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // tag and addresses stay in the ring
+    input  bdl_desc_t                          desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                               desc_ready_o,
+    output logic                               fetch_o,
+    input  bdl_opnd_beat_t                     opnd_i,
+    input  logic                               opnd_done_i,
+    input  logic                               opnd_err_i,
+    input  logic                               abort_i,
+    input  logic                               commit_i,
+    // Job end
+    output logic                               done_valid_o,
+    output bdl_job_done_t                      done_o,
+    input  logic                               done_ready_i,
+    output fe_t                                result_o,
+    input  logic                               result_clear_i,
+    // Key slot read ports
+    output logic           [         1:0][2:0] key_slot_o,
+    input  key_t           [         1:0]      key_data_i,
+    input  logic           [         1:0]      key_valid_i,
+    // Slot claims
+    output bdl_claim_req_t                     claim_o,
+    input  claim_e                             claim_i,
+    output bdl_release_t                       release_o,
+    // Entropy
+    input  logic                               entropy_valid_i,
+    input  logic           [        31:0]      entropy_i,
+    output logic                               entropy_ready_o,
+    // Frame, scheduler and multipliers
+    input  phase_t                             phase_i,
+    output logic                               flush_o,
+    output logic                               kill_o,
+    output bdl_sb_req_t                        sb_o,
+    output logic                               eb_busy_o,
+    output logic                               ram_busy_o,
+    input  logic                               issue_i,
+    output bdl_mul_req_t                       mul_o,
+    input  bdl_mul_rsp_t                       mul_rsp_i,
+    // Table RAM
+    output bdl_ram_req_t                       ram_req_o,
+    input  bdl_ram_rsp_t                       ram_rsp_i,
+    // Microcode ROM
+    output logic           [RomAddrW-1:0]      rom_addr_o,
+    input  uop_t                               rom_word_i,
+    input  logic                               rom_illegal_i,
+    // Alarm
+    output logic                               fault_o
+);
+
+  // --------------------------------------------------------------------------
+  // Types and constants
+  // --------------------------------------------------------------------------
+  localparam int unsigned EntropyW = 32;
+  localparam int unsigned BeatW = WORD_W;
+  localparam int unsigned FeBeats = FE_W / BeatW;
+  localparam int unsigned KeySelects = 2;
+  localparam int unsigned ZeroCycles = 4;
+  localparam int unsigned ZeroCountW = $clog2(ZeroCycles);
+  localparam int unsigned StateW = 4;
+
+  // Even-weight codes, so any single flipped bit lands on an illegal state
+  typedef enum logic [StateW-1:0] {
+    CTX_IDLE  = 4'b0000,
+    CTX_START = 4'b0011,
+    CTX_FETCH = 4'b0101,
+    CTX_ALIGN = 4'b0110,
+    CTX_RUN   = 4'b1001,
+    CTX_ZERO  = 4'b1010,
+    CTX_DONE  = 4'b1100
+  } ctx_state_e;
+
+  typedef struct packed {
+    mode_e                     mode;
+    curve_e                    curve;
+    logic [3:0]                num_bases;
+    logic [2:0]                build_slot;
+    logic [MAX_BASES-1:0][2:0] slots;
+    key_sel_t [KeySelects-1:0] key_sel;
+  } job_t;
+
+  typedef logic [ZeroCountW-1:0] zero_count_t;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  // The state flop is a plain vector so that any code, legal or not, can be
+  // held and then detected by the decode below.
+  logic [StateW-1:0] state_q;
+  ctx_state_e state_d;
+  job_t job_q;
+  logic live_q;
+  logic job_active_q, job_active_d;
+  logic claimed_q, claimed_d;
+  logic opnd_in_q, opnd_in_d;
+  logic entropy_in_q;
+  logic fetch_q;
+  logic fault_q;
+  logic built_ok_q, built_ok_d;
+  zero_count_t zero_count_q;
+  status_e code_q, code_d;
+  logic [31:0] cycles_q, cycles_d;
+  logic has_result_q, has_result_d;
+
+  // Secret registers
+  fe_t [MAX_BASES-1:0] opl_q;
+  fe_t pt_q;
+  fe_t [KeySelects-1:0] key_hi_q;
+  logic [EntropyW-1:0] z_q;
+  fe_t result_q;
+
+  // --------------------------------------------------------------------------
+  // Engine
+  // --------------------------------------------------------------------------
+  logic eng_start;
+  logic eng_clear;
+  logic eng_abort;
+  logic eng_busy;
+  logic eng_done;
+  logic eng_invalid;
+  logic eng_fault;
+  fe_t eng_result;
+  logic eng_result_we;
+  logic eng_build_ok;
+  logic [31:0] eng_cycles;
+  fe_t [MAX_BASES-1:0] oph;
+  fe_t z_wide;
+
+  bdl_engine #(
+      .Cfg  (Cfg),
+      .CtxId(CtxId)
+  ) u_engine (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (eng_start),
+      .mode_i       (job_q.mode),
+      .curve_i      (job_q.curve),
+      .num_bases_i  (job_q.num_bases),
+      .slots_i      (job_q.slots),
+      .build_slot_i (job_q.build_slot),
+      .opl_i        (opl_q),
+      .oph_i        (oph),
+      .pt_i         (pt_q),
+      .z_i          (z_wide),
+      .clear_i      (eng_clear),
+      .abort_i      (eng_abort),
+      .busy_o       (eng_busy),
+      .done_o       (eng_done),
+      .invalid_o    (eng_invalid),
+      .fault_o      (eng_fault),
+      .result_o     (eng_result),
+      .result_we_o  (eng_result_we),
+      .build_ok_o   (eng_build_ok),
+      .sb_o         (sb_o),
+      .eb_busy_o    (eb_busy_o),
+      .ram_busy_o   (ram_busy_o),
+      .issue_i      (issue_i),
+      .mul_o        (mul_o),
+      .mul_rsp_i    (mul_rsp_i),
+      .phase_i      (phase_i),
+      .ram_req_o    (ram_req_o),
+      .ram_rsp_i    (ram_rsp_i),
+      .cycles_o     (eng_cycles),
+      .rom_addr_o   (rom_addr_o),
+      .rom_word_i   (rom_word_i),
+      .rom_illegal_i(rom_illegal_i)
+  );
+
+  // --------------------------------------------------------------------------
+  // Mode decode
+  // --------------------------------------------------------------------------
+  logic mode_has_point;
+  logic mode_has_result;
+  logic mode_claims;
+  logic [MAX_SLOTS-1:0] use_mask;
+  logic [5:0] beat_count;
+
+  always_comb begin
+    mode_has_point  = 1'b0;
+    mode_has_result = 1'b0;
+    mode_claims     = 1'b0;
+    use_mask        = '0;
+    unique case (job_q.mode)
+      MODE_COMMIT2: begin
+        mode_has_result          = 1'b1;
+        mode_claims              = 1'b1;
+        use_mask[job_q.slots[0]] = 1'b1;
+        use_mask[job_q.slots[1]] = 1'b1;
+      end
+      MODE_COMMITN: begin
+        mode_has_result = 1'b1;
+        mode_claims     = 1'b1;
+        for (int b = 0; b < MAX_BASES; b++) begin
+          if (4'(b) < job_q.num_bases) begin
+            use_mask[job_q.slots[b]] = 1'b1;
+          end
+        end
+      end
+      MODE_VARMUL: begin
+        mode_has_point  = 1'b1;
+        mode_has_result = 1'b1;
+      end
+      MODE_BUILD: begin
+        mode_has_point = 1'b1;
+        mode_claims    = 1'b1;
+      end
+      MODE_REDUCE: begin
+        mode_has_result = 1'b1;
+      end
+      MODE_VALIDATE: begin
+        mode_has_point = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign beat_count = opnd_beats(job_q.mode, job_q.num_bases);
+
+  // --------------------------------------------------------------------------
+  // Key selects
+  // --------------------------------------------------------------------------
+  logic [MAX_BASES-1:0] keyed;
+  logic key_bad;
+
+  always_comb begin
+    keyed   = '0;
+    key_bad = 1'b0;
+    for (int k = 0; k < KeySelects; k++) begin
+      key_slot_o[k] = job_q.key_sel[k].slot;
+      if (job_q.key_sel[k].en) begin
+        keyed[job_q.key_sel[k].scalar] = 1'b1;
+        key_bad = key_bad | ~key_valid_i[k];
+      end
+    end
+  end
+
+  // Select 1 wins when both selects name the same scalar
+  always_comb begin
+    for (int s = 0; s < MAX_BASES; s++) begin
+      oph[s] = '0;
+      for (int k = 0; k < KeySelects; k++) begin
+        if (job_q.key_sel[k].en && (job_q.key_sel[k].scalar == 3'(s))) begin
+          oph[s] = key_hi_q[k];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Atomic start
+  // --------------------------------------------------------------------------
+  logic in_start;
+  logic start_ok;
+
+  assign in_start = (state_q == CTX_START);
+
+  always_comb begin
+    claim_o            = '0;
+    claim_o.valid      = in_start & mode_claims & ~key_bad & ~abort_i;
+    claim_o.build      = (job_q.mode == MODE_BUILD);
+    claim_o.curve      = job_q.curve;
+    claim_o.use_mask   = (job_q.mode == MODE_BUILD) ? '0 : use_mask;
+    claim_o.build_slot = job_q.build_slot;
+  end
+
+  assign start_ok = in_start & ~abort_i & ~key_bad & (~claim_o.valid | (claim_i == CLAIM_OK));
+
+  // --------------------------------------------------------------------------
+  // Operand beats
+  // --------------------------------------------------------------------------
+  logic beat_take;
+  logic [3:0] beat_group;
+  logic [1:0] beat_word;
+  logic [FeBeats-1:0] pt_we;
+  logic [MAX_BASES-1:0][FeBeats-1:0] opl_we;
+
+  assign beat_take  = (state_q == CTX_FETCH) & opnd_i.valid & (opnd_i.idx < beat_count);
+  assign beat_group = opnd_i.idx[5:2];
+  assign beat_word  = opnd_i.idx[1:0];
+
+  always_comb begin
+    pt_we  = '0;
+    opl_we = '0;
+    if (beat_take) begin
+      if (mode_has_point) begin
+        if (beat_group == 4'd0) begin
+          pt_we[beat_word] = 1'b1;
+        end else if ((beat_group == 4'd1) && !keyed[0]) begin
+          opl_we[0][beat_word] = 1'b1;
+        end
+      end else if (!keyed[beat_group[2:0]]) begin
+        opl_we[beat_group[2:0]][beat_word] = 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Job control
+  // --------------------------------------------------------------------------
+  logic illegal_state;
+  logic opnd_fail;
+  logic run_fault;
+  logic wipe;
+  logic zero_last;
+  logic done_take;
+  logic entropy_take;
+  logic build_bad;
+
+  assign done_take    = (state_q == CTX_DONE) & done_ready_i;
+  assign entropy_take = entropy_valid_i & entropy_ready_o;
+  assign zero_last    = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
+  assign wipe         = (state_q == CTX_ZERO) | illegal_state;
+  assign opnd_fail    = opnd_done_i & opnd_err_i;
+  assign build_bad    = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
+  assign run_fault    = eng_fault | (eng_done & build_bad);
+
+  always_comb begin
+    state_d       = ctx_state_e'(state_q);
+    job_active_d  = job_active_q;
+    claimed_d     = claimed_q;
+    opnd_in_d     = opnd_in_q;
+    built_ok_d    = built_ok_q;
+    code_d        = code_q;
+    cycles_d      = cycles_q;
+    has_result_d  = has_result_q;
+    illegal_state = 1'b0;
+
+    // Plain case so that synthesis keeps the default branch for illegal codes
+    case (state_q)
+      CTX_IDLE: begin
+        if (desc_valid_i && desc_ready_o) begin
+          state_d      = CTX_START;
+          job_active_d = 1'b1;
+          code_d       = ST_NONE;
+          cycles_d     = '0;
+          has_result_d = 1'b0;
+          built_ok_d   = 1'b0;
+          opnd_in_d    = 1'b0;
+        end
+      end
+
+      CTX_START: begin
+        state_d = CTX_ZERO;
+        if (abort_i) begin
+          code_d = ST_ABORTED;
+        end else if (key_bad) begin
+          code_d = ST_KEY;
+        end else if (!start_ok) begin
+          code_d = (claim_i == CLAIM_SLOT) ? ST_SLOT : ST_BUSY;
+        end else begin
+          state_d   = CTX_FETCH;
+          claimed_d = claim_o.valid;
+        end
+      end
+
+      CTX_FETCH: begin
+        if (abort_i) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_ABORTED;
+        end else if (eng_fault) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_FAULT;
+        end else if (opnd_fail) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_BUS_ERR;
+        end else begin
+          if (opnd_done_i) begin
+            opnd_in_d = 1'b1;
+          end
+          if (opnd_in_q && entropy_in_q) begin
+            state_d = CTX_ALIGN;
+          end
+        end
+      end
+
+      CTX_ALIGN: begin
+        if (abort_i) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_ABORTED;
+        end else if (eng_fault) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_FAULT;
+        end else if (phase_i == '0) begin
+          state_d = CTX_RUN;
+        end
+      end
+
+      CTX_RUN: begin
+        if (abort_i) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_ABORTED;
+        end else if (run_fault) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_FAULT;
+        end else if (eng_done) begin
+          state_d      = CTX_ZERO;
+          code_d       = eng_invalid ? ST_INVALID : ST_OK;
+          has_result_d = mode_has_result & ~eng_invalid;
+          built_ok_d   = (job_q.mode == MODE_BUILD) & eng_build_ok & ~eng_invalid;
+        end
+        if (eng_done) begin
+          cycles_d = eng_cycles;
+        end
+      end
+
+      CTX_ZERO: begin
+        if (abort_i) begin
+          code_d = ST_ABORTED;
+        end else if (eng_fault && (code_q != ST_ABORTED)) begin
+          code_d = ST_FAULT;
+        end
+        if (zero_last) begin
+          state_d   = job_active_q ? CTX_DONE : CTX_IDLE;
+          claimed_d = 1'b0;
+        end
+      end
+
+      CTX_DONE: begin
+        if (abort_i) begin
+          code_d = ST_ABORTED;
+        end else if (eng_fault && (code_q != ST_ABORTED)) begin
+          code_d = ST_FAULT;
+        end
+        if (done_take) begin
+          state_d      = CTX_IDLE;
+          job_active_d = 1'b0;
+        end
+      end
+
+      default: begin
+        illegal_state = 1'b1;
+        state_d       = CTX_ZERO;
+        code_d        = ST_FAULT;
+      end
+    endcase
+
+    // Any end other than a clean one drops the result and the build
+    if (code_d != ST_OK) begin
+      has_result_d = 1'b0;
+      built_ok_d   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= CTX_IDLE;
+      live_q       <= 1'b0;
+      job_active_q <= 1'b0;
+      claimed_q    <= 1'b0;
+      opnd_in_q    <= 1'b0;
+      built_ok_q   <= 1'b0;
+      code_q       <= ST_NONE;
+      cycles_q     <= '0;
+      has_result_q <= 1'b0;
+      fetch_q      <= 1'b0;
+      fault_q      <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      live_q       <= 1'b1;
+      job_active_q <= job_active_d;
+      claimed_q    <= claimed_d;
+      opnd_in_q    <= opnd_in_d;
+      built_ok_q   <= built_ok_d;
+      code_q       <= code_d;
+      cycles_q     <= cycles_d;
+      has_result_q <= has_result_d;
+      fetch_q      <= start_ok;
+      fault_q      <= eng_fault | illegal_state | ((state_q == CTX_RUN) & eng_done & build_bad);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_count_q <= '0;
+    end else if (state_q == CTX_ZERO) begin
+      zero_count_q <= zero_count_q + 1'b1;
+    end else begin
+      zero_count_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else if (desc_valid_i && desc_ready_o) begin
+      job_q.mode       <= desc_i.mode;
+      job_q.curve      <= desc_i.curve;
+      job_q.num_bases  <= desc_i.num_bases;
+      job_q.build_slot <= desc_i.build_slot;
+      job_q.slots      <= desc_i.slots;
+      job_q.key_sel    <= desc_i.key_sel;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Operand buffer and key copies
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opl_q <= '0;
+    end else if (wipe) begin
+      opl_q <= '0;
+    end else begin
+      for (int s = 0; s < MAX_BASES; s++) begin
+        for (int w = 0; w < FeBeats; w++) begin
+          if (opl_we[s][w]) begin
+            opl_q[s][w*BeatW+:BeatW] <= opnd_i.data;
+          end
+        end
+      end
+      if (start_ok) begin
+        for (int k = 0; k < KeySelects; k++) begin
+          if (job_q.key_sel[k].en) begin
+            opl_q[job_q.key_sel[k].scalar] <= key_data_i[k][FE_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pt_q <= '0;
+    end else if (wipe) begin
+      pt_q <= '0;
+    end else begin
+      for (int w = 0; w < FeBeats; w++) begin
+        if (pt_we[w]) begin
+          pt_q[w*BeatW+:BeatW] <= opnd_i.data;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_hi_q <= '0;
+    end else if (wipe) begin
+      key_hi_q <= '0;
+    end else if (start_ok) begin
+      for (int k = 0; k < KeySelects; k++) begin
+        if (job_q.key_sel[k].en) begin
+          key_hi_q[k] <= key_data_i[k][KEY_W-1:FE_W];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entropy word
+  // --------------------------------------------------------------------------
+  assign entropy_ready_o = (state_q == CTX_FETCH) & ~entropy_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      z_q          <= '0;
+      entropy_in_q <= 1'b0;
+    end else if (wipe) begin
+      z_q          <= '0;
+      entropy_in_q <= 1'b0;
+    end else if (entropy_take) begin
+      z_q          <= entropy_i | EntropyW'(1);
+      entropy_in_q <= 1'b1;
+    end
+  end
+
+  assign z_wide = FE_W'(z_q);
+
+  // --------------------------------------------------------------------------
+  // Result buffer
+  // --------------------------------------------------------------------------
+  logic result_drop;
+
+  // Cleared at once on abort, fault or a job end without a result
+  assign result_drop = result_clear_i | abort_i | illegal_state
+                     | ((state_q == CTX_ZERO) & ~has_result_q)
+                     | (((state_q == CTX_ZERO) | (state_q == CTX_DONE)) & eng_fault);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_q <= '0;
+    end else if (result_drop) begin
+      result_q <= '0;
+    end else if ((state_q == CTX_RUN) && eng_result_we) begin
+      result_q <= eng_result;
+    end
+  end
+
+  assign result_o           = result_q;
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign desc_ready_o       = (state_q == CTX_IDLE) & live_q;
+  assign fetch_o            = fetch_q;
+
+  assign eng_start          = (state_q == CTX_ALIGN) & (phase_i == '0) & ~abort_i & ~eng_fault;
+  assign eng_abort          = (state_q == CTX_ZERO);
+  assign eng_clear          = zero_last;
+  assign flush_o            = (state_q == CTX_ZERO);
+  assign kill_o             = (state_q == CTX_ZERO);
+
+  assign release_o.valid    = zero_last & claimed_q;
+  assign release_o.built_ok = built_ok_q & ~abort_i & ~eng_fault;
+
+  assign done_valid_o       = (state_q == CTX_DONE);
+  assign done_o.code        = code_q;
+  assign done_o.cycles      = cycles_q;
+  assign done_o.has_result  = has_result_q;
+
+  assign fault_o            = fault_q;
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  logic secrets_zero;
+  logic operands_zero;
+
+  assign operands_zero = (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0);
+  assign secrets_zero  = operands_zero && (result_q == '0);
+
+  // Abort ends the job zeroized within the bound
+  property p_abort_bound;
+    @(posedge clk_i) disable iff (!rst_ni)
+    abort_i && job_active_q && !done_take
+    |-> ##[1:ZEROIZE_MAX] (done_valid_o && (done_o.code == ST_ABORTED) && secrets_zero);
+  endproperty
+  a_abort_bound :
+  assert property (p_abort_bound);
+
+  // Done holds until taken, except where an abort or fault rewrites it
+  a_done_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && !done_ready_i && !abort_i && !eng_fault
+    |=> done_valid_o && $stable(
+      done_o
+  ));
+
+  a_done_zeroized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o |-> operands_zero && !claimed_q && !eng_busy);
+
+  a_done_no_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && !done_o.has_result |-> (result_q == '0));
+
+  a_result_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && done_o.has_result |-> (done_o.code == ST_OK) && mode_has_result);
+
+  a_idle_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == CTX_IDLE) |-> operands_zero && !claimed_q && !job_active_q);
+
+  a_desc_empty_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_valid_i && desc_ready_o |-> (result_q == '0));
+
+  a_start_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_start |-> (phase_i == '0) && opnd_in_q && entropy_in_q);
+
+  a_fetch_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_o |-> (state_q == CTX_FETCH) && !opnd_in_q);
+
+  a_release_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_o.valid |-> claimed_q && (state_q == CTX_ZERO));
+
+  a_commit_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> !claimed_q);
+
+  a_entropy_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    entropy_ready_o |-> !entropy_in_q && (z_q == '0));
+
+  a_beat_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    opnd_i.valid && (state_q == CTX_FETCH) |-> (opnd_i.idx < beat_count) && !opnd_in_q);
+
+  a_engine_done_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_done |-> (state_q == CTX_RUN) || (state_q == CTX_ZERO));
+`endif
+
+endmodule
