@@ -1,0 +1,1671 @@
+// ============================================================================
+// tb_bus.sv : descriptor rings and AXI4 manager testbench
+// ============================================================================
+
+module tb_bus;
+
+  import bdl_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  localparam bdl_cfg_t Cfg = BDL_CFG_DEFAULT;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned WaitCycles = 40_000;
+  localparam logic [63:0] Sentinel = 64'ha5a5_a5a5_a5a5_a5a5;
+  localparam logic [63:0] DataBase = 64'h0000_0000_0010_0000;
+  localparam int unsigned MaxReads = 4;
+
+  typedef enum int {
+    PLAN_NORMAL,
+    PLAN_EARLY,
+    PLAN_HOLD_COMPUTE,
+    PLAN_HOLD_FETCH
+  } plan_kind_e;
+
+  typedef enum int {
+    C_IDLE,
+    C_ACCEPT,
+    C_PREFETCH,
+    C_FETCH,
+    C_COMPUTE,
+    C_DONE,
+    C_ZERO
+  } ctx_state_e;
+
+  // What the context model does with its next job
+  typedef struct {
+    plan_kind_e  kind;
+    status_e     code;
+    int unsigned delay;
+    int unsigned compute;
+    logic [31:0] cycles;
+    fe_t         result;
+  } plan_t;
+
+  // What the context model saw and returned
+  typedef struct {
+    bdl_desc_t               desc;
+    int unsigned             beats;
+    logic [31:0][WORD_W-1:0] opnd;
+    bit                      fetched;
+    bit                      opnd_err;
+    status_e                 code;
+    logic [31:0]             cycles;
+    bit                      has_result;
+    fe_t                     result;
+    bit                      aborted;
+    int unsigned             commits;
+    int unsigned             clears;
+  } job_rec_t;
+
+  // What the ring model expects of one descriptor
+  typedef struct {
+    logic [15:0] idx;
+    desc_raw_t   raw;
+    bit          bad;
+    logic [15:0] tag;
+    logic [63:0] opnd_addr;
+    logic [63:0] result_addr;
+    logic [63:0] status_addr;
+    bit          result_err;
+    bit          check_writes;
+  } exp_t;
+
+  typedef struct {
+    logic [63:0] addr;
+    logic [7:0]  len;
+  } aw_rec_t;
+
+  typedef struct {
+    logic [7:0] strb;
+    longint     first;
+  } w_rec_t;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and frame phase
+  // --------------------------------------------------------------------------
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  phase_t phase;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase <= '0;
+    else phase <= phase + 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // --------------------------------------------------------------------------
+  // Design and memory
+  // --------------------------------------------------------------------------
+  bdl_axi_req_t                 axi_req;
+  bdl_axi_rsp_t                 axi_rsp;
+  bdl_ring_cfg_t  [NUM_CTX-1:0] ring_cfg;
+  bdl_ring_sts_t  [NUM_CTX-1:0] ring_sts;
+  logic                         halt;
+  logic           [NUM_CTX-1:0] desc_valid;
+  bdl_desc_t      [NUM_CTX-1:0] desc;
+  logic           [NUM_CTX-1:0] desc_ready;
+  logic           [NUM_CTX-1:0] fetch;
+  bdl_opnd_beat_t [NUM_CTX-1:0] opnd;
+  logic           [NUM_CTX-1:0] opnd_done;
+  logic           [NUM_CTX-1:0] opnd_err;
+  logic           [NUM_CTX-1:0] abort;
+  logic           [NUM_CTX-1:0] done_valid;
+  bdl_job_done_t  [NUM_CTX-1:0] done;
+  logic           [NUM_CTX-1:0] done_ready;
+  fe_t            [NUM_CTX-1:0] result;
+  logic           [NUM_CTX-1:0] result_clear;
+  logic           [NUM_CTX-1:0] commit;
+
+  bdl_bus #(
+      .Cfg      (Cfg),
+      .axi_req_t(bdl_axi_req_t),
+      .axi_rsp_t(bdl_axi_rsp_t)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .axi_req_o     (axi_req),
+      .axi_rsp_i     (axi_rsp),
+      .phase_i       (phase),
+      .ring_cfg_i    (ring_cfg),
+      .ring_sts_o    (ring_sts),
+      .halt_i        (halt),
+      .desc_valid_o  (desc_valid),
+      .desc_o        (desc),
+      .desc_ready_i  (desc_ready),
+      .fetch_i       (fetch),
+      .opnd_o        (opnd),
+      .opnd_done_o   (opnd_done),
+      .opnd_err_o    (opnd_err),
+      .abort_o       (abort),
+      .done_valid_i  (done_valid),
+      .done_i        (done),
+      .done_ready_o  (done_ready),
+      .result_i      (result),
+      .result_clear_o(result_clear),
+      .commit_o      (commit)
+  );
+
+  bdl_axi_mem #(
+      .axi_req_t(bdl_axi_req_t),
+      .axi_rsp_t(bdl_axi_rsp_t)
+  ) u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  // --------------------------------------------------------------------------
+  // Testbench state
+  // --------------------------------------------------------------------------
+  int unsigned        errors = 0;
+  int unsigned        checked = 0;
+  plan_t              plan_q               [NUM_CTX] [$];
+  job_rec_t           job_log              [NUM_CTX] [$];
+  exp_t               exp_q                [NUM_CTX] [$];
+  bit                 abort_on_accept      [NUM_CTX];
+  exp_t               ring_q               [NUM_CTX] [$];
+  aw_rec_t            aw_log               [NUM_CTX] [$];
+  w_rec_t             w_log                [NUM_CTX] [$];
+  logic        [15:0] write_idx            [NUM_CTX];
+  logic        [63:0] ring_base            [NUM_CTX];
+  logic        [15:0] next_tag = 16'h0100;
+  logic        [63:0] alloc_ptr = DataBase;
+
+  function automatic bit writes_result(input mode_e mode);
+    return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
+        (mode == MODE_REDUCE);
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+  endtask
+
+  // ==========================================================================
+  // Context models
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    ctx_state_e  state;
+    int unsigned wait_left;
+    plan_t       plan;
+    job_rec_t    rec;
+    bit          abort_armed = 1'b0;
+
+    function automatic plan_t default_plan();
+      plan_t p;
+      int unsigned pick;
+      pick = $urandom_range(99);
+      p.kind = (pick < 12) ? PLAN_EARLY : PLAN_NORMAL;
+      p.code = (pick < 4) ? ST_SLOT : (pick < 8) ? ST_BUSY : (pick < 12) ? ST_KEY :
+          (pick < 18) ? ST_INVALID : (pick < 22) ? ST_FAULT : ST_OK;
+      p.delay = $urandom_range(12);
+      p.compute = $urandom_range(60);
+      p.cycles = $urandom();
+      p.result = {
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      };
+      return p;
+    endfunction
+
+    function automatic job_rec_t empty_rec();
+      job_rec_t r;
+      r.desc       = '0;
+      r.beats      = 0;
+      r.opnd       = '0;
+      r.fetched    = 1'b0;
+      r.opnd_err   = 1'b0;
+      r.code       = ST_NONE;
+      r.cycles     = '0;
+      r.has_result = 1'b0;
+      r.result     = '0;
+      r.aborted    = 1'b0;
+      r.commits    = 0;
+      r.clears     = 0;
+      return r;
+    endfunction
+
+    task automatic finish_job(input status_e code, input logic [31:0] cycles, input bit with_result,
+                              input fe_t value);
+      rec.code       = code;
+      rec.cycles     = cycles;
+      rec.has_result = with_result;
+      rec.result     = value;
+      done_valid[c] <= 1'b1;
+      done[c]       <= '{code: code, cycles: cycles, has_result: with_result};
+      result[c]     <= with_result ? value : '0;
+      state = C_DONE;
+    endtask
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state = C_IDLE;
+        wait_left = 0;
+        desc_ready[c] <= 1'b0;
+        fetch[c]      <= 1'b0;
+        done_valid[c] <= 1'b0;
+        done[c]       <= '0;
+        result[c]     <= '0;
+      end else begin
+        fetch[c] <= 1'b0;
+        if (abort_armed) begin
+          ring_cfg[c].abort <= 1'b0;
+          abort_armed = 1'b0;
+        end
+
+        // Write-back side events of the last finished job
+        if (result_clear[c]) begin
+          result[c] <= '0;
+          if (job_log[c].size() != 0) job_log[c][$].clears++;
+        end
+        if (commit[c]) begin
+          if ((state == C_IDLE) && (job_log[c].size() != 0)) job_log[c][$].commits++;
+          else fail($sformatf("ctx%0d commit_o outside a finished job", c));
+        end
+
+        // Operand beats
+        if (opnd[c].valid) begin
+          if (state != C_FETCH) begin
+            fail($sformatf("ctx%0d operand beat in state %s", c, state.name()));
+          end else begin
+            if (opnd[c].idx != 6'(rec.beats)) begin
+              fail($sformatf("ctx%0d operand idx %0d, expected %0d", c, opnd[c].idx, rec.beats));
+            end
+            rec.opnd[rec.beats[4:0]] = opnd[c].data;
+            rec.beats++;
+          end
+        end
+        if ((opnd_done[c] || opnd_err[c]) && (state != C_FETCH)) begin
+          fail($sformatf("ctx%0d opnd_done in state %s", c, state.name()));
+        end
+
+        if (abort[c]) begin
+          if ((state == C_PREFETCH) || (state == C_FETCH) || (state == C_COMPUTE) ||
+              (state == C_DONE)) begin
+            rec.aborted = 1'b1;
+            wait_left   = $urandom_range(20, 1);
+            done_valid[c] <= 1'b0;
+            result[c]     <= '0;
+            state = C_ZERO;
+          end else begin
+            fail($sformatf("ctx%0d abort_o in state %s", c, state.name()));
+          end
+        end else begin
+          unique case (state)
+            C_IDLE: begin
+              if (desc_valid[c]) begin
+                wait_left = $urandom_range(3);
+                state = C_ACCEPT;
+              end
+            end
+
+            C_ACCEPT: begin
+              if (desc_ready[c] && desc_valid[c]) begin
+                desc_ready[c] <= 1'b0;
+                rec = empty_rec();
+                rec.desc = desc[c];
+                plan = (plan_q[c].size() != 0) ? plan_q[c].pop_front() : default_plan();
+                wait_left = plan.delay;
+                state = C_PREFETCH;
+              end else if (!desc_valid[c]) begin
+                desc_ready[c] <= 1'b0;
+                state = C_IDLE;
+              end else if (wait_left == 0) begin
+                desc_ready[c] <= 1'b1;
+                if (abort_on_accept[c]) begin
+                  ring_cfg[c].abort <= 1'b1;
+                  abort_on_accept[c] = 1'b0;
+                  abort_armed = 1'b1;
+                end
+              end else begin
+                wait_left--;
+              end
+            end
+
+            C_PREFETCH: begin
+              if (wait_left != 0) begin
+                wait_left--;
+              end else if (plan.kind == PLAN_EARLY) begin
+                finish_job(plan.code, 32'd0, 1'b0, '0);
+              end else if (plan.kind != PLAN_HOLD_FETCH) begin
+                fetch[c] <= 1'b1;
+                rec.fetched = 1'b1;
+                state = C_FETCH;
+              end
+            end
+
+            C_FETCH: begin
+              if (opnd_done[c]) begin
+                if (rec.beats != opnd_beats(rec.desc.mode, rec.desc.num_bases)) begin
+                  fail($sformatf("ctx%0d got %0d operand beats", c, rec.beats));
+                end
+                rec.opnd_err = opnd_err[c];
+                if (opnd_err[c]) begin
+                  finish_job(ST_BUS_ERR, 32'd0, 1'b0, '0);
+                end else begin
+                  wait_left = plan.compute;
+                  state = C_COMPUTE;
+                end
+              end
+            end
+
+            C_COMPUTE: begin
+              if (plan.kind == PLAN_HOLD_COMPUTE) begin
+                state = C_COMPUTE;
+              end else if (wait_left != 0) begin
+                wait_left--;
+              end else begin
+                finish_job(plan.code, plan.cycles, writes_result(rec.desc.mode
+                           ) && (plan.code == ST_OK), plan.result);
+              end
+            end
+
+            C_DONE: begin
+              if (done_valid[c] && done_ready[c]) begin
+                done_valid[c] <= 1'b0;
+                job_log[c].push_back(rec);
+                state = C_IDLE;
+              end
+            end
+
+            C_ZERO: begin
+              if (wait_left != 0) wait_left--;
+              else finish_job(ST_ABORTED, 32'd0, 1'b0, '0);
+            end
+
+            default: state = C_IDLE;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bus monitors
+  // ==========================================================================
+  int unsigned reads_out = 0;
+  int unsigned reads_peak = 0;
+  int unsigned ar_count = 0;
+  int unsigned aw_count       [NUM_CTX];
+  int unsigned writes_out     [NUM_CTX];
+  int unsigned done_count     [NUM_CTX];
+  int unsigned error_count    [NUM_CTX];
+  int unsigned commit_count   [NUM_CTX];
+  longint      w_first = 0;
+  logic        w_wait = 1'b0;
+  int          w_ctx_q        [      $];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_out = 0;
+      w_wait = 1'b0;
+      w_ctx_q.delete();
+      for (int c = 0; c < NUM_CTX; c++) writes_out[c] = 0;
+    end else begin
+      // Read side
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        ar_count++;
+        reads_out++;
+        if (reads_out > reads_peak) reads_peak = reads_out;
+        if (reads_out > MaxReads) fail($sformatf("%0d reads outstanding", reads_out));
+        if ((axi_req.ar.addr[11:0] + 64'((axi_req.ar.len + 1) * 8)) > 64'd4096) begin
+          fail($sformatf("AR crosses 4 KiB: %h len %0d", axi_req.ar.addr, axi_req.ar.len));
+        end
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) reads_out--;
+
+      // Write side: one write in flight per context
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        int id;
+        id = int'(axi_req.aw.id);
+        aw_count[id]++;
+        if (writes_out[id] != 0) fail($sformatf("ctx%0d second write in flight", id));
+        writes_out[id]++;
+        aw_log[id].push_back('{addr: axi_req.aw.addr, len: axi_req.aw.len});
+        w_ctx_q.push_back(id);
+      end
+      if (axi_req.w_valid && !w_wait) w_first = cycle;
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        if (w_ctx_q.size() == 0) begin
+          fail("W beat ahead of its AW");
+        end else begin
+          w_log[w_ctx_q[0]].push_back('{strb: axi_req.w_strb, first: w_first});
+          if (axi_req.w_last) void'(w_ctx_q.pop_front());
+        end
+        if ((axi_req.w_strb == 8'h00) && (axi_req.w_data != '0)) fail("data on a cut beat");
+      end
+      w_wait = axi_req.w_valid && !axi_rsp.w_ready;
+      if (axi_rsp.b_valid && axi_req.b_ready) writes_out[axi_rsp.b_id[0]]--;
+
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ring_sts[c].done_pulse) done_count[c]++;
+        if (ring_sts[c].error_pulse) error_count[c]++;
+        if (commit[c]) commit_count[c]++;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL tb_bus: watchdog after %0d cycles, %0d errors", cycle, errors + 1);
+      $fatal(1);
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor model
+  // ==========================================================================
+  function automatic void model_decode(input desc_raw_t raw, output bit bad, output bdl_desc_t dec);
+    logic [7:0] b[DESC_BYTES];
+    int mode, nb, used, scalars;
+    logic [63:0] opnd_addr, result_addr, status_addr;
+    for (int i = 0; i < DESC_BYTES; i++) b[i] = raw[8*i+:8];
+    mode        = int'(b[0]);
+    nb          = int'(b[2]);
+    opnd_addr   = raw[3*64+:64];
+    result_addr = raw[4*64+:64];
+    status_addr = raw[5*64+:64];
+    bad         = 1'b0;
+    case (mode)
+      0: begin
+        used = 2;
+        scalars = 2;
+        if (nb != 2) bad = 1'b1;
+      end
+      1: begin
+        used = nb;
+        scalars = nb;
+        if ((nb < 1) || (nb > 8)) bad = 1'b1;
+      end
+      2: begin
+        used = 0;
+        scalars = 1;
+      end
+      3, 4, 5: begin
+        used = 0;
+        scalars = 0;
+      end
+      default: begin
+        used = 0;
+        scalars = 0;
+        bad = 1'b1;
+      end
+    endcase
+    if (b[1] > 8'd1) bad = 1'b1;
+    if ((b[6] != 0) || (b[7] != 0)) bad = 1'b1;
+    for (int k = 0; k < 8; k++) if ((k < used) && (int'(b[8+k]) >= int'(Cfg.num_slots))) bad = 1'b1;
+    if ((mode == 3) && (int'(b[3]) >= int'(Cfg.num_slots))) bad = 1'b1;
+    for (int s = 0; s < 2; s++) begin
+      if ((b[16+2*s] & 8'h78) != 0) bad = 1'b1;
+      if (b[16+2*s][7] && (int'(b[17+2*s]) >= scalars)) bad = 1'b1;
+    end
+    if (b[16][7] && b[18][7] && (b[17] == b[19])) bad = 1'b1;
+    for (int i = 20; i < 24; i++) if (b[i] != 0) bad = 1'b1;
+    for (int i = 48; i < 64; i++) if (b[i] != 0) bad = 1'b1;
+    if (opnd_addr % 8 != 0) bad = 1'b1;
+    if (status_addr % 8 != 0) bad = 1'b1;
+    if ((mode inside {0, 1, 2, 4}) && (result_addr % 32 != 0)) bad = 1'b1;
+
+    dec            = '0;
+    dec.mode       = mode_e'(b[0]);
+    dec.curve      = curve_e'(b[1][0]);
+    dec.num_bases  = (mode == 1) ? nb[3:0] : (mode == 0) ? 4'd2 : 4'd1;
+    dec.build_slot = (mode == 3) ? b[3][2:0] : 3'd0;
+    dec.tag        = {b[5], b[4]};
+    for (int k = 0; k < 8; k++) dec.slots[k] = (k < used) ? b[8+k][2:0] : 3'd0;
+    for (int s = 0; s < 2; s++) begin
+      if (b[16+2*s][7])
+        dec.key_sel[s] = '{en: 1'b1, slot: b[16+2*s][2:0], scalar: b[17+2*s][2:0]};
+    end
+    dec.opnd_addr   = opnd_addr;
+    dec.result_addr = (mode inside {0, 1, 2, 4}) ? result_addr : 64'd0;
+    dec.status_addr = status_addr;
+  endfunction
+
+  function automatic desc_raw_t set_byte(input desc_raw_t raw, input int pos, input logic [7:0] v);
+    desc_raw_t out;
+    out = raw;
+    out[8*pos+:8] = v;
+    return out;
+  endfunction
+
+  function automatic desc_raw_t set_word(input desc_raw_t raw, input int pos, input logic [63:0] v);
+    desc_raw_t out;
+    out = raw;
+    out[64*pos+:64] = v;
+    return out;
+  endfunction
+
+  function automatic logic [63:0] alloc(input int unsigned bytes, input int unsigned align);
+    logic [63:0] addr;
+    addr = (alloc_ptr + 64'(align - 1)) & ~64'(align - 1);
+    alloc_ptr = addr + 64'(bytes);
+    return addr;
+  endfunction
+
+  // A random descriptor that passes every check
+  task automatic make_job(input int ctx, input mode_e mode, output desc_raw_t raw, output exp_t e);
+    int nb, used, scalars, beats;
+    logic [63:0] opnd_addr, result_addr, status_addr, word;
+    logic [7:0] key[4];
+    int s0;
+    nb = (mode == MODE_COMMIT2) ?
+        2 : (mode == MODE_COMMITN) ? $urandom_range(8, 1) : $urandom_range(255);
+    used = (mode == MODE_COMMIT2) ? 2 : (mode == MODE_COMMITN) ? nb : 0;
+    scalars = (mode == MODE_COMMIT2) ? 2 : (mode == MODE_COMMITN) ? nb :
+        (mode == MODE_VARMUL) ? 1 : 0;
+    beats = opnd_beats(mode, 4'(nb));
+
+    raw = '0;
+    raw[7:0] = 8'(mode);
+    raw[15:8] = 8'($urandom_range(1));
+    raw[23:16] = 8'(nb);
+    raw[31:24] = (mode == MODE_BUILD) ? 8'($urandom_range(Cfg.num_slots - 1)) :
+        8'($urandom_range(255));
+    raw[47:32] = next_tag;
+    for (int k = 0; k < 8; k++) begin
+      raw[64+8*k+:8] = (k < used) ? 8'($urandom_range(Cfg.num_slots - 1)) : 8'($urandom_range(255));
+    end
+
+    // Key selects: disabled ones carry random slot and scalar fields
+    for (int s = 0; s < 2; s++) begin
+      key[2*s]   = 8'($urandom_range(7));
+      key[2*s+1] = 8'($urandom_range(255));
+    end
+    if (scalars != 0) begin
+      s0 = $urandom_range(scalars - 1);
+      if ($urandom_range(1)) begin
+        key[0][7] = 1'b1;
+        key[1]    = 8'(s0);
+      end
+      if ((scalars > 1) && $urandom_range(1)) begin
+        key[2][7] = 1'b1;
+        key[3]    = 8'((s0 + 1 + $urandom_range(scalars - 2)) % scalars);
+      end
+    end
+    for (int i = 0; i < 4; i++) raw[128+8*i+:8] = key[i];
+
+    // Addresses and memory
+    opnd_addr   = alloc(beats * 8 + 64, 8) + 64'(8 * $urandom_range(7));
+    result_addr = alloc(64, 32);
+    if (!writes_result(mode)) result_addr = result_addr + 64'($urandom_range(31));
+    status_addr   = alloc(8, 8);
+    raw[3*64+:64] = opnd_addr;
+    raw[4*64+:64] = result_addr;
+    raw[5*64+:64] = status_addr;
+    for (int i = 0; i < beats; i++) begin
+      word = {$urandom(), $urandom()};
+      u_mem.write_word(opnd_addr + 64'(8 * i), word);
+    end
+    for (int i = 0; i < 4; i++) u_mem.write_word((result_addr & ~64'd7) + 64'(8 * i), Sentinel);
+    u_mem.write_word(status_addr, Sentinel);
+
+    e = '{default: '0};
+    e.raw = raw;
+    e.tag = next_tag;
+    e.opnd_addr = opnd_addr;
+    e.result_addr = result_addr;
+    e.status_addr = status_addr;
+    e.check_writes = 1'b1;
+    next_tag++;
+  endtask
+
+  function automatic mode_e random_mode();
+    return mode_e'($urandom_range(5));
+  endfunction
+
+  function automatic logic [63:0] entry_address(input int ctx, input logic [15:0] idx);
+    logic [15:0] mask;
+    mask = ~(16'hffff << ring_cfg[ctx].ring_log2);
+    return ring_base[ctx] + {42'd0, idx & mask, 6'd0};
+  endfunction
+
+  // Queue a descriptor for the next ring entry; publish() stores it
+  task automatic push_job(input int ctx, input desc_raw_t raw, inout exp_t e);
+    bit bad;
+    bdl_desc_t dec;
+    model_decode(raw, bad, dec);
+    if (bad != e.bad) fail($sformatf("testbench: descriptor %h expected bad=%0d", e.tag, e.bad));
+    e.raw = raw;
+    e.idx = write_idx[ctx];
+    write_idx[ctx]++;
+    exp_q[ctx].push_back(e);
+    ring_q[ctx].push_back(e);
+  endtask
+
+  // Store every queued descriptor below the new producer index
+  task automatic store_entries(input int ctx, input logic [15:0] prod);
+    exp_t e;
+    logic [63:0] entry_addr;
+    while ((ring_q[ctx].size() != 0) && ((prod - ring_q[ctx][0].idx) != 16'd0) &&
+           ((prod - ring_q[ctx][0].idx) <= (16'd1 << ring_cfg[ctx].ring_log2))) begin
+      e = ring_q[ctx].pop_front();
+      entry_addr = entry_address(ctx, e.idx);
+      for (int i = 0; i < DESC_BEATS; i++)
+      u_mem.write_word(entry_addr + 64'(8 * i), e.raw[64*i+:64]);
+    end
+  endtask
+
+  task automatic add_job(input int ctx, input mode_e mode);
+    desc_raw_t raw;
+    exp_t e;
+    make_job(ctx, mode, raw, e);
+    push_job(ctx, raw, e);
+  endtask
+
+  // Queue what the context does with its next job
+  task automatic push_plan(input int ctx, input plan_kind_e kind, input int unsigned delay,
+                           input int unsigned compute);
+    plan_t p;
+    p.kind = kind;
+    p.code = ST_OK;
+    p.delay = delay;
+    p.compute = compute;
+    p.cycles = $urandom();
+    p.result = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    plan_q[ctx].push_back(p);
+  endtask
+
+  // ==========================================================================
+  // Ring control
+  // ==========================================================================
+  task automatic setup_ring(input int ctx, input int log2);
+    ring_base[ctx] = 64'h0000_0000_0001_0000 * 64'(ctx + 1) + 64'h0000_0001_0000_0000 * 64'(ctx);
+    @(posedge clk);
+    ring_cfg[ctx].ring_base <= ring_base[ctx];
+    ring_cfg[ctx].ring_log2 <= 4'(log2);
+    @(posedge clk);
+  endtask
+
+  task automatic set_run(input int ctx, input bit run);
+    @(posedge clk);
+    ring_cfg[ctx].run <= run;
+  endtask
+
+  task automatic restart(input int ctx);
+    set_run(ctx, 1'b0);
+    repeat (2) @(posedge clk);
+    set_run(ctx, 1'b1);
+  endtask
+
+  task automatic publish(input int ctx, input logic [15:0] prod);
+    store_entries(ctx, prod);
+    @(posedge clk);
+    ring_cfg[ctx].prod_idx <= prod;
+  endtask
+
+  task automatic pulse_abort(input int ctx);
+    @(posedge clk);
+    ring_cfg[ctx].abort <= 1'b1;
+    @(posedge clk);
+    ring_cfg[ctx].abort <= 1'b0;
+  endtask
+
+  task automatic wait_cons(input int ctx, input logic [15:0] target);
+    int unsigned n;
+    n = 0;
+    while (!((ring_sts[ctx].cons_idx == target) && !ring_sts[ctx].busy) && (n < WaitCycles)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= WaitCycles) begin
+      fail($sformatf(
+           "ctx%0d stuck at cons %0d, waiting for %0d", ctx, ring_sts[ctx].cons_idx, target));
+    end
+  endtask
+
+  task automatic wait_quiet(input int ctx);
+    int unsigned n;
+    n = 0;
+    while (ring_sts[ctx].busy && (n < WaitCycles)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= WaitCycles) fail($sformatf("ctx%0d stays busy", ctx));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_halted(input int ctx);
+    int unsigned n;
+    n = 0;
+    while (!(ring_sts[ctx].halted && !ring_sts[ctx].busy) && (n < WaitCycles)) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= WaitCycles) fail($sformatf("ctx%0d never halted", ctx));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_state(input int ctx, input ctx_state_e st);
+    int unsigned n;
+    n = 0;
+    while (((ctx == 0) ? g_ctx[0].state : g_ctx[1].state) != st) begin
+      @(posedge clk);
+      n++;
+      if (n >= WaitCycles) begin
+        fail($sformatf("ctx%0d never reached %s", ctx, st.name()));
+        break;
+      end
+    end
+  endtask
+
+  // Publish every written descriptor, never more than the ring holds
+  task automatic feed(input int ctx);
+    logic [15:0] size;
+    logic [15:0] prod;
+    int unsigned n;
+    size = 16'd1 << ring_cfg[ctx].ring_log2;
+    prod = ring_cfg[ctx].prod_idx;
+    n = 0;
+    while ((prod != write_idx[ctx]) && (n < WaitCycles)) begin
+      if ((prod - ring_sts[ctx].cons_idx) < size) begin
+        prod = prod + 16'($urandom_range(1, int'(size - (prod - ring_sts[ctx].cons_idx))));
+        if ((write_idx[ctx] - ring_sts[ctx].cons_idx) < (prod - ring_sts[ctx].cons_idx)) begin
+          prod = write_idx[ctx];
+        end
+        publish(ctx, prod);
+      end
+      repeat ($urandom_range(30)) @(posedge clk);
+      n++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Checks against the ring model
+  // ==========================================================================
+  task automatic check_status(input logic [63:0] addr, input logic [63:0] expected,
+                              input string what);
+    logic [63:0] word;
+    u_mem.read_word(addr, word);
+    if (word !== expected) fail($sformatf("%s: status %h, expected %h", what, word, expected));
+  endtask
+
+  task automatic expect_aw(input int ctx, input logic [63:0] addr, input logic [7:0] len,
+                           input string what);
+    aw_rec_t aw;
+    if (aw_log[ctx].size() == 0) begin
+      fail($sformatf("%s: no write at %h", what, addr));
+    end else begin
+      aw = aw_log[ctx].pop_front();
+      if ((aw.addr != addr) || (aw.len != len)) begin
+        fail($sformatf(
+             "%s: write at %h len %0d, expected %h len %0d", what, aw.addr, aw.len, addr, len));
+      end
+    end
+  endtask
+
+  // Status words and FAULT codes the ring has acknowledged so far
+  int unsigned statuses[NUM_CTX];
+  int unsigned faults  [NUM_CTX];
+
+  task automatic check_ctx(input int ctx);
+    exp_t e;
+    job_rec_t rec;
+    bit bad;
+    bdl_desc_t dec;
+    status_e code;
+    logic [63:0] word;
+    logic [31:0] last_cycles;
+    bit any;
+    string what;
+    any = 1'b0;
+    repeat (2) @(posedge clk);
+    while (exp_q[ctx].size() != 0) begin
+      e = exp_q[ctx].pop_front();
+      checked++;
+      what = $sformatf("ctx%0d idx %0d tag %h", ctx, e.idx, e.tag);
+      model_decode(e.raw, bad, dec);
+      if (bad) begin
+        check_status(e.status_addr, {32'd0, e.tag, 8'd0, ST_BAD_DESC}, what);
+        statuses[ctx]++;
+        last_cycles = '0;
+        any = 1'b1;
+        if (e.check_writes) expect_aw(ctx, e.status_addr, 8'd0, what);
+        continue;
+      end
+      if (job_log[ctx].size() == 0) begin
+        fail($sformatf("%s: the context never got the job", what));
+        continue;
+      end
+      rec = job_log[ctx].pop_front();
+      if (rec.desc !== dec) fail($sformatf("%s: decoded %h, expected %h", what, rec.desc, dec));
+      if (rec.fetched && !rec.aborted) begin
+        for (int i = 0; i < int'(rec.beats); i++) begin
+          u_mem.read_word(e.opnd_addr + 64'(8 * i), word);
+          if (!rec.opnd_err && (rec.opnd[i] !== word)) begin
+            fail($sformatf("%s: operand %0d is %h, expected %h", what, i, rec.opnd[i], word));
+          end
+        end
+      end
+      code = rec.aborted ? ST_ABORTED : (rec.has_result && e.result_err) ? ST_BUS_ERR : rec.code;
+      check_status(e.status_addr, {rec.cycles, e.tag, 8'd0, code}, what);
+      statuses[ctx]++;
+      if (code == ST_FAULT) faults[ctx]++;
+      last_cycles = rec.cycles;
+      any = 1'b1;
+      for (int i = 0; i < 4; i++) begin
+        u_mem.read_word(e.result_addr + 64'(8 * i), word);
+        if (rec.has_result && !e.result_err && !rec.aborted) begin
+          if (word !== rec.result[64*i+:64]) begin
+            fail($sformatf("%s: result word %0d is %h", what, i, word));
+          end
+        end else if (writes_result(dec.mode) && (word !== Sentinel)) begin
+          fail($sformatf("%s: result word %0d written: %h", what, i, word));
+        end
+      end
+      if (rec.commits != 1) fail($sformatf("%s: %0d commits", what, rec.commits));
+      if (rec.has_result && (rec.clears == 0)) fail($sformatf("%s: result not cleared", what));
+      if (e.check_writes) begin
+        if (rec.has_result) expect_aw(ctx, e.result_addr, 8'd3, what);
+        expect_aw(ctx, e.status_addr, 8'd0, what);
+      end
+    end
+    if (job_log[ctx].size() != 0) begin
+      fail($sformatf("ctx%0d ran %0d jobs the model did not expect", ctx, job_log[ctx].size()));
+      job_log[ctx].delete();
+    end
+    if (aw_log[ctx].size() != 0) begin
+      fail($sformatf("ctx%0d made %0d writes the model did not expect", ctx, aw_log[ctx].size()));
+      aw_log[ctx].delete();
+    end
+    w_log[ctx].delete();
+    if (done_count[ctx] != statuses[ctx]) begin
+      fail($sformatf("ctx%0d %0d done pulses for %0d statuses", ctx, done_count[ctx], statuses[ctx]
+           ));
+      statuses[ctx] = done_count[ctx];
+    end
+    if (any && (ring_sts[ctx].last_cycles != last_cycles)) begin
+      fail($sformatf(
+           "ctx%0d last_cycles %h, expected %h", ctx, ring_sts[ctx].last_cycles, last_cycles));
+    end
+  endtask
+
+  task automatic check_sts(input int ctx, input bit halted, input status_e err_code,
+                           input logic [15:0] err_idx, input string what);
+    if (ring_sts[ctx].halted != halted) begin
+      fail($sformatf("%s: halted %0d, expected %0d", what, ring_sts[ctx].halted, halted));
+    end
+    if (ring_sts[ctx].err_code != err_code) begin
+      fail($sformatf("%s: err_code %h, expected %h", what, ring_sts[ctx].err_code, err_code));
+    end
+    if (halted && (err_code != ST_NONE) && (ring_sts[ctx].err_idx != err_idx)) begin
+      fail($sformatf("%s: err_idx %0d, expected %0d", what, ring_sts[ctx].err_idx, err_idx));
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  // Both rings, every mode, wrap and random producer updates
+  task automatic test_traffic(input int jobs);
+    int unsigned error_mark[NUM_CTX];
+    int unsigned fault_mark[NUM_CTX];
+    for (int c = 0; c < NUM_CTX; c++) begin
+      error_mark[c] = error_count[c];
+      fault_mark[c] = faults[c];
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int j = 0; j < jobs; j++) add_job(c, random_mode());
+    end
+    fork
+      feed(0);
+      feed(1);
+    join
+    wait_cons(0, write_idx[0]);
+    wait_cons(1, write_idx[1]);
+    check_ctx(0);
+    check_ctx(1);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if ((error_count[c] - error_mark[c]) != (faults[c] - fault_mark[c])) begin
+        fail($sformatf(
+             "ctx%0d %0d error pulses for %0d FAULT statuses",
+             c,
+             error_count[c] - error_mark[c],
+             faults[c] - fault_mark[c]
+             ));
+      end
+    end
+  endtask
+
+  // Empty ring fetches nothing, a full ring drains
+  task automatic test_empty_full();
+    int unsigned mark;
+    logic [15:0] size;
+    size = 16'd1 << ring_cfg[0].ring_log2;
+    mark = ar_count;
+    repeat (200) @(posedge clk);
+    if ((ar_count != mark) || ring_sts[0].busy) fail("empty ring fetched");
+    for (int j = 0; j < int'(size); j++) add_job(0, random_mode());
+    publish(0, write_idx[0]);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+  endtask
+
+  // Every descriptor check, with legal corner cases in between
+  task automatic test_checks();
+    desc_raw_t raw;
+    exp_t e;
+    int rules;
+    rules = 27;
+    for (int rule = 0; rule < rules; rule++) begin
+      unique case (rule)
+        0: begin
+          make_job(1, MODE_REDUCE, raw, e);
+          raw = set_byte(raw, 0, 8'd6);
+        end
+        1: begin
+          make_job(1, MODE_REDUCE, raw, e);
+          raw = set_byte(raw, 0, 8'hff);
+        end
+        2: begin
+          make_job(1, MODE_VARMUL, raw, e);
+          raw = set_byte(raw, 1, 8'd2);
+        end
+        3: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_byte(raw, 2, 8'd3);
+        end
+        4: begin
+          make_job(1, MODE_COMMITN, raw, e);
+          raw = set_byte(raw, 2, 8'd0);
+        end
+        5: begin
+          make_job(1, MODE_COMMITN, raw, e);
+          raw = set_byte(raw, 2, 8'd9);
+        end
+        6: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_byte(raw, 9, 8'(Cfg.num_slots));
+        end
+        7: begin
+          make_job(1, MODE_COMMITN, raw, e);
+          raw = set_byte(raw, 2, 8'd3);
+          raw = set_word(raw, 2, 64'd0);
+          raw = set_byte(raw, 10, 8'h80);
+        end
+        8: begin
+          make_job(1, MODE_BUILD, raw, e);
+          raw = set_byte(raw, 3, 8'(Cfg.num_slots));
+        end
+        9: begin
+          make_job(1, MODE_REDUCE, raw, e);
+          raw = set_byte(raw, 16, 8'h82);
+          raw = set_byte(raw, 17, 8'd0);
+        end
+        10: begin
+          make_job(1, MODE_BUILD, raw, e);
+          raw = set_byte(raw, 18, 8'h81);
+          raw = set_byte(raw, 19, 8'd0);
+        end
+        11: begin
+          make_job(1, MODE_VALIDATE, raw, e);
+          raw = set_byte(raw, 16, 8'h80);
+          raw = set_byte(raw, 17, 8'd0);
+        end
+        12: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_word(raw, 2, 64'h0000_0000_0000_0283);
+        end
+        13: begin
+          make_job(1, MODE_VARMUL, raw, e);
+          raw = set_word(raw, 2, 64'h0000_0000_0185_0000);
+        end
+        14: begin
+          make_job(1, MODE_COMMITN, raw, e);
+          raw = set_byte(raw, 2, 8'd3);
+          raw = set_word(raw, 1, 64'd0);
+          raw = set_word(raw, 2, 64'h0000_0000_0000_0381);
+        end
+        15: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_word(raw, 2, 64'h0000_0000_0182_0181);
+        end
+        16: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_word(raw, 2, 64'h0000_0000_0000_0088);
+        end
+        17: begin
+          make_job(1, MODE_VALIDATE, raw, e);
+          raw = set_byte(raw, 16, 8'h40);
+        end
+        18: begin
+          make_job(1, MODE_VARMUL, raw, e);
+          raw = set_byte(raw, 20 + $urandom_range(3), 8'h01);
+        end
+        19: begin
+          make_job(1, MODE_REDUCE, raw, e);
+          raw = set_byte(raw, 6 + $urandom_range(1), 8'h10);
+        end
+        20: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_word(raw, 3, e.opnd_addr + 64'd4);
+        end
+        21: begin
+          make_job(1, MODE_VALIDATE, raw, e);
+          raw = set_word(raw, 5, e.status_addr + 64'd4);
+        end
+        22: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_word(raw, 4, e.result_addr + 64'd8);
+        end
+        23: begin
+          make_job(1, MODE_REDUCE, raw, e);
+          raw = set_word(raw, 4, e.result_addr + 64'd16);
+        end
+        24: begin
+          make_job(1, MODE_COMMITN, raw, e);
+          raw = set_word(raw, 6, 64'h1 << $urandom_range(63));
+        end
+        25: begin
+          make_job(1, MODE_BUILD, raw, e);
+          raw = set_word(raw, 7, 64'h1 << $urandom_range(63));
+        end
+        default: begin
+          make_job(1, MODE_VARMUL, raw, e);
+          raw = set_word(raw, 5, e.status_addr + 64'd1);
+        end
+      endcase
+      e.bad = 1'b1;
+      push_job(1, raw, e);
+
+      // A legal neighbour: ignored fields at odd values
+      unique case (rule % 4)
+        0: begin
+          make_job(1, MODE_BUILD, raw, e);
+          raw = set_word(raw, 4, e.result_addr | 64'd7);
+          raw = set_byte(raw, 2, 8'hff);
+        end
+        1: begin
+          make_job(1, MODE_COMMITN, raw, e);
+          raw = set_byte(raw, 2, 8'd1);
+          raw = set_word(raw, 2, 64'h0000_0000_ff07_0000);
+          raw = set_byte(raw, 15, 8'hff);
+        end
+        2: begin
+          make_job(1, MODE_COMMIT2, raw, e);
+          raw = set_word(raw, 2, 64'h0000_0000_0085_0187);
+        end
+        default: begin
+          make_job(1, MODE_VARMUL, raw, e);
+          raw = set_byte(raw, 3, 8'hff);
+          raw = set_word(raw, 1, 64'hffff_ffff_ffff_ffff);
+        end
+      endcase
+      push_job(1, raw, e);
+    end
+    feed(1);
+    wait_cons(1, write_idx[1]);
+    check_ctx(1);
+  endtask
+
+  // Operand bursts that straddle 4 KiB pages
+  task automatic test_pages();
+    desc_raw_t raw;
+    exp_t e;
+    logic [63:0] page;
+    for (int j = 0; j < 12; j++) begin
+      make_job(0, (j % 3 == 0) ? MODE_COMMITN : (j % 3 == 1) ? MODE_COMMIT2 : MODE_REDUCE, raw, e);
+      if (j % 3 == 0) raw = set_byte(raw, 2, 8'd8);
+      if (j % 3 == 0) raw = set_word(raw, 1, 64'd0);
+      if (j % 3 == 0) raw = set_word(raw, 2, 64'd0);
+      page = alloc(8192, 4096) + 64'd4096;
+      e.opnd_addr = page - 64'(8 * $urandom_range(31, 1));
+      raw = set_word(raw, 3, e.opnd_addr);
+      for (int i = 0; i < 32; i++)
+      u_mem.write_word(e.opnd_addr + 64'(8 * i), {$urandom(), $urandom()});
+      push_job(0, raw, e);
+      push_plan(0, PLAN_NORMAL, $urandom_range(8), $urandom_range(30));
+    end
+    feed(0);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+  endtask
+
+  // SLVERR and DECERR on each transfer kind
+  task automatic test_bus_errors();
+    desc_raw_t raw;
+    exp_t e;
+    logic [1:0] resp;
+    logic [15:0] cons;
+    logic [63:0] entry_addr;
+    job_rec_t rec;
+    plan_t p;
+    int unsigned errs;
+    for (int kind = 0; kind < 8; kind++) begin
+      resp = kind[0] ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      cons = ring_sts[0].cons_idx;
+      errs = error_count[0];
+      make_job(0, MODE_COMMIT2, raw, e);
+      push_job(0, raw, e);
+      for (int run = 0; run < 2; run++) begin
+        p.kind = PLAN_NORMAL;
+        p.code = ST_OK;
+        p.delay = $urandom_range(8);
+        p.compute = $urandom_range(30);
+        p.cycles = $urandom();
+        p.result = {
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        };
+        plan_q[0].push_back(p);
+      end
+      entry_addr = entry_address(0, e.idx);
+      unique case (kind / 2)
+        // Descriptor read: halt, no advance, refetch after restart
+        0: begin
+          u_mem.add_error(1'b0, entry_addr + 64'd16, entry_addr + 64'd23, resp, 1'b0);
+          publish(0, write_idx[0]);
+          wait_halted(0);
+          check_sts(0, 1'b1, ST_BUS_ERR, cons, "descriptor read error");
+          if (ring_sts[0].cons_idx != cons) fail("descriptor read error advanced the ring");
+          if (error_count[0] != errs + 1) fail("descriptor read error: no error pulse");
+          if (job_log[0].size() != 0) fail("descriptor read error reached the context");
+          restart(0);
+          wait_cons(0, cons + 16'd1);
+          check_sts(0, 1'b0, ST_NONE, '0, "restart after descriptor error");
+        end
+        // Operand read: BUS_ERR from the context, ring goes on
+        1: begin
+          u_mem.add_error(1'b0, e.opnd_addr + 64'd40, e.opnd_addr + 64'd40, resp, 1'b0);
+          publish(0, write_idx[0]);
+          wait_cons(0, cons + 16'd1);
+          check_sts(0, 1'b0, ST_NONE, '0, "operand read error");
+          if ((job_log[0].size() != 0) && !job_log[0][0].opnd_err)
+            fail("operand error not flagged");
+        end
+        // Result write: BUS_ERR status, ring goes on
+        2: begin
+          u_mem.add_error(1'b1, e.result_addr, e.result_addr + 64'd31, resp, 1'b0);
+          exp_q[0][$].result_err = 1'b1;
+          publish(0, write_idx[0]);
+          wait_cons(0, cons + 16'd1);
+          check_sts(0, 1'b0, ST_NONE, '0, "result write error");
+        end
+        // Status write: halt, no advance, the job runs again after restart
+        default: begin
+          u_mem.add_error(1'b1, e.status_addr, e.status_addr + 64'd7, resp, 1'b0);
+          publish(0, write_idx[0]);
+          wait_halted(0);
+          check_sts(0, 1'b1, ST_BUS_ERR, cons, "status write error");
+          if (ring_sts[0].cons_idx != cons) fail("status write error advanced the ring");
+          if (error_count[0] != errs + 1) fail("status write error: no error pulse");
+          if (job_log[0].size() != 1) begin
+            fail("status write error: job did not run once");
+          end else begin
+            rec = job_log[0].pop_front();
+            if (rec.commits != 1) fail("status write error: commit missing");
+            if (rec.has_result) expect_aw(0, e.result_addr, 8'd3, "status write error");
+            expect_aw(0, e.status_addr, 8'd0, "status write error");
+          end
+          restart(0);
+          wait_cons(0, cons + 16'd1);
+        end
+      endcase
+      check_ctx(0);
+      plan_q[0].delete();
+    end
+  endtask
+
+  // Abort in every phase of a job
+  task automatic test_aborts();
+    desc_raw_t raw;
+    exp_t e;
+    plan_t p;
+    logic [15:0] cons;
+    int unsigned mark;
+    longint abort_cycle;
+    job_rec_t rec;
+    logic [63:0] word;
+    w_rec_t w;
+
+    p.kind    = PLAN_NORMAL;
+    p.code    = ST_OK;
+    p.delay   = 0;
+    p.compute = 5;
+    p.cycles  = 32'h1234;
+    p.result  = {8{32'hc0de_0001}};
+
+    for (int phase_sel = 0; phase_sel < 7; phase_sel++) begin
+      cons = ring_sts[0].cons_idx;
+      make_job(0, (phase_sel == 4) ? MODE_VALIDATE : MODE_COMMIT2, raw, e);
+      push_job(0, raw, e);
+      unique case (phase_sel)
+        // Descriptor fetch held on R: nothing written, nothing advanced
+        0: begin
+          u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+          mark = ar_count;
+          publish(0, write_idx[0]);
+          while (ar_count == mark) @(posedge clk);
+          pulse_abort(0);
+          repeat (10) @(posedge clk);
+          u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+          wait_quiet(0);
+          check_sts(0, 1'b1, ST_NONE, '0, "abort while fetching");
+          if (ring_sts[0].cons_idx != cons) fail("abort while fetching advanced the ring");
+          check_status(e.status_addr, Sentinel, "abort while fetching");
+          if (job_log[0].size() != 0) fail("abort while fetching reached the context");
+          restart(0);
+          wait_cons(0, cons + 16'd1);
+        end
+        // Context computing
+        1: begin
+          p.kind = PLAN_HOLD_COMPUTE;
+          plan_q[0].push_back(p);
+          publish(0, write_idx[0]);
+          wait_state(0, C_COMPUTE);
+          repeat ($urandom_range(20)) @(posedge clk);
+          pulse_abort(0);
+          wait_cons(0, cons + 16'd1);
+          exp_q[0][$].check_writes = 1'b0;
+          aw_log[0].delete();
+          check_sts(0, 1'b1, ST_NONE, '0, "abort while computing");
+        end
+        // Operand fetch held on R
+        2: begin
+          p.kind  = PLAN_NORMAL;
+          p.delay = 10;
+          plan_q[0].push_back(p);
+          p.delay = 0;
+          publish(0, write_idx[0]);
+          wait_state(0, C_PREFETCH);
+          u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+          wait_state(0, C_FETCH);
+          repeat (8) @(posedge clk);
+          pulse_abort(0);
+          repeat (10) @(posedge clk);
+          u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+          wait_cons(0, cons + 16'd1);
+          exp_q[0][$].check_writes = 1'b0;
+          aw_log[0].delete();
+          check_sts(0, 1'b1, ST_NONE, '0, "abort while fetching operands");
+        end
+        // Result burst stalled on W
+        3: begin
+          p.kind = PLAN_NORMAL;
+          plan_q[0].push_back(p);
+          u_mem.set_holds(1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+          mark = aw_count[0];
+          publish(0, write_idx[0]);
+          while (aw_count[0] == mark) @(posedge clk);
+          repeat (6) @(posedge clk);
+          pulse_abort(0);
+          abort_cycle = cycle;
+          repeat (10) @(posedge clk);
+          u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+          wait_cons(0, cons + 16'd1);
+          check_sts(0, 1'b1, ST_NONE, '0, "abort in a stalled result burst");
+          if (w_log[0].size() != 5) fail($sformatf("cut burst: %0d W beats", w_log[0].size()));
+          for (int i = 0; i < 4; i++) begin
+            w = w_log[0][i];
+            u_mem.read_word(e.result_addr + 64'(8 * i), word);
+            if ((w.first > abort_cycle + 2) && (w.strb != 8'h00))
+              fail($sformatf("beat %0d not cut", i));
+            if ((w.strb == 8'h00) && (word !== Sentinel))
+              fail($sformatf("cut beat %0d written", i));
+            if (word !== Sentinel) u_mem.write_word(e.result_addr + 64'(8 * i), Sentinel);
+          end
+          if (job_log[0].size() == 1) begin
+            rec = job_log[0][0];
+            if (rec.clears == 0) fail("abort in a result burst: result not cleared");
+            job_log[0][0].has_result = 1'b0;
+            job_log[0][0].aborted = 1'b1;
+          end
+          expect_aw(0, e.result_addr, 8'd3, "abort in a stalled result burst");
+        end
+        // Status response stalled after the commit point
+        4: begin
+          p.kind = PLAN_NORMAL;
+          plan_q[0].push_back(p);
+          u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+          mark = commit_count[0];
+          publish(0, write_idx[0]);
+          while (commit_count[0] == mark) @(posedge clk);
+          repeat (12) @(posedge clk);
+          pulse_abort(0);
+          repeat (10) @(posedge clk);
+          u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+          wait_cons(0, cons + 16'd1);
+          repeat (50) @(posedge clk);
+          if (ring_sts[0].cons_idx != cons + 16'd1) fail("abort after commit: ring advanced twice");
+          check_sts(0, 1'b1, ST_NONE, '0, "abort after commit");
+        end
+        // Abort in the cycle the context takes the descriptor
+        6: begin
+          p.kind = PLAN_NORMAL;
+          plan_q[0].push_back(p);
+          abort_on_accept[0] = 1'b1;
+          publish(0, write_idx[0]);
+          wait_cons(0, cons + 16'd1);
+          if (job_log[0].size() != 0) begin
+            if (!job_log[0][0].aborted) fail("abort on accept: context saw no abort");
+          end
+          exp_q[0][$].check_writes = 1'b0;
+          aw_log[0].delete();
+          check_sts(0, 1'b1, ST_NONE, '0, "abort on accept");
+        end
+        // Idle ring
+        5: begin
+          pulse_abort(0);
+          repeat (4) @(posedge clk);
+          check_sts(0, 1'b1, ST_NONE, '0, "abort while idle");
+          publish(0, write_idx[0]);
+          repeat (100) @(posedge clk);
+          if (ring_sts[0].cons_idx != cons) fail("halted ring fetched");
+          restart(0);
+          wait_cons(0, cons + 16'd1);
+        end
+      endcase
+      check_ctx(0);
+
+      // The next job runs normally after the restart
+      restart(0);
+      push_plan(0, PLAN_NORMAL, 2, 10);
+      make_job(0, MODE_VARMUL, raw, e);
+      push_job(0, raw, e);
+      publish(0, write_idx[0]);
+      wait_cons(0, cons + 16'd2);
+      check_sts(0, 1'b0, ST_NONE, '0, "job after abort");
+      check_ctx(0);
+    end
+  endtask
+
+  // Aborts at random points of random jobs
+  task automatic test_abort_random(input int ctx, input int rounds);
+    desc_raw_t raw;
+    exp_t e;
+    job_rec_t rec;
+    logic [15:0] cons;
+    logic [63:0] word;
+    status_word_t status;
+    bit complete;
+    string what;
+    int unsigned outcome[3];
+    outcome = '{0, 0, 0};
+    for (int round = 0; round < rounds; round++) begin
+      cons = ring_sts[ctx].cons_idx;
+      make_job(ctx, random_mode(), raw, e);
+      push_job(ctx, raw, e);
+      what = $sformatf("random abort %0d, tag %h", round, e.tag);
+      publish(ctx, write_idx[ctx]);
+      repeat ($urandom_range(120)) @(posedge clk);
+      pulse_abort(ctx);
+      wait_halted(ctx);
+      check_sts(ctx, 1'b1, ST_NONE, '0, what);
+      u_mem.read_word(e.status_addr, word);
+      status = word;
+      if (ring_sts[ctx].cons_idx == cons) begin
+        // Taken back before the context got it: fetched again after restart
+        if (word !== Sentinel) fail($sformatf("%s: status written, ring not advanced", what));
+        if (job_log[ctx].size() != 0) fail($sformatf("%s: accepted job left no status", what));
+        if (aw_log[ctx].size() != 0) fail($sformatf("%s: writes without a job", what));
+        outcome[0]++;
+        restart(ctx);
+        wait_cons(ctx, cons + 16'd1);
+        check_ctx(ctx);
+      end else if ((ring_sts[ctx].cons_idx == cons + 16'd1) && (job_log[ctx].size() == 1)) begin
+        void'(exp_q[ctx].pop_back());
+        rec = job_log[ctx].pop_front();
+        statuses[ctx]++;
+        complete = (status.code == rec.code) && !rec.aborted;
+        outcome[complete?2 : 1]++;
+        if ((status.tag != e.tag) || (status.cycles != rec.cycles) || (status.reserved != '0)) begin
+          fail($sformatf("%s: status %h", what, word));
+        end
+        if (!complete && (status.code != ST_ABORTED)) begin
+          fail($sformatf("%s: status code %h, context said %h", what, status.code, rec.code));
+        end
+        if (complete && (status.code == ST_FAULT)) faults[ctx]++;
+        if (rec.commits != 1) fail($sformatf("%s: %0d commits", what, rec.commits));
+        for (int i = 0; i < 4; i++) begin
+          u_mem.read_word(e.result_addr + 64'(8 * i), word);
+          if (writes_result(rec.desc.mode) && rec.has_result && complete) begin
+            if (word !== rec.result[64*i+:64]) fail($sformatf("%s: result word %0d lost", what, i));
+          end else if (writes_result(rec.desc.mode) && rec.has_result) begin
+            if ((word !== Sentinel) && (word !== rec.result[64*i+:64])) begin
+              fail($sformatf("%s: result word %0d is %h", what, i, word));
+            end
+          end else if (writes_result(rec.desc.mode) && (word !== Sentinel)) begin
+            fail($sformatf("%s: result word %0d written", what, i));
+          end
+        end
+        aw_log[ctx].delete();
+        w_log[ctx].delete();
+        restart(ctx);
+      end else begin
+        fail($sformatf(
+             "%s: cons %0d from %0d with %0d jobs logged",
+             what,
+             ring_sts[ctx].cons_idx,
+             cons,
+             job_log[ctx].size()
+             ));
+        restart(ctx);
+      end
+    end
+    check_ctx(ctx);
+    $display("tb_bus: random aborts: %0d before the job, %0d aborted jobs, %0d after the commit",
+             outcome[0], outcome[1], outcome[2]);
+  endtask
+
+  // Alarm: the running job ends, nothing new starts
+  task automatic test_alarm();
+    plan_t p;
+    logic [15:0] cons;
+    int unsigned mark;
+    cons = ring_sts[0].cons_idx;
+    p.kind    = PLAN_NORMAL;
+    p.code    = ST_OK;
+    p.delay   = 0;
+    p.compute = 300;
+    p.cycles  = 32'h55;
+    p.result  = {8{32'h0a1a_0001}};
+    plan_q[0].push_back(p);
+    for (int j = 0; j < 3; j++) add_job(0, MODE_REDUCE);
+    publish(0, write_idx[0]);
+    wait_state(0, C_COMPUTE);
+    @(posedge clk);
+    halt <= 1'b1;
+    wait_cons(0, cons + 16'd1);
+    mark = ar_count;
+    repeat (400) @(posedge clk);
+    if ((ring_sts[0].cons_idx != cons + 16'd1) || (ar_count != mark)) fail("alarm: ring went on");
+    @(posedge clk);
+    halt <= 1'b0;
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+  endtask
+
+  // Both contexts fetch long operand lists against a stalled R channel
+  task automatic test_read_limit();
+    desc_raw_t raw;
+    exp_t e;
+    plan_t p;
+    int unsigned now, peak, violations;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      make_job(c, MODE_COMMITN, raw, e);
+      raw = set_byte(raw, 2, 8'd8);
+      raw = set_word(raw, 1, 64'd0);
+      raw = set_word(raw, 2, 64'd0);
+      e.opnd_addr = alloc(512, 64) + 64'd8;
+      raw = set_word(raw, 3, e.opnd_addr);
+      for (int i = 0; i < 32; i++)
+      u_mem.write_word(e.opnd_addr + 64'(8 * i), {$urandom(), $urandom()});
+      push_job(c, raw, e);
+      p.kind    = PLAN_NORMAL;
+      p.code    = ST_OK;
+      p.delay   = 40;
+      p.compute = 3;
+      p.cycles  = 32'h77;
+      p.result  = {8{32'h4ead_0001}};
+      plan_q[c].push_back(p);
+    end
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    publish(0, write_idx[0]);
+    publish(1, write_idx[1]);
+    wait_state(0, C_PREFETCH);
+    wait_state(1, C_PREFETCH);
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+    repeat (60) @(posedge clk);
+    u_mem.get_stats(now, peak, violations);
+    if (now != MaxReads) fail($sformatf("read limit: %0d reads in flight", now));
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    wait_cons(0, write_idx[0]);
+    wait_cons(1, write_idx[1]);
+    check_ctx(0);
+    check_ctx(1);
+    if (reads_peak != MaxReads) fail($sformatf("read peak %0d", reads_peak));
+  endtask
+
+  // Reset with both rings busy, then a fetch right after reset
+  task automatic test_reset();
+    desc_raw_t raw;
+    exp_t e;
+    longint released;
+    int unsigned mark;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int j = 0; j < 6; j++) add_job(c, random_mode());
+      publish(c, write_idx[c]);
+    end
+    repeat ($urandom_range(900, 200)) @(posedge clk);
+
+    // The register block resets with the rings. The models are cleared one
+    // cycle later, when no handshake of the old traffic can still land.
+    rst_n <= 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ring_cfg[c].run      <= 1'b0;
+      ring_cfg[c].prod_idx <= '0;
+      ring_cfg[c].abort    <= 1'b0;
+    end
+    @(posedge clk);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      plan_q[c].delete();
+      job_log[c].delete();
+      exp_q[c].delete();
+      ring_q[c].delete();
+      aw_log[c].delete();
+      w_log[c].delete();
+      write_idx[c] = '0;
+      statuses[c]  = done_count[c];
+    end
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if ((ring_sts[c].cons_idx != 0) || ring_sts[c].busy) fail("ring state survived reset");
+    end
+    make_job(0, MODE_VARMUL, raw, e);
+    push_job(0, raw, e);
+    store_entries(0, 16'd1);
+    mark = ar_count;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    ring_cfg[0].run <= 1'b1;
+    ring_cfg[0].prod_idx <= 16'd1;
+    released = cycle;
+    while ((ar_count == mark) && (cycle < released + 100)) @(posedge clk);
+    if (cycle > released + 20)
+      fail($sformatf("first fetch %0d cycles after reset", cycle - released));
+    wait_cons(0, 16'd1);
+    check_ctx(0);
+    ring_cfg[1].run <= 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    int unsigned seed;
+    int unsigned now, peak, violations;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    u_mem.set_seed(seed);
+
+    halt = 1'b0;
+    ring_cfg = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      write_idx[c]       = '0;
+      aw_count[c]        = 0;
+      done_count[c]      = 0;
+      statuses[c]        = 0;
+      faults[c]          = 0;
+      error_count[c]     = 0;
+      commit_count[c]    = 0;
+      abort_on_accept[c] = 1'b0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    setup_ring(0, 3);
+    setup_ring(1, 2);
+    set_run(0, 1'b1);
+    set_run(1, 1'b1);
+
+    u_mem.set_stalls(30, 30, 30, 30, 30);
+    test_traffic(20);
+    $display("tb_bus: test_traffic done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+    test_empty_full();
+    $display("tb_bus: test_empty_full done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    u_mem.set_stalls(20, 40, 40, 20, 40);
+    test_checks();
+    $display("tb_bus: test_checks done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+    test_pages();
+    $display("tb_bus: test_pages done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+    test_bus_errors();
+    $display("tb_bus: test_bus_errors done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_aborts();
+    $display("tb_bus: test_aborts done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+    test_abort_random(1, 40);
+    $display("tb_bus: test_abort_random done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_alarm();
+    $display("tb_bus: test_alarm done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+    test_read_limit();
+    $display("tb_bus: test_read_limit done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    u_mem.set_stalls(30, 30, 30, 30, 30);
+    test_reset();
+    $display("tb_bus: test_reset done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+    test_traffic(12);
+    $display("tb_bus: test_traffic done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+
+    u_mem.get_stats(now, peak, violations);
+    errors += violations;
+    if (errors == 0) begin
+      $display("PASS tb_bus");
+      $finish;
+    end else begin
+      $display("FAIL tb_bus: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,713 @@
+// ============================================================================
+// bdl_ring.sv : descriptor ring and job transfers of one context
+// ============================================================================
+
+module bdl_ring
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t    Cfg    = bdl_pkg::BDL_CFG_DEFAULT,
+    parameter int unsigned CountW = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Control
+    input  phase_t        phase_i,
+    input  bdl_ring_cfg_t cfg_i,
+    output bdl_ring_sts_t sts_o,
+    input  logic          halt_i,
+
+    // Context job interface
+    output logic           desc_valid_o,
+    output bdl_desc_t      desc_o,
+    input  logic           desc_ready_i,
+    input  logic           fetch_i,
+    output bdl_opnd_beat_t opnd_o,
+    output logic           opnd_done_o,
+    output logic           opnd_err_o,
+    output logic           abort_o,
+    input  logic           done_valid_i,
+    input  bdl_job_done_t  done_i,
+    output logic           done_ready_o,
+    input  fe_t            result_i,
+    output logic           result_clear_o,
+    output logic           commit_o,
+
+    // Manager read side
+    output logic         rd_req_valid_o,
+    output logic  [63:0] rd_req_addr_o,
+    output logic  [ 7:0] rd_req_len_o,
+    input  logic         rd_req_ready_i,
+    output logic         rd_drop_o,
+    input  logic         rd_valid_i,
+    input  word_t        rd_data_i,
+    input  logic  [ 1:0] rd_resp_i,
+    input  logic         rd_last_i,
+
+    // Manager write side
+    output logic         wr_req_valid_o,
+    output logic  [63:0] wr_req_addr_o,
+    output logic  [ 7:0] wr_req_len_o,
+    input  logic         wr_req_ready_i,
+    output word_t        wr_data_o,
+    output logic  [ 7:0] wr_strb_o,
+    input  logic         wr_take_i,
+    input  logic         wr_done_i,
+    input  logic         wr_rsp_valid_i,
+    input  logic  [ 1:0] wr_rsp_resp_i,
+
+    // Transfers in flight
+    input logic [CountW-1:0] rd_count_i,
+    input logic [CountW-1:0] wr_count_i
+);
+
+  // --------------------------------------------------------------------------
+  // Types and constants
+  // --------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    RING_IDLE       = 4'd0,
+    RING_DESC_REQ   = 4'd1,
+    RING_DESC_DATA  = 4'd2,
+    RING_DESC_CHECK = 4'd3,
+    RING_OFFER      = 4'd4,
+    RING_JOB        = 4'd5,
+    RING_RES_REQ    = 4'd6,
+    RING_RES_DATA   = 4'd7,
+    RING_STAT_REQ   = 4'd8,
+    RING_STAT_RSP   = 4'd9
+  } ring_state_e;
+
+  localparam logic [7:0] DescLen = 8'(DESC_BEATS - 1);
+  localparam logic [7:0] ResultLen = 8'd3;
+  localparam logic [7:0] StatusLen = 8'd0;
+  localparam int unsigned LineBeats = 8;
+  localparam logic [7:0] FullStrb = 8'hff;
+
+  function automatic logic writes_result(input mode_e mode);
+    return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
+        (mode == MODE_REDUCE);
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  ring_state_e               state_q;
+  logic         [ 15:0]      cons_q;
+  logic                      run_q;
+  logic                      halted_q;
+  status_e                   err_code_q;
+  logic         [ 15:0]      err_idx_q;
+  logic         [ 31:0]      last_cycles_q;
+  logic                      done_pulse_q;
+  logic                      error_pulse_q;
+
+  logic         [ 63:0]      desc_addr_q;
+  desc_raw_t                 desc_raw_q;
+  logic         [  2:0]      desc_beat_q;
+  logic                      desc_err_q;
+  bdl_desc_t                 desc_q;
+  logic         [ 63:0]      status_addr_q;
+  logic                      job_q;
+  logic                      aborted_q;
+  logic                      abort_q;
+  logic                      dropping_q;
+
+  logic                      opnd_active_q;
+  logic         [ 63:0]      opnd_addr_q;
+  logic         [  5:0]      opnd_req_left_q;
+  logic         [  5:0]      opnd_rx_left_q;
+  logic         [  5:0]      opnd_idx_q;
+  logic                      opnd_err_q;
+  logic                      opnd_done_q;
+  logic                      opnd_done_err_q;
+
+  logic         [  1:0]      res_beat_q;
+  status_word_t              status_q;
+  logic                      commit_q;
+  logic                      result_clear_q;
+
+  // ==========================================================================
+  // Descriptor decode
+  // ==========================================================================
+  logic         [  7:0][7:0] dword0;
+  logic         [  7:0][7:0] slot_bytes;
+  logic         [  7:0][7:0] key_bytes;
+  logic         [ 63:0]      opnd_addr_raw;
+  logic         [ 63:0]      result_addr_raw;
+  logic         [ 63:0]      status_addr_raw;
+  logic         [127:0]      tail_raw;
+  logic         [  3:0]      used_bases;
+  logic         [  3:0]      scalar_count;
+  logic                      desc_bad;
+  bdl_desc_t                 desc_dec;
+
+  assign dword0          = desc_raw_q[0*WORD_W+:WORD_W];
+  assign slot_bytes      = desc_raw_q[1*WORD_W+:WORD_W];
+  assign key_bytes       = desc_raw_q[2*WORD_W+:WORD_W];
+  assign opnd_addr_raw   = desc_raw_q[3*WORD_W+:WORD_W];
+  assign result_addr_raw = desc_raw_q[4*WORD_W+:WORD_W];
+  assign status_addr_raw = desc_raw_q[5*WORD_W+:WORD_W];
+  assign tail_raw        = desc_raw_q[6*WORD_W+:2*WORD_W];
+
+  always_comb begin
+    // Bases and scalars of the mode
+    unique case (dword0[0])
+      8'(MODE_COMMIT2): begin
+        used_bases   = 4'd2;
+        scalar_count = 4'd2;
+      end
+      8'(MODE_COMMITN): begin
+        used_bases   = dword0[2][3:0];
+        scalar_count = dword0[2][3:0];
+      end
+      8'(MODE_VARMUL): begin
+        used_bases   = 4'd0;
+        scalar_count = 4'd1;
+      end
+      default: begin
+        used_bases   = 4'd0;
+        scalar_count = 4'd0;
+      end
+    endcase
+
+    // Checks
+    desc_bad = 1'b0;
+    if (dword0[0] > 8'(MODE_VALIDATE)) desc_bad = 1'b1;
+    if (dword0[1] > 8'(CURVE_JUBJUB)) desc_bad = 1'b1;
+    if ((dword0[0] == 8'(MODE_COMMIT2)) && (dword0[2] != 8'd2)) desc_bad = 1'b1;
+    if ((dword0[0] == 8'(MODE_COMMITN)) &&
+        ((dword0[2] == 8'd0) || (dword0[2] > 8'(MAX_BASES)))) begin
+      desc_bad = 1'b1;
+    end
+    for (int base = 0; base < MAX_BASES; base++) begin
+      if ((base < int'(used_bases)) && (slot_bytes[base] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
+    end
+    if ((dword0[0] == 8'(MODE_BUILD)) && (dword0[3] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
+    for (int sel = 0; sel < 2; sel++) begin
+      if (key_bytes[2*sel][6:3] != 4'd0) desc_bad = 1'b1;
+      if (key_bytes[2*sel][7] && (key_bytes[2*sel+1] >= 8'(scalar_count))) desc_bad = 1'b1;
+    end
+    if (key_bytes[0][7] && key_bytes[2][7] && (key_bytes[1] == key_bytes[3])) desc_bad = 1'b1;
+    if (key_bytes[7:4] != '0) desc_bad = 1'b1;
+    if (dword0[7:6] != '0) desc_bad = 1'b1;
+    if (opnd_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
+    if (status_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
+    if (writes_result(mode_e'(dword0[0])) && (result_addr_raw[4:0] != 5'd0)) desc_bad = 1'b1;
+    if (tail_raw != '0) desc_bad = 1'b1;
+
+    // Decoded fields, unused ones zero
+    desc_dec = '0;
+    desc_dec.mode = mode_e'(dword0[0]);
+    desc_dec.curve = curve_e'(dword0[1][0]);
+    desc_dec.num_bases   = (dword0[0] == 8'(MODE_COMMITN)) ? dword0[2][3:0] :
+        (dword0[0] == 8'(MODE_COMMIT2)) ? 4'd2 : 4'd1;
+    desc_dec.build_slot = (dword0[0] == 8'(MODE_BUILD)) ? dword0[3][2:0] : 3'd0;
+    desc_dec.tag = {dword0[5], dword0[4]};
+    for (int base = 0; base < MAX_BASES; base++) begin
+      desc_dec.slots[base] = (base < int'(used_bases)) ? slot_bytes[base][2:0] : 3'd0;
+    end
+    for (int sel = 0; sel < 2; sel++) begin
+      desc_dec.key_sel[sel].en     = key_bytes[2*sel][7];
+      desc_dec.key_sel[sel].slot   = key_bytes[2*sel][7] ? key_bytes[2*sel][2:0] : 3'd0;
+      desc_dec.key_sel[sel].scalar = key_bytes[2*sel][7] ? key_bytes[2*sel+1][2:0] : 3'd0;
+    end
+    desc_dec.opnd_addr   = opnd_addr_raw;
+    desc_dec.result_addr = writes_result(mode_e'(dword0[0])) ? result_addr_raw : 64'd0;
+    desc_dec.status_addr = status_addr_raw;
+  end
+
+  // ==========================================================================
+  // Fetch and abort conditions
+  // ==========================================================================
+  logic    [15:0] ring_mask;
+  logic    [15:0] entry;
+  logic           run_rise;
+  logic           fetch_start;
+  logic           abort;
+  logic           rd_beat;
+  logic           rd_err;
+  logic           wr_rsp_ok;
+  logic           done_fire;
+  logic           with_result;
+  status_e        done_code;
+
+  assign ring_mask = ~(16'hffff << cfg_i.ring_log2);
+  assign entry = cons_q & ring_mask;
+  assign run_rise = cfg_i.run && !run_q;
+  assign abort = cfg_i.abort;
+  assign rd_beat = rd_valid_i && !dropping_q;
+  assign rd_err = (rd_resp_i == AXI_RESP_SLVERR) || (rd_resp_i == AXI_RESP_DECERR);
+  assign wr_rsp_ok = (wr_rsp_resp_i == AXI_RESP_OKAY) || (wr_rsp_resp_i == AXI_RESP_EXOKAY);
+
+  assign fetch_start = (state_q == RING_IDLE) && cfg_i.run && !halted_q && !halt_i
+      && !abort && (cfg_i.prod_idx != cons_q) && (rd_count_i == '0) && (wr_count_i == '0)
+      && !dropping_q && (phase_i == '0);
+
+  // An abort and a done handshake never meet in one cycle
+  assign done_ready_o = (state_q == RING_JOB) && !abort && !abort_q;
+  assign done_fire = done_valid_i && done_ready_o;
+  assign with_result = done_i.has_result && writes_result(desc_q.mode) && !aborted_q;
+  assign done_code = aborted_q ? ST_ABORTED : done_i.code;
+
+  // ==========================================================================
+  // Operand requests
+  // ==========================================================================
+  logic [3:0] opnd_line_left;
+  logic [5:0] opnd_chunk;
+
+  // Bursts stop at 64-byte lines, so none crosses 4 KiB
+  assign opnd_line_left = 4'(LineBeats) - {1'b0, opnd_addr_q[5:3]};
+  assign opnd_chunk     = (opnd_req_left_q < {2'b0, opnd_line_left}) ? opnd_req_left_q :
+      {2'b0, opnd_line_left};
+
+  always_comb begin
+    rd_req_valid_o = 1'b0;
+    rd_req_addr_o  = '0;
+    rd_req_len_o   = '0;
+    if (state_q == RING_DESC_REQ) begin
+      rd_req_valid_o = 1'b1;
+      rd_req_addr_o  = desc_addr_q;
+      rd_req_len_o   = DescLen;
+    end else if ((state_q == RING_JOB) && opnd_active_q && (opnd_req_left_q != '0)) begin
+      rd_req_valid_o = 1'b1;
+      rd_req_addr_o  = opnd_addr_q;
+      rd_req_len_o   = 8'(opnd_chunk) - 8'd1;
+    end
+  end
+
+  assign rd_drop_o = dropping_q;
+
+  // ==========================================================================
+  // Write requests and data
+  // ==========================================================================
+  always_comb begin
+    wr_req_valid_o = 1'b0;
+    wr_req_addr_o  = '0;
+    wr_req_len_o   = '0;
+    if (state_q == RING_RES_REQ) begin
+      wr_req_valid_o = 1'b1;
+      wr_req_addr_o  = desc_q.result_addr;
+      wr_req_len_o   = ResultLen;
+    end else if (state_q == RING_STAT_REQ) begin
+      wr_req_valid_o = 1'b1;
+      wr_req_addr_o  = status_addr_q;
+      wr_req_len_o   = StatusLen;
+    end
+  end
+
+  // Beats cut by an abort carry no data and no strobes
+  always_comb begin
+    wr_data_o = '0;
+    wr_strb_o = '0;
+    if ((state_q == RING_RES_DATA) && !aborted_q) begin
+      wr_data_o = result_i[res_beat_q*WORD_W+:WORD_W];
+      wr_strb_o = FullStrb;
+    end else if (state_q == RING_STAT_RSP) begin
+      wr_data_o = status_q;
+      wr_strb_o = FullStrb;
+    end
+  end
+
+  // ==========================================================================
+  // Ring state
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= RING_IDLE;
+      cons_q         <= '0;
+      run_q          <= 1'b0;
+      halted_q       <= 1'b0;
+      err_code_q     <= ST_NONE;
+      err_idx_q      <= '0;
+      last_cycles_q  <= '0;
+      done_pulse_q   <= 1'b0;
+      error_pulse_q  <= 1'b0;
+      desc_addr_q    <= '0;
+      desc_beat_q    <= '0;
+      desc_err_q     <= 1'b0;
+      desc_q         <= '0;
+      status_addr_q  <= '0;
+      job_q          <= 1'b0;
+      aborted_q      <= 1'b0;
+      abort_q        <= 1'b0;
+      res_beat_q     <= '0;
+      status_q       <= '0;
+      commit_q       <= 1'b0;
+      result_clear_q <= 1'b0;
+    end else begin
+      run_q          <= cfg_i.run;
+      done_pulse_q   <= 1'b0;
+      error_pulse_q  <= 1'b0;
+      abort_q        <= 1'b0;
+      commit_q       <= 1'b0;
+      result_clear_q <= 1'b0;
+
+      // Restart
+      if (run_rise) begin
+        halted_q   <= 1'b0;
+        err_code_q <= ST_NONE;
+        err_idx_q  <= '0;
+      end
+
+      // Every abort halts the ring
+      if (abort) begin
+        halted_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        RING_IDLE: begin
+          if (fetch_start) begin
+            desc_addr_q <= cfg_i.ring_base + {42'd0, entry, 6'd0};
+            desc_beat_q <= '0;
+            desc_err_q  <= 1'b0;
+            state_q     <= RING_DESC_REQ;
+          end
+        end
+
+        RING_DESC_REQ: begin
+          if (abort) begin
+            state_q <= RING_IDLE;
+          end else if (rd_req_ready_i) begin
+            state_q <= RING_DESC_DATA;
+          end
+        end
+
+        RING_DESC_DATA: begin
+          if (abort) begin
+            state_q <= RING_IDLE;
+          end else if (rd_beat) begin
+            desc_beat_q <= desc_beat_q + 1'b1;
+            desc_err_q  <= desc_err_q || rd_err;
+            if (rd_last_i) begin
+              if (desc_err_q || rd_err) begin
+                halted_q      <= 1'b1;
+                err_code_q    <= ST_BUS_ERR;
+                err_idx_q     <= cons_q;
+                error_pulse_q <= 1'b1;
+                state_q       <= RING_IDLE;
+              end else begin
+                state_q <= RING_DESC_CHECK;
+              end
+            end
+          end
+        end
+
+        // A misaligned status address is itself a bad descriptor. Its BAD_DESC
+        // word goes to the address rounded down to 8 bytes to keep the beat aligned.
+        RING_DESC_CHECK: begin
+          desc_q        <= desc_dec;
+          status_addr_q <= {status_addr_raw[63:3], 3'd0};
+          if (abort) begin
+            state_q <= RING_IDLE;
+          end else if (desc_bad) begin
+            job_q    <= 1'b0;
+            status_q <= '{cycles: '0, tag: desc_dec.tag, reserved: '0, code: ST_BAD_DESC};
+            state_q  <= RING_STAT_REQ;
+          end else begin
+            state_q <= RING_OFFER;
+          end
+        end
+
+        RING_OFFER: begin
+          if (desc_ready_i) begin
+            job_q     <= 1'b1;
+            aborted_q <= abort;
+            abort_q   <= abort;
+            state_q   <= RING_JOB;
+          end else if (abort) begin
+            state_q <= RING_IDLE;
+          end
+        end
+
+        RING_JOB: begin
+          if (abort && !aborted_q) begin
+            aborted_q <= 1'b1;
+            abort_q   <= 1'b1;
+          end
+          if (done_fire) begin
+            status_q <= '{
+                cycles: done_i.cycles,
+                tag: desc_q.tag,
+                reserved: '0,
+                code: done_code
+            };
+            res_beat_q <= '0;
+            state_q <= with_result ? RING_RES_REQ : RING_STAT_REQ;
+          end
+        end
+
+        // The context is idle once its done is taken, so the ring handles a
+        // later abort itself: it clears the result, cuts the beats and writes
+        // ABORTED.
+        RING_RES_REQ: begin
+          if (wr_req_ready_i) begin
+            state_q <= RING_RES_DATA;
+          end else if (abort) begin
+            state_q <= RING_STAT_REQ;
+          end
+          if (abort) begin
+            aborted_q      <= 1'b1;
+            result_clear_q <= 1'b1;
+            status_q.code  <= ST_ABORTED;
+          end
+        end
+
+        RING_RES_DATA: begin
+          if (wr_take_i) begin
+            res_beat_q <= res_beat_q + 1'b1;
+          end
+          if (wr_done_i || abort) begin
+            result_clear_q <= 1'b1;
+          end
+          if (abort) begin
+            aborted_q     <= 1'b1;
+            status_q.code <= ST_ABORTED;
+          end
+          if (wr_rsp_valid_i) begin
+            if (!wr_rsp_ok && !aborted_q && !abort) begin
+              status_q.code <= ST_BUS_ERR;
+            end
+            state_q <= RING_STAT_REQ;
+          end
+        end
+
+        RING_STAT_REQ: begin
+          if (wr_req_ready_i) begin
+            commit_q <= job_q;
+            state_q  <= RING_STAT_RSP;
+          end else if (abort) begin
+            if (job_q) begin
+              aborted_q     <= 1'b1;
+              status_q.code <= ST_ABORTED;
+            end else begin
+              state_q <= RING_IDLE;
+            end
+          end
+        end
+
+        RING_STAT_RSP: begin
+          if (wr_rsp_valid_i) begin
+            if (wr_rsp_ok) begin
+              cons_q        <= cons_q + 1'b1;
+              last_cycles_q <= status_q.cycles;
+              done_pulse_q  <= 1'b1;
+              error_pulse_q <= (status_q.code == ST_FAULT);
+            end else begin
+              halted_q      <= 1'b1;
+              err_code_q    <= ST_BUS_ERR;
+              err_idx_q     <= cons_q;
+              error_pulse_q <= 1'b1;
+            end
+            job_q     <= 1'b0;
+            aborted_q <= 1'b0;
+            status_q  <= '0;
+            state_q   <= RING_IDLE;
+          end
+        end
+
+        default: begin
+          halted_q <= 1'b1;
+          state_q  <= RING_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor beats
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_raw_q <= '0;
+    end else if ((state_q == RING_DESC_DATA) && rd_beat) begin
+      desc_raw_q[desc_beat_q*WORD_W+:WORD_W] <= rd_data_i;
+    end
+  end
+
+  // ==========================================================================
+  // Operand fetch
+  // ==========================================================================
+  logic opnd_beat;
+  logic opnd_stop;
+
+  assign opnd_beat = (state_q == RING_JOB) && opnd_active_q && rd_beat;
+
+  // An abort or an early end leaves the remaining beats to be dropped
+  assign opnd_stop = opnd_active_q && ((abort && (state_q == RING_JOB)) || done_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opnd_active_q   <= 1'b0;
+      opnd_addr_q     <= '0;
+      opnd_req_left_q <= '0;
+      opnd_rx_left_q  <= '0;
+      opnd_idx_q      <= '0;
+      opnd_err_q      <= 1'b0;
+      opnd_done_q     <= 1'b0;
+      opnd_done_err_q <= 1'b0;
+    end else begin
+      opnd_done_q     <= 1'b0;
+      opnd_done_err_q <= 1'b0;
+      if (opnd_stop) begin
+        opnd_active_q   <= 1'b0;
+        opnd_req_left_q <= '0;
+        opnd_rx_left_q  <= '0;
+        opnd_idx_q      <= '0;
+        opnd_err_q      <= 1'b0;
+      end else if ((state_q == RING_JOB) && fetch_i && !opnd_active_q && !aborted_q && !abort) begin
+        opnd_active_q   <= 1'b1;
+        opnd_addr_q     <= desc_q.opnd_addr;
+        opnd_req_left_q <= opnd_beats(desc_q.mode, desc_q.num_bases);
+        opnd_rx_left_q  <= opnd_beats(desc_q.mode, desc_q.num_bases);
+        opnd_idx_q      <= '0;
+        opnd_err_q      <= 1'b0;
+      end else begin
+        if (rd_req_ready_i && (state_q == RING_JOB)) begin
+          opnd_addr_q     <= opnd_addr_q + {55'd0, opnd_chunk, 3'd0};
+          opnd_req_left_q <= opnd_req_left_q - opnd_chunk;
+        end
+        if (opnd_beat) begin
+          opnd_idx_q     <= opnd_idx_q + 1'b1;
+          opnd_rx_left_q <= opnd_rx_left_q - 1'b1;
+          opnd_err_q     <= opnd_err_q || rd_err;
+          if (opnd_rx_left_q == 6'd1) begin
+            opnd_active_q   <= 1'b0;
+            opnd_idx_q      <= '0;
+            opnd_err_q      <= 1'b0;
+            opnd_done_q     <= 1'b1;
+            opnd_done_err_q <= opnd_err_q || rd_err;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    opnd_o = '0;
+    if (opnd_beat) begin
+      opnd_o.valid = 1'b1;
+      opnd_o.idx   = opnd_idx_q;
+      opnd_o.data  = rd_data_i;
+    end
+  end
+
+  assign opnd_done_o = opnd_done_q;
+  assign opnd_err_o  = opnd_done_err_q;
+
+  // Read data still owed to an abandoned fetch is dropped until it drains
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropping_q <= 1'b0;
+    end else if (opnd_stop || (abort && ((state_q == RING_DESC_REQ) ||
+                                         (state_q == RING_DESC_DATA)))) begin
+      dropping_q <= 1'b1;
+    end else if (rd_count_i == '0) begin
+      dropping_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign desc_valid_o   = (state_q == RING_OFFER);
+  assign desc_o         = desc_q;
+  assign abort_o        = abort_q;
+  assign commit_o       = commit_q;
+  assign result_clear_o = result_clear_q;
+
+  always_comb begin
+    sts_o = '0;
+    sts_o.cons_idx = cons_q;
+    sts_o.busy = (state_q != RING_IDLE) || (rd_count_i != '0) || (wr_count_i != '0) || dropping_q;
+    sts_o.halted = halted_q;
+    sts_o.err_code = err_code_q;
+    sts_o.err_idx = err_idx_q;
+    sts_o.last_cycles = last_cycles_q;
+    sts_o.done_pulse = done_pulse_q;
+    sts_o.error_pulse = error_pulse_q;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // The assertions sample the reset that the flops use asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q <= RING_STAT_RSP);
+
+  // Fetches start on a frame boundary with nothing in flight
+  a_fetch_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == RING_IDLE) ##1 (state_q == RING_DESC_REQ) |->
+      ($past(
+      phase_i
+  ) == '0) && ($past(
+      rd_count_i
+  ) == '0) && ($past(
+      wr_count_i
+  ) == '0));
+
+  // Offer held until taken or aborted
+  a_offer_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_o && !desc_ready_i && !abort |=> desc_valid_o && $stable(
+      desc_o
+  ));
+
+  // Requests held until granted or aborted
+  a_rd_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !rd_req_ready_i && !abort && !done_fire |=>
+      rd_req_valid_o && $stable(
+      rd_req_addr_o
+  ) && $stable(
+      rd_req_len_o
+  ));
+  a_wr_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_o && !wr_req_ready_i && !abort |=>
+      wr_req_valid_o && $stable(
+      wr_req_addr_o
+  ) && $stable(
+      wr_req_len_o
+  ));
+
+  // Requests stay inside one 4 KiB page
+  a_rd_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o |-> ({1'b0, rd_req_addr_o[11:3]} + {2'b0, rd_req_len_o} < 10'd512));
+  a_wr_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_o |-> ({1'b0, wr_req_addr_o[11:3]} + {2'b0, wr_req_len_o} < 10'd512));
+
+  // Context handshakes
+  a_abort_not_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o |-> !done_ready_o);
+  a_abort_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o |-> (state_q == RING_JOB));
+  a_commit_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |=> !commit_o);
+  a_commit_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> (state_q == RING_STAT_RSP));
+  a_opnd_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) opnd_o.valid |-> !aborted_q);
+
+  // Beats after an abort carry nothing
+  a_cut_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_take_i && aborted_q && (state_q == RING_RES_DATA) |-> (wr_strb_o == '0) && (wr_data_o == '0));
+
+  // Consumer index moves by one after an acknowledged status
+  a_cons_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cons_q != $past(
+      cons_q
+  )) |-> (cons_q == $past(
+      cons_q
+  ) + 16'd1) && $past(
+      state_q == RING_STAT_RSP
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
