@@ -1,0 +1,1988 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of bdl_ecp_top
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  import bdl_pkg::*;
+  import bdl_ref_pkg::*;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  localparam bdl_cfg_t TbCfg = BDL_CFG_DEFAULT;
+  localparam int unsigned NumSlots = int'(TbCfg.num_slots);
+  localparam int unsigned RingLog2 = 6;
+  localparam int unsigned RingEntries = 1 << RingLog2;
+
+  localparam logic [63:0] RingArea = 64'h0001_0000;
+  localparam logic [63:0] OpndArea = 64'h0002_0000;
+  localparam logic [63:0] ResultArea = 64'h0003_0000;
+  localparam logic [63:0] StatusArea = 64'h0003_8000;
+  localparam logic [63:0] ContextStride = 64'h0000_4000;
+
+  localparam logic [63:0] Poison = 64'hdead_beef_0bad_f00d;
+
+  localparam longint Commit2Target = 11000;
+  localparam longint VarmulTarget = 36000;
+  localparam longint AbortTarget = 64;
+
+  // ==========================================================================
+  // Clock, reset and the block
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #6.25 clk = ~clk;
+
+  // Reset is asserted by an edge at time 0, as the flops reset on the edge
+  initial rst_n = 1'b0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  bdl_axil_req_t        axil_req;
+  bdl_axil_rsp_t        axil_rsp;
+  bdl_axi_req_t         axi_req;
+  bdl_axi_rsp_t         axi_rsp;
+  logic                 entropy_valid;
+  logic          [31:0] entropy;
+  logic                 entropy_ready;
+  logic                 irq_done;
+  logic                 irq_error;
+  logic                 alarm;
+
+  bdl_ecp_top #(
+      .Cfg       (TbCfg),
+      .axil_req_t(bdl_axil_req_t),
+      .axil_rsp_t(bdl_axil_rsp_t),
+      .axi_req_t (bdl_axi_req_t),
+      .axi_rsp_t (bdl_axi_rsp_t)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axil_req_i     (axil_req),
+      .axil_rsp_o     (axil_rsp),
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .entropy_valid_i(entropy_valid),
+      .entropy_i      (entropy),
+      .entropy_ready_o(entropy_ready),
+      .irq_done_o     (irq_done),
+      .irq_error_o    (irq_error),
+      .alarm_o        (alarm)
+  );
+
+  bdl_axil_host u_host (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .axil_req_o(axil_req),
+      .axil_rsp_i(axil_rsp)
+  );
+
+  bdl_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  bdl_entropy_src u_entropy (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .valid_o(entropy_valid),
+      .data_o (entropy),
+      .ready_i(entropy_ready)
+  );
+
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
+  string test_name = "none";
+  int unsigned seed = 1;
+  longint unsigned watchdog_limit = 6_000_000;
+
+  task automatic fail(input string msg);
+    $fatal(1, "FAIL tb_top %s: %s (cycle %0d)", test_name, msg, cycle);
+  endtask
+
+  task automatic measured(input string name, input longint value);
+    $display("MEASURED %s %0d", name, value);
+  endtask
+
+  initial begin
+    longint unsigned limit;
+    if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
+    wait (cycle >= watchdog_limit);
+    fail($sformatf("watchdog expired after %0d cycles", watchdog_limit));
+  end
+
+  // ==========================================================================
+  // Port monitor
+  // ==========================================================================
+  typedef enum int {
+    XFER_DESC,
+    XFER_OPND,
+    XFER_RESULT,
+    XFER_STATUS,
+    XFER_OTHER
+  } xfer_e;
+
+  typedef struct {
+    xfer_e       kind;
+    int          ctx;
+    logic [63:0] addr;
+  } xfer_t;
+
+  xfer_t                  rd_tags           [16] [$];
+  xfer_t                  wr_tags           [16] [$];
+  logic            [63:0] ar_log            [ $];
+  logic            [63:0] aw_log            [ $];
+  longint unsigned        desc_accept       [ 2];
+  longint unsigned        status_offer      [ 2];
+  longint unsigned        status_done       [ 2];
+  longint unsigned        last_span         [ 2];
+  int unsigned            status_writes     [ 2];
+  int unsigned            result_responses  [ 2];
+  int unsigned            results_open      [ 2];
+  int unsigned            reads_outstanding;
+  logic                   status_aw_pending [ 2];
+  logic                   abort_seen        [ 2];
+  longint unsigned        abort_cycle       [ 2];
+
+  function automatic int area_ctx(input logic [63:0] addr, input logic [63:0] base,
+                                  input logic [63:0] size);
+    for (int k = 0; k < 2; k++) begin
+      if (addr >= base + ContextStride * k && addr < base + ContextStride * k + size) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic xfer_t classify(input logic [63:0] addr, input bit write);
+    xfer_t x;
+    x.addr = addr;
+    x.kind = XFER_OTHER;
+    x.ctx  = -1;
+    if (!write && area_ctx(addr, RingArea, 64'(RingEntries * DESC_BYTES)) >= 0) begin
+      x.kind = XFER_DESC;
+      x.ctx  = area_ctx(addr, RingArea, 64'(RingEntries * DESC_BYTES));
+    end else if (!write && area_ctx(addr, OpndArea, ContextStride) >= 0) begin
+      x.kind = XFER_OPND;
+      x.ctx  = area_ctx(addr, OpndArea, ContextStride);
+    end else if (write && area_ctx(addr, ResultArea, 64'h1000) >= 0) begin
+      x.kind = XFER_RESULT;
+      x.ctx  = area_ctx(addr, ResultArea, 64'h1000);
+    end else if (write && area_ctx(addr, StatusArea, 64'h1000) >= 0) begin
+      x.kind = XFER_STATUS;
+      x.ctx  = area_ctx(addr, StatusArea, 64'h1000);
+    end
+    return x;
+  endfunction
+
+  task automatic monitor_reset();
+    for (int id = 0; id < 16; id++) begin
+      rd_tags[id].delete();
+      wr_tags[id].delete();
+    end
+    reads_outstanding = 0;
+    for (int k = 0; k < 2; k++) begin
+      results_open[k] = 0;
+      status_aw_pending[k] = 1'b0;
+      abort_seen[k] = 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    xfer_t x;
+    if (!rst_n) begin
+      monitor_reset();
+    end else begin
+      // Reads
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        x = classify(axi_req.ar.addr, 1'b0);
+        rd_tags[axi_req.ar.id].push_back(x);
+        ar_log.push_back(axi_req.ar.addr);
+        reads_outstanding++;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) begin
+        if (rd_tags[axi_rsp.r_id].size() == 0) begin
+          fail($sformatf("read data on id %0d with no read outstanding", axi_rsp.r_id));
+        end
+        x = rd_tags[axi_rsp.r_id].pop_front();
+        reads_outstanding--;
+        if (x.kind == XFER_DESC) desc_accept[x.ctx] = cycle;
+      end
+
+      // Writes
+      if (axi_req.aw_valid) begin
+        x = classify(axi_req.aw.addr, 1'b1);
+        if (x.kind == XFER_STATUS && !status_aw_pending[x.ctx]) begin
+          status_aw_pending[x.ctx] = 1'b1;
+          status_offer[x.ctx] = cycle;
+        end
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        x = classify(axi_req.aw.addr, 1'b1);
+        wr_tags[axi_req.aw.id].push_back(x);
+        aw_log.push_back(axi_req.aw.addr);
+        if (x.kind == XFER_RESULT) results_open[x.ctx]++;
+        if (x.kind == XFER_STATUS) begin
+          if (results_open[x.ctx] != 0) begin
+            fail($sformatf("context %0d wrote a status before its result response", x.ctx));
+          end
+          status_aw_pending[x.ctx] = 1'b0;
+          status_writes[x.ctx]++;
+        end
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        if (wr_tags[axi_rsp.b_id].size() == 0) begin
+          fail($sformatf("write response on id %0d with no write outstanding", axi_rsp.b_id));
+        end
+        x = wr_tags[axi_rsp.b_id].pop_front();
+        if (x.kind == XFER_STATUS) begin
+          status_done[x.ctx] = cycle;
+          last_span[x.ctx]   = cycle - desc_accept[x.ctx];
+        end
+        if (x.kind == XFER_RESULT) begin
+          result_responses[x.ctx]++;
+          results_open[x.ctx]--;
+        end
+      end
+
+      // Abort writes taken at the register port
+      if (axil_req.awvalid && axil_rsp.awready && axil_req.awaddr[11:0] inside
+          {REG_CTX_BASE + CTX_CTRL, REG_CTX_BASE + REG_CTX_STRIDE + CTX_CTRL}) begin
+        abort_cycle[axil_req.awaddr[6]] = cycle;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Port assertions
+  // ==========================================================================
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_req.ar_valid && !axi_rsp.ar_ready |=>
+                   axi_req.ar_valid && $stable(
+      axi_req.ar
+  ));
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_req.aw_valid && !axi_rsp.aw_ready |=>
+                   axi_req.aw_valid && $stable(
+      axi_req.aw
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_req.w_valid && !axi_rsp.w_ready |=>
+                   axi_req.w_valid && $stable(
+      axi_req.w_data
+  ) && $stable(
+      axi_req.w_strb
+  ) && $stable(
+      axi_req.w_last
+  ));
+
+  a_no_request_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !axi_req.ar_valid && !axi_req.aw_valid &&
+                   !axi_req.w_valid);
+
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_req.ar_valid |->
+                   axi_req.ar.burst == AXI_BURST_INCR && axi_req.ar.size == 3'd3);
+
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_req.aw_valid |->
+                   axi_req.aw.burst == AXI_BURST_INCR && axi_req.aw.size == 3'd3);
+
+  a_reads_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 4);
+
+  a_entropy_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !entropy_ready);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid, irq_done, irq_error, alarm}
+  ));
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+  bit reg_lock = 1'b0;
+  longint unsigned reg_start = 0;
+
+  task automatic reg_access_begin();
+    while (reg_lock) @(posedge clk);
+    reg_lock  = 1'b1;
+    reg_start = cycle;
+  endtask
+
+  // A register port that never answers ends the test early
+  always @(posedge clk) begin
+    if (reg_lock && rst_n && cycle - reg_start > 5000) fail("register port gave no response");
+  end
+
+  task automatic reg_write_resp(input logic [11:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb, output logic [1:0] resp);
+    bit ok;
+    reg_access_begin();
+    u_host.write({20'd0, addr}, data, strb, resp, ok);
+    reg_lock = 1'b0;
+    if (!ok) fail($sformatf("register write %h cut by reset", addr));
+  endtask
+
+  task automatic reg_read_resp(input logic [11:0] addr, output logic [31:0] data,
+                               output logic [1:0] resp);
+    bit ok;
+    reg_access_begin();
+    u_host.read({20'd0, addr}, data, resp, ok);
+    reg_lock = 1'b0;
+    if (!ok) fail($sformatf("register read %h cut by reset", addr));
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    reg_write_resp(addr, data, 4'hf, resp);
+    if (resp != AXI_RESP_OKAY) fail($sformatf("register write %h got response %0d", addr, resp));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    reg_read_resp(addr, data, resp);
+    if (resp != AXI_RESP_OKAY) fail($sformatf("register read %h got response %0d", addr, resp));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) != (value & mask)) begin
+      fail($sformatf("register %h reads %h, expected %h under mask %h", addr, data, value, mask));
+    end
+  endtask
+
+  function automatic logic [11:0] ctx_reg(input int k, input logic [11:0] offset);
+    return REG_CTX_BASE + REG_CTX_STRIDE * 12'(k) + offset;
+  endfunction
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+  key_t               keys           [ NUM_KEYS];
+  logic        [ 7:0] key_valid = '0;
+  slot_model_t        slots          [MAX_SLOTS];
+  logic        [15:0] prod           [        2];
+  int unsigned        ref_cycles     [string];
+  int unsigned        max_span       [string];
+
+  task automatic model_reset();
+    key_valid = '0;
+    for (int i = 0; i < NUM_KEYS; i++) keys[i] = '0;
+    for (int i = 0; i < MAX_SLOTS; i++) slots[i] = '0;
+    prod[0] = '0;
+    prod[1] = '0;
+  endtask
+
+  function automatic key_t [7:0] key_array();
+    key_t [7:0] a;
+    for (int i = 0; i < NUM_KEYS; i++) a[i] = keys[i];
+    return a;
+  endfunction
+
+  function automatic slot_model_t [7:0] slot_array();
+    slot_model_t [7:0] a;
+    for (int i = 0; i < MAX_SLOTS; i++) a[i] = slots[i];
+    return a;
+  endfunction
+
+  // ==========================================================================
+  // Driver tasks
+  // ==========================================================================
+  task automatic reset_block(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  task automatic ring_setup(input int k);
+    logic [63:0] base = RingArea + ContextStride * k;
+    reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
+    reg_write(ctx_reg(k, CTX_RING_LO), base[31:0]);
+    reg_write(ctx_reg(k, CTX_RING_HI), base[63:32]);
+    reg_write(ctx_reg(k, CTX_RING_SIZE), RingLog2);
+    reg_write(ctx_reg(k, CTX_PROD), 32'(prod[k]));
+    reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
+  endtask
+
+  task automatic ring_restart(input int k);
+    reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
+    reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
+  endtask
+
+  task automatic abort_ctx(input int k);
+    reg_write(ctx_reg(k, CTX_CTRL), 32'd3);
+  endtask
+
+  task automatic clear_alarm();
+    reg_write(REG_ALARM, 32'd1);
+  endtask
+
+  task automatic key_write(input int slot, input key_t key, input int words = 16);
+    for (int w = 0; w < words; w++) begin
+      reg_write(REG_KEY_BASE + REG_KEY_STRIDE * 12'(slot) + 12'(4 * w), key[32*w+:32]);
+    end
+    key_valid[slot] = (words == 16);
+    keys[slot] = (words == 16) ? key : '0;
+  endtask
+
+  task automatic key_clear(input logic [7:0] mask);
+    reg_write(REG_KEY_CLEAR, 32'(mask));
+    for (int i = 0; i < NUM_KEYS; i++) begin
+      if (mask[i]) begin
+        key_valid[i] = 1'b0;
+        keys[i] = '0;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Jobs
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int unsigned  ctx;
+    bdl_desc_t    desc;
+    opnd_t        opnd;
+    desc_raw_t    raw_xor;
+    bit           fixed_addr;
+    bit           custom_expect;
+    job_expect_t  exp;
+    logic [15:0]  idx;
+    status_word_t sw;
+    fe_t          result;
+    longint       span;
+  } job_t;
+
+  function automatic logic [63:0] ring_addr(input int k, input logic [15:0] idx);
+    return RingArea + ContextStride * k + 64'(DESC_BYTES) * 64'(idx % RingEntries);
+  endfunction
+
+  function automatic logic [63:0] default_opnd_addr(input int k, input logic [15:0] idx);
+    return OpndArea + ContextStride * k + 64'd256 * 64'(idx % RingEntries);
+  endfunction
+
+  function automatic logic [63:0] default_result_addr(input int k, input logic [15:0] idx);
+    return ResultArea + ContextStride * k + 64'd32 * 64'(idx % RingEntries);
+  endfunction
+
+  function automatic logic [63:0] default_status_addr(input int k, input logic [15:0] idx);
+    return StatusArea + ContextStride * k + 64'd8 * 64'(idx % RingEntries);
+  endfunction
+
+  function automatic desc_raw_t encode_desc(input bdl_desc_t d);
+    desc_raw_t r = '0;
+    r[7:0]   = d.mode;
+    r[15:8]  = 8'(d.curve);
+    r[23:16] = 8'(d.num_bases);
+    r[31:24] = 8'(d.build_slot);
+    r[47:32] = d.tag;
+    for (int k = 0; k < MAX_BASES; k++) r[64+8*k+:8] = 8'(d.slots[k]);
+    for (int s = 0; s < 2; s++) begin
+      r[128+16*s+:8] = {d.key_sel[s].en, 4'd0, d.key_sel[s].slot};
+      r[136+16*s+:8] = 8'(d.key_sel[s].scalar);
+    end
+    r[192+:64] = d.opnd_addr;
+    r[256+:64] = d.result_addr;
+    r[320+:64] = d.status_addr;
+    return r;
+  endfunction
+
+  function automatic job_t new_job(input int k, input mode_e mode, input curve_e curve);
+    job_t j;
+    j.ctx           = k;
+    j.desc          = '0;
+    j.desc.mode     = mode;
+    j.desc.curve    = curve;
+    j.desc.tag      = 16'($urandom());
+    j.opnd          = '0;
+    j.raw_xor       = '0;
+    j.fixed_addr    = 1'b0;
+    j.custom_expect = 1'b0;
+    j.exp           = '0;
+    j.idx           = '0;
+    j.sw            = '0;
+    j.result        = '0;
+    j.span          = 0;
+    return j;
+  endfunction
+
+  function automatic job_t job_commit(input int k, input curve_e curve, input int n,
+                                      input logic [7:0][2:0] slot_list, input fe_t [7:0] scalars);
+    job_t j = new_job(k, (n == 2) ? MODE_COMMIT2 : MODE_COMMITN, curve);
+    j.desc.num_bases = 4'(n);
+    j.desc.slots = slot_list;
+    for (int i = 0; i < n; i++) j.opnd[256*i+:256] = scalars[i];
+    return j;
+  endfunction
+
+  function automatic job_t job_commitn(input int k, input curve_e curve, input int n,
+                                       input logic [7:0][2:0] slot_list, input fe_t [7:0] scalars);
+    job_t j = job_commit(k, curve, n, slot_list, scalars);
+    j.desc.mode = MODE_COMMITN;
+    return j;
+  endfunction
+
+  function automatic job_t job_point(input int k, input mode_e mode, input curve_e curve,
+                                     input fe_t enc, input fe_t scalar = '0);
+    job_t j = new_job(k, mode, curve);
+    j.opnd[255:0] = enc;
+    if (mode == MODE_VARMUL) j.opnd[511:256] = scalar;
+    return j;
+  endfunction
+
+  function automatic job_t job_build(input int k, input curve_e curve, input int slot,
+                                     input fe_t enc);
+    job_t j = job_point(k, MODE_BUILD, curve, enc);
+    j.desc.build_slot = 3'(slot);
+    return j;
+  endfunction
+
+  function automatic job_t job_reduce(input int k, input curve_e curve, input wide_t x);
+    job_t j = new_job(k, MODE_REDUCE, curve);
+    j.opnd[511:0] = x;
+    return j;
+  endfunction
+
+  // Writes operands, poisons the result area, clears the status word and
+  // places the descriptor at PROD, without ringing
+  task automatic stage(inout job_t j);
+    int unsigned k = j.ctx;
+    int unsigned beats;
+    desc_raw_t   raw;
+    j.idx = prod[k];
+    if (!j.fixed_addr) begin
+      j.desc.opnd_addr   = default_opnd_addr(k, j.idx);
+      j.desc.result_addr = default_result_addr(k, j.idx);
+      j.desc.status_addr = default_status_addr(k, j.idx);
+    end
+    beats = 32;
+    for (int b = 0; b < beats; b++)
+      u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.opnd[64*b+:64]);
+    for (int b = 0; b < 4; b++) u_mem.write_word(j.desc.result_addr + 64'(8 * b), Poison);
+    u_mem.write_word(j.desc.status_addr, '0);
+    raw = encode_desc(j.desc) ^ j.raw_xor;
+    for (int b = 0; b < DESC_BEATS; b++)
+      u_mem.write_word(ring_addr(k, j.idx) + 64'(8 * b), raw[64*b+:64]);
+    prod[k] = prod[k] + 16'd1;
+  endtask
+
+  task automatic ring_doorbell(input int k);
+    reg_write(ctx_reg(k, CTX_PROD), 32'(prod[k]));
+  endtask
+
+  task automatic submit(inout job_t j);
+    stage(j);
+    ring_doorbell(j.ctx);
+  endtask
+
+  task automatic read_status(input job_t j, output status_word_t sw);
+    logic [63:0] word;
+    u_mem.read_word(j.desc.status_addr, word);
+    sw = status_word_t'(word);
+  endtask
+
+  task automatic read_result(input logic [63:0] addr, output fe_t value);
+    logic [63:0] word;
+    for (int b = 0; b < 4; b++) begin
+      u_mem.read_word(addr + 64'(8 * b), word);
+      value[64*b+:64] = word;
+    end
+  endtask
+
+  // Status word in memory, then CONS past the job
+  task automatic wait_status(inout job_t j, input longint unsigned timeout = 400_000);
+    longint unsigned start = cycle;
+    status_word_t sw;
+    logic [31:0] cons;
+    do begin
+      @(posedge clk);
+      read_status(j, sw);
+      if (cycle - start > timeout) begin
+        fail($sformatf(
+             "no status from context %0d index %0d mode %s after %0d cycles",
+             j.ctx,
+             j.idx,
+             j.desc.mode.name(),
+             timeout
+             ));
+      end
+    end while (sw.code == ST_NONE);
+    j.sw = sw;
+    do begin
+      reg_read(ctx_reg(j.ctx, CTX_CONS), cons);
+      if (cycle - start > timeout) fail($sformatf("CONS of context %0d stuck", j.ctx));
+    end while (16'(cons[15:0] - j.idx) == 16'd0 || 16'(cons[15:0] - j.idx) > 16'(RingEntries));
+    read_result(j.desc.result_addr, j.result);
+    j.span = last_span[j.ctx];
+  endtask
+
+  function automatic string cycle_key(input job_t j);
+    int n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN}) ? int'(j.desc.num_bases) : 1;
+    return $sformatf("%s_%s_%0d", j.desc.mode.name(), j.desc.curve.name(), n);
+  endfunction
+
+  // Equal counts for every job of one mode, curve and base count
+  task automatic check_cycles(input job_t j);
+    string key = cycle_key(j);
+    if (j.sw.code inside {ST_KEY, ST_SLOT, ST_BUSY}) begin
+      if (j.sw.cycles != 0)
+        fail($sformatf("%s status %s reports %0d cycles", key, j.sw.code.name(), j.sw.cycles));
+      return;
+    end
+    if (!(j.sw.code inside {ST_OK, ST_INVALID})) return;
+    if (ref_cycles.exists(key)) begin
+      if (ref_cycles[key] != j.sw.cycles) begin
+        fail($sformatf(
+             "%s took %0d cycles, an earlier job took %0d", key, j.sw.cycles, ref_cycles[key]));
+      end
+    end else begin
+      ref_cycles[key] = j.sw.cycles;
+    end
+  endtask
+
+  task automatic check_job(inout job_t j);
+    job_expect_t exp;
+    if (j.custom_expect) begin
+      exp = j.exp;
+    end else begin
+      exp   = expect_job(j.desc, j.opnd, key_array(), key_valid, slot_array(), NumSlots);
+      j.exp = exp;
+    end
+    if (j.sw.code != exp.code) begin
+      fail($sformatf(
+           "context %0d index %0d %s: status %s, expected %s",
+           j.ctx,
+           j.idx,
+           j.desc.mode.name(),
+           j.sw.code.name(),
+           exp.code.name()
+           ));
+    end
+    if (j.sw.tag != j.desc.tag) fail($sformatf("status tag %h, expected %h", j.sw.tag, j.desc.tag));
+    if (exp.has_result && j.result != exp.result) begin
+      fail($sformatf(
+           "context %0d index %0d %s: result %h, expected %h",
+           j.ctx,
+           j.idx,
+           j.desc.mode.name(),
+           j.result,
+           exp.result
+           ));
+    end
+    if (!exp.has_result && j.result != {4{Poison}}) begin
+      fail($sformatf(
+           "context %0d index %0d %s with status %s wrote a result %h",
+           j.ctx,
+           j.idx,
+           j.desc.mode.name(),
+           j.sw.code.name(),
+           j.result
+           ));
+    end
+    check_cycles(j);
+    if (j.desc.mode == MODE_BUILD && j.sw.code != ST_BAD_DESC && j.sw.code != ST_KEY &&
+        j.sw.code != ST_BUSY && j.sw.code != ST_SLOT) begin
+      slots[j.desc.build_slot].ready = (j.sw.code == ST_OK);
+      slots[j.desc.build_slot].curve = j.desc.curve;
+      slots[j.desc.build_slot].base  = decompress(j.desc.curve, j.opnd[255:0]).pt;
+    end
+  endtask
+
+  task automatic run_job(inout job_t j);
+    submit(j);
+    wait_status(j);
+    check_job(j);
+  endtask
+
+  // Jobs of both contexts, each context in ring order, one at a time
+  job_t queue_jobs[2][$];
+
+  task automatic run_context(input int k);
+    for (int i = 0; i < queue_jobs[k].size(); i++) begin
+      job_t j = queue_jobs[k][i];
+      run_job(j);
+      queue_jobs[k][i] = j;
+    end
+  endtask
+
+  task automatic run_queued();
+    fork
+      run_context(0);
+      run_context(1);
+    join
+  endtask
+
+  task automatic clear_queues();
+    queue_jobs[0].delete();
+    queue_jobs[1].delete();
+  endtask
+
+  task automatic check_quiet();
+    int unsigned reads;
+    int unsigned peak;
+    int unsigned violations;
+    u_mem.get_stats(reads, peak, violations);
+    if (violations != 0) fail($sformatf("memory model saw %0d protocol violations", violations));
+    if (peak > 4) fail($sformatf("%0d reads outstanding", peak));
+  endtask
+
+  task automatic expect_alarm(input logic value);
+    if (alarm !== value) fail($sformatf("alarm_o is %b, expected %b", alarm, value));
+  endtask
+
+  // Builds slots from random points, both contexts at once
+  task automatic build_random(input curve_e curve, input int first, input int count);
+    clear_queues();
+    for (int i = 0; i < count; i++) begin
+      queue_jobs[i%2].push_back(job_build(i % 2, curve, first + i, compress(rand_point(curve))));
+    end
+    run_queued();
+    for (int i = 0; i < count; i++) begin
+      if (!slots[first+i].ready) fail($sformatf("slot %0d not built", first + i));
+    end
+    clear_queues();
+  endtask
+
+  task automatic check_slot_state(input int slot, input slot_state_e state);
+    logic [31:0] value;
+    reg_read(REG_SLOT_STATE, value);
+    if (value[4*slot+:2] != state) begin
+      fail($sformatf("slot %0d state %0d, expected %0d", slot, value[4*slot+:2], state));
+    end
+  endtask
+
+  function automatic logic [7:0][2:0] slot_list(
+      input int s0, input int s1 = 0, input int s2 = 0, input int s3 = 0, input int s4 = 0,
+      input int s5 = 0, input int s6 = 0, input int s7 = 0);
+    logic [7:0][2:0] l;
+    l[0] = 3'(s0);
+    l[1] = 3'(s1);
+    l[2] = 3'(s2);
+    l[3] = 3'(s3);
+    l[4] = 3'(s4);
+    l[5] = 3'(s5);
+    l[6] = 3'(s6);
+    l[7] = 3'(s7);
+    return l;
+  endfunction
+
+  function automatic fe_t [7:0] scalar_list(input fe_t value, input int n);
+    fe_t [7:0] s = '0;
+    for (int i = 0; i < n; i++) s[i] = value;
+    return s;
+  endfunction
+
+  function automatic fe_t rand_raw_scalar();
+    return rand_fe();
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  // --------------------------------------------------------------------------
+  // Shared steps
+  // --------------------------------------------------------------------------
+  function automatic fe_t le_bytes(input logic [255:0] text_order);
+    fe_t value;
+    for (int i = 0; i < 32; i++) value[8*i+:8] = text_order[8*(31-i)+:8];
+    return value;
+  endfunction
+
+  task automatic flip_table_bit(input int slot, input int table_index, input int entry,
+                                input int coord, input int bit_index);
+    int row = int'(SLOT_ROWS) * slot + int'(ENTRY_ROWS) * (32 * table_index + entry) + coord;
+    dut.u_comb.u_ram.flip_bit(row, bit_index);
+  endtask
+
+  task automatic wait_accept(input int k, input longint unsigned after);
+    longint unsigned start = cycle;
+    while (desc_accept[k] <= after) begin
+      @(posedge clk);
+      if (cycle - start > 100_000) fail($sformatf("context %0d accepted no descriptor", k));
+    end
+  endtask
+
+  task automatic expect_no_status(input job_t j, input int unsigned cycles);
+    status_word_t sw;
+    logic [31:0] cons;
+    repeat (cycles) @(posedge clk);
+    read_status(j, sw);
+    if (sw.code != ST_NONE)
+      fail($sformatf("context %0d index %0d ran while it must wait", j.ctx, j.idx));
+    reg_read(ctx_reg(j.ctx, CTX_CONS), cons);
+    if (cons[15:0] != j.idx)
+      fail($sformatf("CONS of context %0d is %0d, expected %0d", j.ctx, cons[15:0], j.idx));
+  endtask
+
+  task automatic expect_halted(input int k, input logic [7:0] code, input logic [15:0] idx);
+    logic [31:0] value;
+    reg_read(ctx_reg(k, CTX_STATUS), value);
+    if (!value[1]) fail($sformatf("ring %0d not halted", k));
+    if (value[0]) fail($sformatf("context %0d still busy", k));
+    if (code != 8'h00 && (value[15:8] != code || value[31:16] != idx)) begin
+      fail($sformatf(
+           "ring %0d error %h index %0d, expected %h index %0d",
+           k,
+           value[15:8],
+           value[31:16],
+           code,
+           idx
+           ));
+    end
+  endtask
+
+  function automatic bit logged(input logic [63:0] lo, input logic [63:0] hi, input bit write);
+    if (write) begin
+      foreach (aw_log[i]) if (aw_log[i] >= lo && aw_log[i] < hi) return 1'b1;
+    end else begin
+      foreach (ar_log[i]) if (ar_log[i] >= lo && ar_log[i] < hi) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_keys_intact(input logic [7:0] expected);
+    reg_expect(REG_KEY_VALID, 32'(expected), 32'h0000_00ff);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // ed_vectors
+  // --------------------------------------------------------------------------
+  task automatic test_ed_vectors();
+    string path = "dv/tests/cases/ed25519_vectors.txt";
+    string line;
+    int fd;
+    int count = 0;
+    logic [255:0] seed_bytes;
+    fe_t scalar;
+    logic [255:0] key_bytes;
+    fe_t key_enc;
+    job_t j;
+
+    void'($value$plusargs("vectors=%s", path));
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+
+    j = job_build(0, CURVE_ED25519, 0, compress(generator(CURVE_ED25519)));
+    run_job(j);
+
+    clear_queues();
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %h %h", seed_bytes, scalar, key_bytes) != 3) begin
+        fail($sformatf("bad vector line: %s", line));
+      end
+      key_enc = le_bytes(key_bytes);
+      if (compress(
+              pt_mul(CURVE_ED25519, reduce_scalar(CURVE_ED25519, scalar), generator(CURVE_ED25519))
+          ) != key_enc) begin
+        fail($sformatf("model disagrees with vector %0d", count));
+      end
+      j = job_commitn(count % 2, CURVE_ED25519, 1, slot_list(0), scalar_list(scalar, 1));
+      j.custom_expect = 1'b1;
+      j.exp = '{code: ST_OK, has_result: 1'b1, result: key_enc};
+      queue_jobs[count%2].push_back(j);
+      count++;
+    end
+    $fclose(fd);
+    if (count == 0) fail("vector file holds no vectors");
+    run_queued();
+    $display("INFO %0d Ed25519 vectors matched", count);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // commit2_jubjub, commit2_ed25519
+  // --------------------------------------------------------------------------
+  task automatic test_commit2(input curve_e curve);
+    fe_t a, b, c, d;
+    fe_t [7:0] s;
+    point_t sum;
+    point_t terms[3];
+    int where[3][3][2];
+
+    build_random(curve, 0, 2);
+    clear_queues();
+    for (int t = 0; t < 3; t++) begin
+      a = (t == 0) ? rand_fe() : rand_scalar(curve);
+      b = rand_fe();
+      c = rand_scalar(curve);
+      d = rand_fe();
+      s = '0;
+      s[0] = a;
+      s[1] = b;
+      where[t][0] = '{0, queue_jobs[0].size()};
+      queue_jobs[0].push_back(job_commit(0, curve, 2, slot_list(0, 1), s));
+      s[0] = c;
+      s[1] = d;
+      where[t][1] = '{1, queue_jobs[1].size()};
+      queue_jobs[1].push_back(job_commit(1, curve, 2, slot_list(0, 1), s));
+      s[0] = s_add(curve, a, c);
+      s[1] = s_add(curve, b, d);
+      where[t][2] = '{t % 2, queue_jobs[t%2].size()};
+      queue_jobs[t%2].push_back(job_commit(t % 2, curve, 2, slot_list(0, 1), s));
+    end
+    s[0] = rand_fe();
+    s[1] = rand_fe();
+    queue_jobs[1].push_back(job_commit(1, curve, 2, slot_list(1, 1), s));
+    run_queued();
+
+    // Outputs on the curve and in the subgroup, and the homomorphism
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      foreach (queue_jobs[ctx][i]) begin
+        if (decompress(curve, queue_jobs[ctx][i].result).verdict != DEC_OK) begin
+          fail($sformatf("commitment %h is not a valid point", queue_jobs[ctx][i].result));
+        end
+      end
+    end
+    for (int t = 0; t < 3; t++) begin
+      for (int m = 0; m < 3; m++) begin
+        terms[m] = decompress(curve, queue_jobs[where[t][m][0]][where[t][m][1]].result).pt;
+      end
+      sum = pt_add(curve, terms[0], terms[1]);
+      if (!on_curve(curve, sum)) fail("sum of commitments off the curve");
+      if (!pt_equal(sum, terms[2])) fail($sformatf("homomorphism fails on triple %0d", t));
+    end
+    clear_queues();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // corner_scalars
+  // --------------------------------------------------------------------------
+  task automatic test_corner_scalars();
+    curve_e curve;
+    int first;
+    fe_t l;
+    fe_t values[6];
+    fe_t [7:0] s;
+    fe_t k;
+    job_t j;
+
+    for (int ci = 0; ci < 2; ci++) begin
+      curve = curve_e'(ci);
+      first = 4 * ci;
+      l = order_l(curve);
+      build_random(curve, first, 4);
+      values[0] = '0;
+      values[1] = l - fe_t'(1);
+      values[2] = l;
+      values[3] = '1;
+      values[4] = clear_comb_column(rand_scalar(curve), 12);
+      values[5] = clear_comb_column(clear_comb_column(rand_scalar(curve), 0), 7);
+      for (int v = 0; v < 6; v++) begin
+        for (int t = 0; t < COMB_TABLES; t++) begin
+          if (v >= 4 && comb_index(values[v], t, (v == 4) ? 12 : 7) != '0) begin
+            fail("column clearing is wrong");
+          end
+        end
+      end
+
+      clear_queues();
+      for (int v = 0; v < 6; v++) begin
+        queue_jobs[v%2].push_back(
+            job_commitn(v % 2, curve, 1, slot_list(first + v % 4), scalar_list(values[v], 1)));
+      end
+      foreach (values[v]) begin
+        if (v == 0 || v == 2 || v == 4) begin
+          queue_jobs[0].push_back(
+              job_commitn(0, curve, 2, slot_list(first, first + 1), scalar_list(values[v], 2)));
+        end
+      end
+
+      // P + (-P) and two corner values in COMMIT2
+      k = rand_scalar(curve);
+      s = '0;
+      s[0] = k;
+      s[1] = l - k;
+      j = job_commitn(1, curve, 2, slot_list(first + 2, first + 2), s);
+      queue_jobs[1].push_back(j);
+      s[0] = '0;
+      s[1] = l - fe_t'(1);
+      queue_jobs[1].push_back(job_commit(1, curve, 2, slot_list(first, first + 3), s));
+
+      // Eight bases
+      for (int i = 0; i < 8; i++) s[i] = (i < 6) ? values[i] : rand_fe();
+      queue_jobs[0].push_back(job_commitn(
+                              0,
+                              curve,
+                              8,
+                              slot_list(
+                                  first,
+                                  first + 1,
+                                  first + 2,
+                                  first + 3,
+                                  first,
+                                  first + 1,
+                                  first + 2,
+                                  first + 3
+                              ),
+                              s
+                              ));
+      queue_jobs[1].push_back(job_commitn(
+                              1,
+                              curve,
+                              8,
+                              slot_list(
+                                  first + 3,
+                                  first + 3,
+                                  first + 2,
+                                  first + 2,
+                                  first + 1,
+                                  first + 1,
+                                  first,
+                                  first
+                              ),
+                              scalar_list(
+                                  values[4], 8)
+                              ));
+      run_queued();
+      if (queue_jobs[1][3].result != fe_t'(1)) fail("P + (-P) is not the identity");
+      clear_queues();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // reduce
+  // --------------------------------------------------------------------------
+  task automatic test_reduce();
+    wide_t x;
+    clear_queues();
+    for (int ci = 0; ci < 2; ci++) begin
+      for (int i = 0; i < 12; i++) begin
+        unique case (i)
+          0: x = '1;
+          1: x = '0;
+          2: x = wide_t'(order_l(curve_e'(ci)));
+          3: x = wide_t'(order_l(curve_e'(ci))) - wide_t'(1);
+          4: x = {256'd0, {256{1'b1}}};
+          5: x = {{256{1'b1}}, 256'd0};
+          default: x = rand_wide();
+        endcase
+        queue_jobs[i%2].push_back(job_reduce(i % 2, curve_e'(ci), x));
+      end
+    end
+    run_queued();
+    clear_queues();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // validate_invalid
+  // --------------------------------------------------------------------------
+  task automatic test_validate_invalid();
+    curve_e curve;
+    fe_t p;
+    fe_t bad[7];
+    decode_e reason[7];
+    point_t pt;
+    job_t j;
+
+    key_write(0, rand_wide());
+    key_write(5, rand_wide());
+    for (int ci = 0; ci < 2; ci++) begin
+      curve = curve_e'(ci);
+      p = field_p(curve);
+      pt = rand_point(curve);
+
+      // Valid jobs first, for the reference counts
+      clear_queues();
+      queue_jobs[0].push_back(job_point(0, MODE_VALIDATE, curve, compress(pt)));
+      queue_jobs[0].push_back(job_point(0, MODE_VARMUL, curve, compress(pt), rand_fe()));
+      queue_jobs[1].push_back(job_build(1, curve, 6, compress(pt)));
+      run_queued();
+
+      bad[0] = p;
+      reason[0] = DEC_Y_RANGE;
+      bad[1] = p + fe_t'(1);
+      reason[1] = DEC_Y_RANGE;
+      bad[2] = non_square_enc(curve);
+      reason[2] = DEC_NON_SQUARE;
+      bad[3] = compress(order8_point(curve));
+      reason[3] = DEC_SMALL_ORDER;
+      bad[4] = compress(pt_add(curve, rand_point(curve), order8_point(curve)));
+      reason[4] = DEC_SUBGROUP;
+      bad[5] = {1'b1, 255'd1};
+      reason[5] = DEC_ZERO_SIGN;
+      bad[6] = fe_t'(1);
+      reason[6] = DEC_SMALL_ORDER;
+      for (int i = 0; i < 7; i++) begin
+        if (decompress(curve, bad[i]).verdict != reason[i]) begin
+          fail($sformatf(
+               "model rejects case %0d for %s", i, decompress(curve, bad[i]).verdict.name()));
+        end
+      end
+
+      clear_queues();
+      for (int i = 0; i < 7; i++) begin
+        queue_jobs[0].push_back(job_point(0, MODE_VALIDATE, curve, bad[i]));
+        queue_jobs[0].push_back(job_point(0, MODE_VARMUL, curve, bad[i], rand_fe()));
+        queue_jobs[1].push_back(job_build(1, curve, 7, bad[i]));
+      end
+      run_queued();
+      for (int k = 0; k < 2; k++) begin
+        foreach (queue_jobs[k][i]) begin
+          if (queue_jobs[k][i].sw.code != ST_INVALID) fail("invalid point accepted");
+        end
+      end
+      expect_alarm(1'b0);
+      reg_expect(REG_ALARM, 32'd0, 32'h0000_00f1);
+      check_keys_intact(key_valid);
+      check_slot_state(7, SLOT_EMPTY);
+      check_slot_state(6, SLOT_READY);
+
+      // A rejected rebuild leaves the slot empty
+      j = job_build(0, curve, 6, bad[2]);
+      run_job(j);
+      check_slot_state(6, SLOT_EMPTY);
+      clear_queues();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // varmul
+  // --------------------------------------------------------------------------
+  task automatic test_varmul();
+    job_t j;
+    key_write(3, rand_wide());
+    clear_queues();
+    for (int ci = 0; ci < 2; ci++) begin
+      for (int i = 0; i < 4; i++) begin
+        j = job_point(
+            i % 2,
+            MODE_VARMUL,
+            curve_e'(ci),
+            compress(
+                rand_point(curve_e'(ci))
+            ),
+            (i == 0) ? '1 : rand_fe()
+        );
+        if (i == 3) j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd3, scalar: 3'd0};
+        queue_jobs[i%2].push_back(j);
+      end
+    end
+    run_queued();
+    for (int k = 0; k < 2; k++) begin
+      foreach (queue_jobs[k][i]) begin
+        if (decompress(
+                queue_jobs[k][i].desc.curve, queue_jobs[k][i].result
+            ).verdict != DEC_OK) begin
+          fail("VARMUL result is not a valid point");
+        end
+      end
+    end
+    clear_queues();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // timing
+  // --------------------------------------------------------------------------
+  task automatic run_background(input curve_e curve, input int jobs);
+    job_t j;
+    fe_t [7:0] s;
+    for (int i = 0; i < jobs; i++) begin
+      if (i % 2 == 0) begin
+        j = job_point(1, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+      end else begin
+        s = '0;
+        s[0] = rand_fe();
+        s[1] = rand_fe();
+        j = job_commit(1, curve, 2, slot_list(2 * int'(curve), 2 * int'(curve) + 1), s);
+      end
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      run_job(j);
+    end
+  endtask
+
+  task automatic test_timing();
+    curve_e curve;
+    string name;
+    job_t j;
+    fe_t [7:0] s;
+    longint span_ref;
+    longint span_max;
+
+    build_random(CURVE_ED25519, 0, 2);
+    build_random(CURVE_JUBJUB, 2, 2);
+
+    for (int ci = 0; ci < 2; ci++) begin
+      curve = curve_e'(ci);
+      name  = (curve == CURVE_JUBJUB) ? "jubjub" : "ed25519";
+
+      // Idle other context, memory without stalls, entropy always ready
+      u_mem.set_stalls(0, 0, 0, 0, 0);
+      u_entropy.set_max_gap(0);
+      for (int i = 0; i < 3; i++) begin
+        s = '0;
+        s[0] = rand_fe();
+        s[1] = rand_fe();
+        j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
+        run_job(j);
+        if (i == 0) span_ref = j.span;
+        else if (j.span != span_ref) begin
+          fail($sformatf("COMMIT2 %s span %0d, earlier %0d", name, j.span, span_ref));
+        end
+      end
+      measured({"commit2_", name, "_cycles"}, longint'(ref_cycles[cycle_key(j)]));
+      measured({"commit2_", name, "_span_idle"}, span_ref);
+      if (span_ref > Commit2Target) fail($sformatf("COMMIT2 %s span %0d", name, span_ref));
+      for (int i = 0; i < 2; i++) begin
+        j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+        run_job(j);
+        if (i == 0) span_ref = j.span;
+        else if (j.span != span_ref) begin
+          fail($sformatf("VARMUL %s span %0d, earlier %0d", name, j.span, span_ref));
+        end
+      end
+      measured({"varmul_", name, "_cycles"}, longint'(ref_cycles[cycle_key(j)]));
+      measured({"varmul_", name, "_span_idle"}, span_ref);
+      if (span_ref > VarmulTarget) fail($sformatf("VARMUL %s span %0d", name, span_ref));
+
+      // Four start phases with the other context loaded
+      u_entropy.set_max_gap(8);
+      u_host.set_max_delay(0);
+      span_max = 0;
+      fork
+        run_background(curve, 3);
+        begin
+          for (int ph = 0; ph < 4; ph++) begin
+            s = '0;
+            s[0] = rand_fe();
+            s[1] = rand_fe();
+            j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
+            stage(j);
+            repeat ($urandom_range(0, 300)) @(posedge clk);
+            while (cycle % 4 != ph) @(posedge clk);
+            ring_doorbell(0);
+            wait_status(j);
+            check_job(j);
+            if (j.span > span_max) span_max = j.span;
+          end
+        end
+      join
+      u_host.set_max_delay(3);
+      measured({"commit2_", name, "_span_busy"}, span_max);
+      if (span_max > Commit2Target) fail($sformatf("COMMIT2 %s busy span %0d", name, span_max));
+
+      // Random backpressure
+      u_mem.set_stalls(30, 30, 30, 30, 30);
+      span_max = 0;
+      fork
+        run_background(curve, 3);
+        begin
+          for (int i = 0; i < 3; i++) begin
+            s = '0;
+            s[0] = rand_fe();
+            s[1] = rand_fe();
+            j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
+            run_job(j);
+            if (j.span > span_max) span_max = j.span;
+          end
+        end
+      join
+      measured({"commit2_", name, "_span_stalled"}, span_max);
+      if (span_max > Commit2Target) fail($sformatf("COMMIT2 %s stalled span %0d", name, span_max));
+      span_max = 0;
+      fork
+        run_background(curve, 2);
+        begin
+          for (int i = 0; i < 2; i++) begin
+            j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+            run_job(j);
+            if (j.span > span_max) span_max = j.span;
+          end
+        end
+      join
+      u_mem.set_stalls(0, 0, 0, 0, 0);
+      measured({"varmul_", name, "_span_stalled"}, span_max);
+      if (span_max > VarmulTarget) fail($sformatf("VARMUL %s stalled span %0d", name, span_max));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // keys
+  // --------------------------------------------------------------------------
+  // A long job on context 1 with a COMMIT2 on key slot key_slot queued behind
+  task automatic queue_on_key(input int key_slot, output job_t long_job, output job_t queued);
+    fe_t [7:0] s;
+    longint unsigned last_accept = desc_accept[1];
+    s = '0;
+    s[0] = rand_fe();
+    s[1] = rand_fe();
+    long_job =
+        job_point(1, MODE_VARMUL, CURVE_JUBJUB, compress(rand_point(CURVE_JUBJUB)), rand_fe());
+    queued = job_commit(1, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    queued.desc.key_sel[0] = '{en: 1'b1, slot: 3'(key_slot), scalar: 3'd1};
+    stage(long_job);
+    stage(queued);
+    ring_doorbell(1);
+    wait_accept(1, last_accept);
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic finish_on_key(inout job_t long_job, inout job_t queued);
+    wait_status(long_job);
+    check_job(long_job);
+    wait_status(queued);
+    check_job(queued);
+  endtask
+
+  task automatic test_keys();
+    job_t long_job, queued, j, other;
+    fe_t [7:0] s;
+    int e;
+    fe_t k;
+
+    build_random(CURVE_JUBJUB, 0, 2);
+    for (int i = 1; i < 5; i++) key_write(i, rand_wide());
+    check_keys_intact(8'b0001_1110);
+
+    // Keys in user_job
+    s = '0;
+    s[0] = rand_fe();
+    s[1] = rand_fe();
+    s[2] = rand_fe();
+    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd1, scalar: 3'd0};
+    j.desc.key_sel[1] = '{en: 1'b1, slot: 3'd2, scalar: 3'd1};
+    run_job(j);
+    j = job_commitn(0, CURVE_JUBJUB, 3, slot_list(0, 1, 0), s);
+    j.desc.key_sel[1] = '{en: 1'b1, slot: 3'd4, scalar: 3'd2};
+    run_job(j);
+
+    // Key clear with a job queued on it in context 1
+    fork
+      queue_on_key(2, long_job, queued);
+      begin
+        other = job_commit(0, CURVE_JUBJUB, 2, slot_list(1, 0), s);
+        run_job(other);
+      end
+    join
+    key_clear(8'b0000_0100);
+    finish_on_key(long_job, queued);
+    if (queued.sw.code != ST_KEY) fail("cleared key slot used");
+
+    // Partial rewrite
+    queue_on_key(3, long_job, queued);
+    key_write(3, rand_wide(), 8);
+    check_keys_intact(8'b0001_0010);
+    finish_on_key(long_job, queued);
+    if (queued.sw.code != ST_KEY) fail("half-written key slot used");
+    key_write(3, rand_wide());
+    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd3, scalar: 3'd0};
+    run_job(j);
+
+    // Alarm from a fault in context 0
+    queue_on_key(4, long_job, queued);
+    k = rand_scalar(CURVE_JUBJUB);
+    e = int'(comb_index(k, 0, COMB_COLUMNS - 1));
+    flip_table_bit(0, 0, e, 0, 17);
+    j = job_commitn(0, CURVE_JUBJUB, 1, slot_list(0), scalar_list(k, 1));
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+    submit(j);
+    wait_status(j);
+    check_job(j);
+    expect_alarm(1'b1);
+    for (int i = 0; i < NUM_KEYS; i++) begin
+      key_valid[i] = 1'b0;
+      keys[i] = '0;
+    end
+    check_keys_intact(8'd0);
+    wait_status(long_job);
+    check_job(long_job);
+    expect_no_status(queued, 2000);
+    flip_table_bit(0, 0, e, 0, 17);
+    clear_alarm();
+    expect_alarm(1'b0);
+    wait_status(queued);
+    check_job(queued);
+    if (queued.sw.code != ST_KEY) fail("key slot used after the alarm");
+
+    // REDUCE, BUILD and VALIDATE take no key select
+    key_write(1, rand_wide());
+    j = job_reduce(0, CURVE_JUBJUB, rand_wide());
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd1, scalar: 3'd0};
+    run_job(j);
+    if (j.sw.code != ST_BAD_DESC) fail("REDUCE with a key select ran");
+    if (logged(j.desc.opnd_addr, j.desc.opnd_addr + 64, 1'b0)) fail("REDUCE read its operands");
+    if (logged(j.desc.result_addr, j.desc.result_addr + 32, 1'b1)) fail("REDUCE wrote a result");
+    j = job_point(1, MODE_VALIDATE, CURVE_JUBJUB, compress(rand_point(CURVE_JUBJUB)));
+    j.desc.key_sel[1] = '{en: 1'b1, slot: 3'd1, scalar: 3'd0};
+    run_job(j);
+    j = job_build(1, CURVE_JUBJUB, 5, compress(rand_point(CURVE_JUBJUB)));
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd1, scalar: 3'd0};
+    run_job(j);
+    check_slot_state(5, SLOT_EMPTY);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // fault
+  // --------------------------------------------------------------------------
+  task automatic test_fault();
+    job_t j, varmul, tail[2];
+    fe_t k;
+    int e;
+    logic [31:0] value;
+    longint unsigned last_accept;
+    int bit_index = 256 + $urandom_range(0, 3);
+
+    for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
+    build_random(CURVE_ED25519, 0, 2);
+    last_accept = desc_accept[1];
+
+    // Context 1 runs while context 0 reads a bad row
+    varmul =
+        job_point(1, MODE_VARMUL, CURVE_ED25519, compress(rand_point(CURVE_ED25519)), rand_fe());
+    tail[1] = job_reduce(1, CURVE_ED25519, rand_wide());
+    stage(varmul);
+    stage(tail[1]);
+    ring_doorbell(1);
+    wait_accept(1, last_accept);
+
+    k = rand_scalar(CURVE_ED25519);
+    e = int'(comb_index(k, 0, COMB_COLUMNS - 1));
+    flip_table_bit(0, 0, e, 1, bit_index);
+    j = job_commitn(0, CURVE_ED25519, 1, slot_list(0), scalar_list(k, 1));
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+    tail[0] = job_reduce(0, CURVE_ED25519, rand_wide());
+    stage(j);
+    stage(tail[0]);
+    ring_doorbell(0);
+    wait_status(j);
+    check_job(j);
+    expect_alarm(1'b1);
+    reg_read(REG_ALARM, value);
+    if (!value[0] || value[7:4] == '0) fail($sformatf("ALARM reads %h", value));
+    reg_expect(REG_IRQ_STATUS, 32'h14, 32'h14);
+    for (int i = 0; i < NUM_KEYS; i++) begin
+      key_valid[i] = 1'b0;
+      keys[i] = '0;
+    end
+    check_keys_intact(8'd0);
+
+    // The other context completes, then both rings wait
+    wait_status(varmul);
+    check_job(varmul);
+    expect_no_status(tail[0], 1000);
+    expect_no_status(tail[1], 0);
+    expect_alarm(1'b1);
+
+    flip_table_bit(0, 0, e, 1, bit_index);
+    clear_alarm();
+    expect_alarm(1'b0);
+    reg_write(REG_IRQ_STATUS, 32'h1f);
+    wait_status(tail[0]);
+    check_job(tail[0]);
+    wait_status(tail[1]);
+    check_job(tail[1]);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // powerup_ram
+  // --------------------------------------------------------------------------
+  task automatic test_powerup_ram();
+    dut.u_comb.u_ram.randomize_contents(seed);
+    clear_queues();
+    queue_jobs[0].push_back(job_reduce(0, CURVE_JUBJUB, rand_wide()));
+    queue_jobs[0].push_back(job_reduce(0, CURVE_ED25519, rand_wide()));
+    queue_jobs[1].push_back(job_point(
+                            1, MODE_VALIDATE, CURVE_ED25519, compress(rand_point(CURVE_ED25519))));
+    queue_jobs[1].push_back(job_commit(1, CURVE_JUBJUB, 2, slot_list(0, 1), scalar_list('1, 2)));
+    run_queued();
+    expect_alarm(1'b0);
+    reg_expect(REG_ALARM, 32'd0);
+    clear_queues();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // result_align
+  // --------------------------------------------------------------------------
+  task automatic test_result_align();
+    job_t j;
+    logic [63:0] bad[3] = '{64'h0000_1ff0, 64'h0000_1008, 64'h0000_1ff8};
+    foreach (bad[i]) begin
+      if (i == 2) begin
+        j = job_point(i % 2, MODE_VARMUL, CURVE_ED25519, compress(rand_point(CURVE_ED25519)),
+                      rand_fe());
+      end else begin
+        j = job_reduce(i % 2, CURVE_ED25519, rand_wide());
+      end
+      j.fixed_addr = 1'b1;
+      j.desc.opnd_addr = default_opnd_addr(j.ctx, prod[j.ctx]);
+      j.desc.status_addr = default_status_addr(j.ctx, prod[j.ctx]);
+      j.desc.result_addr = bad[i];
+      run_job(j);
+      if (j.sw.code != ST_BAD_DESC) fail("misaligned result address accepted");
+      if (logged(64'h1000, 64'h2020, 1'b1)) fail("write near the misaligned result address");
+      if (logged(j.desc.opnd_addr, j.desc.opnd_addr + 64, 1'b0)) fail("operands read");
+    end
+    j = job_reduce(0, CURVE_JUBJUB, rand_wide());
+    j.fixed_addr = 1'b1;
+    j.desc.opnd_addr = default_opnd_addr(0, prod[0]);
+    j.desc.status_addr = default_status_addr(0, prod[0]);
+    j.desc.result_addr = 64'h0000_1fe0;
+    run_job(j);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // abort
+  // --------------------------------------------------------------------------
+  task automatic aborted_job_checks(inout job_t j, input bit measure);
+    longint unsigned abort_at = abort_cycle[j.ctx];
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_ABORTED, has_result: 1'b0, result: '0};
+    wait_status(j);
+    check_job(j);
+    if (measure) begin
+      measured("abort_to_status", status_done[j.ctx] - abort_at);
+      if (status_done[j.ctx] - abort_at > AbortTarget) begin
+        fail($sformatf("abort took %0d cycles", status_done[j.ctx] - abort_at));
+      end
+    end
+    expect_halted(j.ctx, 8'h00, '0);
+  endtask
+
+  task automatic test_abort();
+    job_t j, next, other;
+    fe_t [7:0] s;
+    longint span_ref;
+    longint unsigned last_accept;
+    int unsigned writes;
+
+    build_random(CURVE_JUBJUB, 0, 2);
+    s = '0;
+    s[0] = rand_fe();
+    s[1] = rand_fe();
+    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    run_job(j);
+    span_ref = j.span;
+
+    // Abort while computing
+    last_accept = desc_accept[0];
+    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    submit(j);
+    wait_accept(0, last_accept);
+    repeat (2000) @(posedge clk);
+    abort_ctx(0);
+    aborted_job_checks(j, 1'b1);
+    next = job_commit(0, CURVE_JUBJUB, 2, slot_list(1, 0), s);
+    submit(next);
+    expect_no_status(next, 300);
+    ring_restart(0);
+    wait_status(next);
+    check_job(next);
+
+    // Abort during the inversion while context 1 runs
+    other = job_point(1, MODE_VARMUL, CURVE_JUBJUB, compress(rand_point(CURVE_JUBJUB)), rand_fe());
+    submit(other);
+    last_accept = desc_accept[0];
+    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    submit(j);
+    wait_accept(0, last_accept);
+    repeat (span_ref * 3 / 4) @(posedge clk);
+    abort_ctx(0);
+    aborted_job_checks(j, 1'b1);
+    ring_restart(0);
+    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    run_job(j);
+    wait_status(other);
+    check_job(other);
+    other = job_point(1, MODE_VARMUL, CURVE_JUBJUB, compress(rand_point(CURVE_JUBJUB)), rand_fe());
+    run_job(other);
+
+    // Abort while the result burst waits on WREADY
+    writes = aw_log.size();
+    u_mem.set_holds(0, 0, 1, 0, 0);
+    j = job_reduce(0, CURVE_JUBJUB, rand_wide());
+    submit(j);
+    while (!logged(j.desc.result_addr, j.desc.result_addr + 32, 1'b1)) @(posedge clk);
+    abort_ctx(0);
+    repeat (20) @(posedge clk);
+    u_mem.set_holds(0, 0, 0, 0, 0);
+    // The first beat was offered before the abort and AXI forbids changing a
+    // valid beat, so it lands as offered. The three later beats carry no
+    // strobe and must leave memory untouched.
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_ABORTED, has_result: 1'b0, result: '0};
+    wait_status(j);
+    if (j.result[255:64] != {3{Poison}}) begin
+      fail($sformatf("beats after the abort reached memory: %h", j.result));
+    end
+    j.result[63:0] = Poison;
+    check_job(j);
+    expect_halted(j.ctx, 8'h00, '0);
+    ring_restart(0);
+    j = job_reduce(0, CURVE_JUBJUB, rand_wide());
+    run_job(j);
+
+    // Abort after the status write was offered, with its response held
+    j = job_reduce(0, CURVE_ED25519, rand_wide());
+    writes = result_responses[0];
+    submit(j);
+    while (result_responses[0] == writes) @(posedge clk);
+    u_mem.set_holds(0, 0, 0, 0, 1);
+    writes = status_writes[0];
+    while (status_writes[0] == writes) @(posedge clk);
+    abort_ctx(0);
+    repeat (50) @(posedge clk);
+    u_mem.set_holds(0, 0, 0, 0, 0);
+    wait_status(j);
+    check_job(j);
+    repeat (100) @(posedge clk);
+    if (status_writes[0] != writes + 1) fail("second status word after a late abort");
+    reg_expect(ctx_reg(0, CTX_CONS), 32'(j.idx + 16'd1), 32'h0000_ffff);
+    expect_halted(0, 8'h00, '0);
+    next = job_reduce(0, CURVE_ED25519, rand_wide());
+    submit(next);
+    expect_no_status(next, 300);
+    ring_restart(0);
+    wait_status(next);
+    check_job(next);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // slot_release
+  // --------------------------------------------------------------------------
+  task automatic test_slot_release();
+    job_t build, user_job;
+    point_t pt = rand_point(CURVE_JUBJUB);
+    status_word_t sw;
+    fe_t [7:0] s;
+
+    build_random(CURVE_JUBJUB, 0, 1);
+    build = job_build(0, CURVE_JUBJUB, 3, compress(pt));
+    u_mem.set_holds(0, 0, 0, 0, 1);
+    submit(build);
+    do begin
+      @(posedge clk);
+      read_status(build, sw);
+    end while (sw.code == ST_NONE);
+    if (sw.code != ST_OK) fail($sformatf("BUILD status %s", sw.code.name()));
+    slots[3] = '{ready: 1'b1, curve: CURVE_JUBJUB, base: pt};
+
+    s = '0;
+    s[0] = rand_fe();
+    s[1] = rand_fe();
+    user_job = job_commit(1, CURVE_JUBJUB, 2, slot_list(3, 0), s);
+    submit(user_job);
+    repeat (200) @(posedge clk);
+    u_mem.set_holds(0, 0, 0, 0, 0);
+    wait_status(build);
+    check_job(build);
+    wait_status(user_job);
+    check_job(user_job);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // bus_errors
+  // --------------------------------------------------------------------------
+  task automatic test_bus_errors();
+    job_t j;
+    logic [1:0] resp;
+    int k;
+    logic [31:0] value;
+
+    for (int r = 0; r < 2; r++) begin
+      resp = (r == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+      k = r;
+
+      // Descriptor read
+      j = job_reduce(k, CURVE_JUBJUB, rand_wide());
+      u_mem.add_error(1'b0, ring_addr(k, prod[k]), ring_addr(k, prod[k]) + 63, resp, 1'b0);
+      submit(j);
+      repeat (500) @(posedge clk);
+      expect_halted(k, ST_BUS_ERR, j.idx);
+      expect_no_status(j, 0);
+      reg_expect(REG_IRQ_STATUS, 32'(1 << (2 + k)), 32'(1 << (2 + k)));
+      reg_write(REG_IRQ_STATUS, 32'h1f);
+      ring_restart(k);
+      wait_status(j);
+      check_job(j);
+
+      // Operand read
+      j = job_reduce(k, CURVE_ED25519, rand_wide());
+      u_mem.add_error(1'b0, default_opnd_addr(k, prod[k]), default_opnd_addr(k, prod[k]) + 7, resp,
+                      1'b0);
+      j.custom_expect = 1'b1;
+      j.exp = '{code: ST_BUS_ERR, has_result: 1'b0, result: '0};
+      run_job(j);
+      reg_read(ctx_reg(k, CTX_STATUS), value);
+      if (value[1]) fail("ring halted on an operand error");
+
+      // Result write
+      j = job_reduce(k, CURVE_ED25519, rand_wide());
+      u_mem.add_error(1'b1, default_result_addr(k, prod[k]), default_result_addr(k, prod[k]) + 31,
+                      resp, 1'b0);
+      j.custom_expect = 1'b1;
+      j.exp = '{code: ST_BUS_ERR, has_result: 1'b0, result: '0};
+      run_job(j);
+      reg_read(ctx_reg(k, CTX_STATUS), value);
+      if (value[1]) fail("ring halted on a result write error");
+
+      // Status write
+      j = job_reduce(k, CURVE_JUBJUB, rand_wide());
+      u_mem.add_error(1'b1, default_status_addr(k, prod[k]), default_status_addr(k, prod[k]) + 7,
+                      resp, 1'b0);
+      submit(j);
+      repeat (1500) @(posedge clk);
+      expect_halted(k, ST_BUS_ERR, j.idx);
+      expect_no_status(j, 0);
+      reg_write(REG_IRQ_STATUS, 32'h1f);
+      ring_restart(k);
+      wait_status(j);
+      check_job(j);
+
+      // Next job on both contexts
+      j = job_reduce(k, CURVE_JUBJUB, rand_wide());
+      run_job(j);
+      j = job_reduce(1 - k, CURVE_JUBJUB, rand_wide());
+      run_job(j);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // reset
+  // --------------------------------------------------------------------------
+  task automatic check_reset_values();
+    reg_expect(REG_ID, BDL_ID_VALUE);
+    reg_expect(REG_IRQ_STATUS, 32'd0);
+    reg_expect(REG_IRQ_ENABLE, 32'd0);
+    reg_expect(REG_ALARM, 32'd0);
+    reg_expect(REG_SLOT_STATE, 32'd0);
+    reg_expect(REG_KEY_VALID, 32'd0);
+    for (int k = 0; k < 2; k++) begin
+      for (int r = 0; r < 8; r++) reg_expect(ctx_reg(k, 12'(4 * r)), 32'd0);
+    end
+  endtask
+
+  task automatic test_reset();
+    job_t j;
+    logic [31:0] value;
+
+    for (int round = 0; round < 2; round++) begin
+      build_random(CURVE_ED25519, 0, 2);
+      key_write(2, rand_wide());
+      clear_queues();
+      queue_jobs[0].push_back(
+          job_point(0, MODE_VARMUL, CURVE_ED25519, compress(rand_point(CURVE_ED25519)), rand_fe()));
+      queue_jobs[1].push_back(job_commit(1, CURVE_ED25519, 2, slot_list(0, 1), scalar_list('1, 2)));
+      u_mem.set_stalls(20, 20, 20, 20, 20);
+      for (int k = 0; k < 2; k++) begin
+        j = queue_jobs[k][0];
+        submit(j);
+      end
+      repeat ($urandom_range(200, 6000)) @(posedge clk);
+
+      // Reset in mid-traffic, asynchronously
+      #($urandom_range(1, 11));
+      rst_n = 1'b0;
+      repeat ($urandom_range(1, 6)) @(posedge clk);
+      #($urandom_range(1, 11));
+      rst_n = 1'b1;
+      model_reset();
+      u_mem.set_stalls(0, 0, 0, 0, 0);
+
+      // Access at once
+      reg_read(REG_ID, value);
+      if (value != BDL_ID_VALUE) fail($sformatf("ID reads %h right after reset", value));
+      if (round == 0) begin
+        check_reset_values();
+      end
+      ring_setup(0);
+      ring_setup(1);
+      j = job_reduce(0, CURVE_ED25519, rand_wide());
+      run_job(j);
+      j = job_commit(1, CURVE_ED25519, 2, slot_list(0, 1), scalar_list('1, 2));
+      run_job(j);
+      if (j.sw.code != ST_SLOT) fail("slot kept across reset");
+      expect_alarm(1'b0);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // regs
+  // --------------------------------------------------------------------------
+  task automatic expect_resp(input logic [1:0] got, input logic [1:0] want, input string what);
+    if (got != want) fail($sformatf("%s: response %0d, expected %0d", what, got, want));
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] value;
+    logic [1:0] resp;
+    logic [11:0] unmapped[6] = '{12'h00c, 12'h028, 12'h0fc, 12'h120, 12'h180, 12'hffc};
+    job_t j;
+
+    // Reset values, after the ring setup of the main sequence
+    reg_write(ctx_reg(0, CTX_CTRL), 32'd0);
+    reg_write(ctx_reg(1, CTX_CTRL), 32'd0);
+    reg_expect(REG_ID, BDL_ID_VALUE);
+    reg_expect(REG_VERSION, BDL_VERSION_VALUE);
+    reg_expect(REG_CONFIG, {16'd0, 8'd8, 4'd2, 4'(NumSlots)});
+    reg_expect(REG_IRQ_STATUS, 32'd0);
+    reg_expect(REG_IRQ_ENABLE, 32'd0);
+    reg_expect(REG_ALARM, 32'd0);
+    reg_expect(REG_SLOT_STATE, 32'd0);
+    reg_expect(REG_KEY_VALID, 32'd0);
+    reg_expect(REG_KEY_CLEAR, 32'd0);
+
+    // Read-only registers ignore writes
+    reg_write(REG_ID, 32'h1234_5678);
+    reg_expect(REG_ID, BDL_ID_VALUE);
+    reg_write(REG_VERSION, '1);
+    reg_expect(REG_VERSION, BDL_VERSION_VALUE);
+    reg_write(REG_CONFIG, '1);
+    reg_expect(REG_CONFIG, {16'd0, 8'd8, 4'd2, 4'(NumSlots)});
+    reg_write(REG_SLOT_STATE, '1);
+    reg_expect(REG_SLOT_STATE, 32'd0);
+    reg_write(REG_KEY_VALID, '1);
+    reg_expect(REG_KEY_VALID, 32'd0);
+    reg_write(ctx_reg(0, CTX_CONS), 32'h55);
+    reg_expect(ctx_reg(0, CTX_CONS), 32'd0);
+    reg_write(ctx_reg(1, CTX_STATUS), '1);
+    reg_expect(ctx_reg(1, CTX_STATUS), 32'd0);
+    reg_write(ctx_reg(1, CTX_CYCLES), '1);
+    reg_expect(ctx_reg(1, CTX_CYCLES), 32'd0);
+
+    // Read-write fields
+    reg_write(REG_IRQ_ENABLE, '1);
+    reg_expect(REG_IRQ_ENABLE, 32'h1f);
+    reg_write(REG_IRQ_ENABLE, 32'd0);
+    for (int k = 0; k < 2; k++) begin
+      reg_write(ctx_reg(k, CTX_RING_LO), 32'hffff_ffff);
+      reg_expect(ctx_reg(k, CTX_RING_LO), 32'hffff_ffc0);
+      reg_write(ctx_reg(k, CTX_RING_HI), 32'ha5a5_0001);
+      reg_expect(ctx_reg(k, CTX_RING_HI), 32'ha5a5_0001);
+      reg_write(ctx_reg(k, CTX_RING_SIZE), 32'd15);
+      reg_expect(ctx_reg(k, CTX_RING_SIZE), 32'd12, 32'h0000_000f);
+      reg_write(ctx_reg(k, CTX_RING_SIZE), 32'd5);
+      reg_expect(ctx_reg(k, CTX_RING_SIZE), 32'd5, 32'h0000_000f);
+      reg_write(ctx_reg(k, CTX_PROD), 32'h0001_0000);
+      reg_expect(ctx_reg(k, CTX_PROD), 32'd0, 32'h0000_ffff);
+
+      // Byte strobes
+      reg_write_resp(ctx_reg(k, CTX_RING_HI), 32'h1122_3344, 4'b0101, resp);
+      expect_resp(resp, AXI_RESP_OKAY, "strobed write");
+      reg_expect(ctx_reg(k, CTX_RING_HI), 32'ha522_0044);
+
+      // CTRL takes full words only, and the abort bit reads 0
+      reg_write_resp(ctx_reg(k, CTX_CTRL), 32'd1, 4'b0001, resp);
+      expect_resp(resp, AXI_RESP_SLVERR, "strobed CTRL write");
+      reg_expect(ctx_reg(k, CTX_CTRL), 32'd0);
+      reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
+      reg_expect(ctx_reg(k, CTX_CTRL), 32'd1, 32'h0000_0003);
+
+      // Ring registers are locked while RUN is 1
+      reg_write(ctx_reg(k, CTX_RING_HI), 32'd7);
+      reg_expect(ctx_reg(k, CTX_RING_HI), 32'ha522_0044);
+      reg_write(ctx_reg(k, CTX_RING_SIZE), 32'd3);
+      reg_expect(ctx_reg(k, CTX_RING_SIZE), 32'd5, 32'h0000_000f);
+      reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
+    end
+
+    // Key window: write-only, full words only
+    reg_write(REG_KEY_BASE + 12'h04, 32'hffff_ffff);
+    reg_expect(REG_KEY_BASE + 12'h04, 32'd0);
+    reg_write_resp(REG_KEY_BASE, 32'h1, 4'b0011, resp);
+    expect_resp(resp, AXI_RESP_SLVERR, "strobed key write");
+    key_write(6, rand_wide());
+    reg_expect(REG_KEY_VALID, 32'h40);
+    key_clear(8'h40);
+    reg_expect(REG_KEY_VALID, 32'h00);
+
+    // Unmapped addresses
+    foreach (unmapped[i]) begin
+      reg_read_resp(unmapped[i], value, resp);
+      expect_resp(resp, AXI_RESP_SLVERR, $sformatf("read of %h", unmapped[i]));
+      if (value != 32'd0) fail($sformatf("unmapped %h reads %h", unmapped[i], value));
+      reg_write_resp(unmapped[i], '1, 4'hf, resp);
+      expect_resp(resp, AXI_RESP_SLVERR, $sformatf("write of %h", unmapped[i]));
+    end
+
+    // Interrupts follow status and enable
+    prod[0] = 16'd0;
+    prod[1] = 16'd0;
+    ring_setup(0);
+    ring_setup(1);
+    reg_write(REG_IRQ_ENABLE, 32'h01);
+    j = job_reduce(0, CURVE_JUBJUB, rand_wide());
+    run_job(j);
+    reg_expect(REG_IRQ_STATUS, 32'h01, 32'h1f);
+    reg_expect(ctx_reg(0, CTX_CYCLES), j.sw.cycles);
+    repeat (2) @(posedge clk);
+    if (irq_done !== 1'b1 || irq_error !== 1'b0) fail("irq_done_o not raised");
+    reg_write(REG_IRQ_STATUS, 32'h01);
+    repeat (2) @(posedge clk);
+    if (irq_done !== 1'b0) fail("irq_done_o not cleared");
+    reg_expect(REG_IRQ_STATUS, 32'h00, 32'h1f);
+    j = job_reduce(1, CURVE_JUBJUB, rand_wide());
+    run_job(j);
+    reg_expect(REG_IRQ_STATUS, 32'h02, 32'h1f);
+    repeat (2) @(posedge clk);
+    if (irq_done !== 1'b0) fail("irq_done_o raised while disabled");
+    reg_write(REG_IRQ_STATUS, 32'h02);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+  task automatic run_test(input string name);
+    unique case (name)
+      "ed_vectors":       test_ed_vectors();
+      "commit2_jubjub":   test_commit2(CURVE_JUBJUB);
+      "commit2_ed25519":  test_commit2(CURVE_ED25519);
+      "corner_scalars":   test_corner_scalars();
+      "reduce":           test_reduce();
+      "validate_invalid": test_validate_invalid();
+      "varmul":           test_varmul();
+      "timing":           test_timing();
+      "keys":             test_keys();
+      "fault":            test_fault();
+      "powerup_ram":      test_powerup_ram();
+      "result_align":     test_result_align();
+      "abort":            test_abort();
+      "slot_release":     test_slot_release();
+      "bus_errors":       test_bus_errors();
+      "reset":            test_reset();
+      "regs":             test_regs();
+      default:            fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "none";
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    u_mem.set_seed(seed + 1);
+    model_reset();
+    monitor_reset();
+    check_constants();
+
+    reset_block(8);
+    repeat (4) @(posedge clk);
+    ring_setup(0);
+    ring_setup(1);
+
+    run_test(test_name);
+
+    check_quiet();
+    $display("PASS tb_top %s", test_name);
+    $finish;
+  end
+
+endmodule
