@@ -123,9 +123,10 @@ calls, a repeat count and no branch on data. Flags steer selects and
 negations only. The routines and their cycle counts are described in
 ``doc/microcode.rst``.
 
-Every compute phase starts at a frame boundary, so the multiplier slots and
-the table-RAM port present the same pattern to every run of a routine, and a
-job's compute time depends only on its mode, curve and base count.
+Context k starts every compute phase in frame phase k, so the multiplier
+slots and the table-RAM port present the same pattern to every run of a
+routine in either context, and a job's compute time depends only on its mode,
+curve and base count.
 
 4. Memory
 =========

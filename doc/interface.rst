@@ -319,7 +319,9 @@ cycle its status write is first offered on the bus.
 
 * Before the commit point, the job ends with status ABORTED and no result.
   A result burst whose address was accepted completes with WSTRB low on
-  every beat after the abort. The context is zeroized and idle within 64
+  every beat offered after the abort. A beat already offered on the W
+  channel when the abort arrives is written as offered, because a valid
+  AXI beat must not change. The context is zeroized and idle within 64
   cycles of the abort.
 * After the commit point, the status write completes unchanged, CONS
   advances once and no second status word is written.
@@ -375,11 +377,12 @@ BUILDING as READY on OK and as EMPTY otherwise.
 ==========
 
 A descriptor is accepted in the cycle its last read beat is taken. The
-compute phase starts at a frame boundary after the operands and the entropy
-word are in the context and ends when the checked result is in the result
-buffer. Its length, reported in the status word, is a constant for each mode,
-curve and base count, whatever the scalars, the points, the start phase or the
-other context's load. With an idle other context and a memory that never
+compute phase of context k starts in the first cycle with frame phase k
+(cycle mod 4 after reset) after the operands and the entropy word are in the
+context, and ends when the checked result is in the result buffer. Its length,
+reported in the status word, is a constant for each mode, curve and base
+count, whatever the context, the scalars, the points, the phase in which the
+operands arrived or the other context's load. With an idle other context and a memory that never
 stalls, the span from descriptor accepted to status written is also a constant.
 The targets are listed below.
 

@@ -303,7 +303,7 @@ module bdl_csr
             ring_log2: ring_log2_q[ctx],
             prod_idx: prod_q[ctx],
             run: run_q[ctx],
-            abort: abort_q[ctx]
+            abort_req: abort_q[ctx]
         };
   end
 

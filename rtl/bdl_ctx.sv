@@ -73,6 +73,11 @@ module bdl_ctx
   localparam int unsigned KeySelects = 2;
   localparam int unsigned ZeroCycles = 4;
   localparam int unsigned ZeroCountW = $clog2(ZeroCycles);
+
+  // Each context starts in the phase equal to its index. Both then meet the
+  // same multiplier slots and table-RAM port cycles at the same offsets from
+  // their start, so their compute times are equal as well as constant.
+  localparam phase_t StartPhase = phase_t'(CtxId);
   localparam int unsigned StateW = 4;
 
   // Even-weight codes, so any single flipped bit lands on an illegal state
@@ -397,7 +402,7 @@ module bdl_ctx
         end else if (eng_fault) begin
           state_d = CTX_ZERO;
           code_d  = ST_FAULT;
-        end else if (phase_i == '0) begin
+        end else if (phase_i == StartPhase) begin
           state_d = CTX_RUN;
         end
       end
@@ -603,29 +608,29 @@ module bdl_ctx
     end
   end
 
-  assign result_o           = result_q;
+  assign result_o = result_q;
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign desc_ready_o       = (state_q == CTX_IDLE) & live_q;
-  assign fetch_o            = fetch_q;
+  assign desc_ready_o = (state_q == CTX_IDLE) & live_q;
+  assign fetch_o = fetch_q;
 
-  assign eng_start          = (state_q == CTX_ALIGN) & (phase_i == '0) & ~abort_i & ~eng_fault;
-  assign eng_abort          = (state_q == CTX_ZERO);
-  assign eng_clear          = zero_last;
-  assign flush_o            = (state_q == CTX_ZERO);
-  assign kill_o             = (state_q == CTX_ZERO);
+  assign eng_start = (state_q == CTX_ALIGN) & (phase_i == StartPhase) & ~abort_i & ~eng_fault;
+  assign eng_abort = (state_q == CTX_ZERO);
+  assign eng_clear = zero_last;
+  assign flush_o = (state_q == CTX_ZERO);
+  assign kill_o = (state_q == CTX_ZERO);
 
-  assign release_o.valid    = zero_last & claimed_q;
+  assign release_o.valid = zero_last & claimed_q;
   assign release_o.built_ok = built_ok_q & ~abort_i & ~eng_fault;
 
-  assign done_valid_o       = (state_q == CTX_DONE);
-  assign done_o.code        = code_q;
-  assign done_o.cycles      = cycles_q;
-  assign done_o.has_result  = has_result_q;
+  assign done_valid_o = (state_q == CTX_DONE);
+  assign done_o.code = code_q;
+  assign done_o.cycles = cycles_q;
+  assign done_o.has_result = has_result_q;
 
-  assign fault_o            = fault_q;
+  assign fault_o = fault_q;
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -676,7 +681,7 @@ module bdl_ctx
 
   a_start_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    eng_start |-> (phase_i == '0) && opnd_in_q && entropy_in_q);
+    eng_start |-> (phase_i == StartPhase) && opnd_in_q && entropy_in_q);
 
   a_fetch_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

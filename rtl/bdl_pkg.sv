@@ -365,7 +365,7 @@ package bdl_pkg;
     logic [3:0]  ring_log2;
     logic [15:0] prod_idx;
     logic        run;
-    logic        abort;      // one-cycle pulse
+    logic        abort_req;  // one-cycle pulse
   } bdl_ring_cfg_t;
 
   typedef struct packed {

@@ -234,7 +234,7 @@ module bdl_ring
   assign ring_mask = ~(16'hffff << cfg_i.ring_log2);
   assign entry = cons_q & ring_mask;
   assign run_rise = cfg_i.run && !run_q;
-  assign abort = cfg_i.abort;
+  assign abort = cfg_i.abort_req;
   assign rd_beat = rd_valid_i && !dropping_q;
   assign rd_err = (rd_resp_i == AXI_RESP_SLVERR) || (rd_resp_i == AXI_RESP_DECERR);
   assign wr_rsp_ok = (wr_rsp_resp_i == AXI_RESP_OKAY) || (wr_rsp_resp_i == AXI_RESP_EXOKAY);

@@ -188,8 +188,12 @@ module bdl_slot_sched
     else $error("multiplier %0d took a product outside its owner's slot", m);
   end
 
+  // Guarded by the past reset, because disable iff reads the current reset
+  // and would start an attempt in the cycle the reset is released
   phase_step_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 (phase_q == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> (phase_q == $past(
       phase_q
   ) + phase_t'(1)))
   else $error("frame counter skipped");

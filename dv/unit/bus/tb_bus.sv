@@ -262,7 +262,7 @@ module tb_bus;
       end else begin
         fetch[c] <= 1'b0;
         if (abort_armed) begin
-          ring_cfg[c].abort <= 1'b0;
+          ring_cfg[c].abort_req <= 1'b0;
           abort_armed = 1'b0;
         end
 
@@ -326,7 +326,7 @@ module tb_bus;
               end else if (wait_left == 0) begin
                 desc_ready[c] <= 1'b1;
                 if (abort_on_accept[c]) begin
-                  ring_cfg[c].abort <= 1'b1;
+                  ring_cfg[c].abort_req <= 1'b1;
                   abort_on_accept[c] = 1'b0;
                   abort_armed = 1'b1;
                 end
@@ -712,9 +712,9 @@ module tb_bus;
 
   task automatic pulse_abort(input int ctx);
     @(posedge clk);
-    ring_cfg[ctx].abort <= 1'b1;
+    ring_cfg[ctx].abort_req <= 1'b1;
     @(posedge clk);
-    ring_cfg[ctx].abort <= 1'b0;
+    ring_cfg[ctx].abort_req <= 1'b0;
   endtask
 
   task automatic wait_cons(input int ctx, input logic [15:0] target);
@@ -1556,7 +1556,7 @@ module tb_bus;
     for (int c = 0; c < NUM_CTX; c++) begin
       ring_cfg[c].run      <= 1'b0;
       ring_cfg[c].prod_idx <= '0;
-      ring_cfg[c].abort    <= 1'b0;
+      ring_cfg[c].abort_req    <= 1'b0;
     end
     @(posedge clk);
     for (int c = 0; c < NUM_CTX; c++) begin

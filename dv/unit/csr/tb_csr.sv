@@ -350,7 +350,7 @@ module tb_csr;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       if (ring_sts[ctx].done_pulse) done_cycle[ctx] = cycle;
       if (ring_sts[ctx].error_pulse) error_cycle[ctx] = cycle;
-      if (rst_n && ring_cfg[ctx].abort) seen_aborts[ctx]++;
+      if (rst_n && ring_cfg[ctx].abort_req) seen_aborts[ctx]++;
     end
 
     // A copy in the word-0 cycle sees the slot as it was before the write
