@@ -178,6 +178,7 @@ module bdl_pseq
   logic running;
   logic last_issue;
   loop_frame_t loop_top;
+  logic [CountW-1:0] top_count;
   call_frame_t call_top;
   logic [PcW-1:0] pc_next;
   logic loop_exit;
@@ -188,7 +189,16 @@ module bdl_pseq
   assign pc_next = pc_q + PcW'(1);
   assign loop_top = loop_q[0];
   assign call_top = call_q[0];
-  assign loop_exit = (count_q[loop_top.counter] == '0);
+  // A loop never opens on counter 3 (that word faults), so the select only
+  // covers the counters that exist
+  always_comb begin
+    top_count = '0;
+    for (int unsigned k = 0; k < NumCounters; k++) begin
+      if (loop_top.counter == CounterIdxW'(k)) top_count = count_q[k];
+    end
+  end
+
+  assign loop_exit  = (top_count == '0);
   assign loop_count = word_q.ctl.nbase ? CountW'(num_bases_i) : word_q.ctl.target[CountW-1:0];
 
   // --------------------------------------------------------------------------

@@ -88,9 +88,13 @@ module bdl_tbuild
 
   // Entering g(s) clears bit b(s) exactly when bit b(s)+1 of s is set.
   logic [EntryIdxW:0] step_ext;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the bit at b(s) + 1 is wanted
+  logic [EntryIdxW:0] step_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign step_ext   = {1'b0, step};
-  assign subtract_o = step_ext[low_bit+BitIdxW'(1)];
+  assign step_ext     = {1'b0, step};
+  assign step_shifted = step_ext >> (low_bit + BitIdxW'(1));
+  assign subtract_o   = step_shifted[0];
 
   // --------------------------------------------------------------------------
   // Row address
