@@ -24,9 +24,13 @@ sim-run:
 # ----------------------------------------------------------------------------
 # Chip rules refuse latches, combinational loops, undriven and multiply
 # driven nets.
+# The SRAM macros' own models are read as trusted files.
+SRAM_MODELS := $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_*.v)
+
 elab-run:
-	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_F)
-	$(GATESYN) lint --top $(PNR_TOP) --rules chip --no-latches -f $(RTL_F) $(PNR_SRC)
+	@test -n "$(SRAM_MODELS)" || { echo "elab: no SRAM macro models under PDK_ROOT"; exit 1; }
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches $(addprefix --ours ,$(SRAM_MODELS)) -f $(RTL_F)
+	$(GATESYN) lint --top $(PNR_TOP) --rules chip --no-latches $(addprefix --ours ,$(SRAM_MODELS)) -f $(RTL_F) $(PNR_SRC)
 
 # ----------------------------------------------------------------------------
 # Tool presence
