@@ -16,7 +16,7 @@ SLANG      ?= slang
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage formal mutants synth synth-mul pnr model clean \
+.PHONY: all lint test elab coverage formal mutants synth synth-mul pnr clean \
         sim-build sim-run elab-run tools-check synth-run
 
 all: lint test elab
@@ -50,9 +50,28 @@ synth-mul:
 	  SYN_SDC=syn/bdl_mont_mul.sdc SYN_OUT=$(BUILD)/synth/bdl_mont_mul
 
 # ----------------------------------------------------------------------------
+# Formal proofs (SymbiYosys); each property also runs as SVA in make test
+# ----------------------------------------------------------------------------
+FORMAL_JOBS := slot_iso
+
+formal:
+	@for job in $(FORMAL_JOBS); do \
+	  rm -rf $(BUILD)/formal/$$job; mkdir -p $(BUILD)/formal; \
+	  (cd dv/formal && sby -f $$job.sby -d $(CURDIR)/$(BUILD)/formal/$$job) > $(BUILD)/formal/$$job.log 2>&1; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$$job.log || { tail -20 $(BUILD)/formal/$$job.log; echo "formal: $$job not proved"; exit 1; }; \
+	  echo "formal: $$job proved"; \
+	done
+
+# ----------------------------------------------------------------------------
+# Mutants: the table of dv/mutants/table.tsv against its tests
+# ----------------------------------------------------------------------------
+mutants:
+	python3 scripts/mutants.py run
+
+# ----------------------------------------------------------------------------
 # Targets not yet provided fail rather than pass
 # ----------------------------------------------------------------------------
-coverage formal mutants synth pnr model:
+coverage synth pnr:
 	@echo "make $@: not provided in this release (see the known issues in README.md)"
 	@exit 1
 
