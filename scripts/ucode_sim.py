@@ -273,7 +273,9 @@ class Timing:
         return t
 
     def _first_port(self, t):
-        return t + 1 if (t + 1) % 2 == self.ctx else t + 2
+        # Context k starts in frame phase k, so cycle t of its routine is
+        # absolute phase t + k and its port cycles are the even values of t
+        return t + 1 if (t + 1 + self.ctx) % 2 == self.ctx else t + 2
 
     def commit(self, word, t, view=None):
         reads, writes, eb_rd, ram = view or sb_view(word)
