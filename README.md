@@ -1,0 +1,172 @@
+<!-- ======================================================================= -->
+<!-- README.md : Badile-ECP overview, build and measured results             -->
+<!-- ======================================================================= -->
+
+# Badile-ECP
+
+Badile-ECP is a Pedersen-commitment and twisted-Edwards scalar-multiplication
+engine for the Jubjub and Ed25519 curves, written in SystemVerilog for one
+80 MHz clock on IHP SG13G2. Two job contexts take 64-byte descriptors from
+their own rings in host memory and share two interleaved Montgomery
+multipliers through a fixed slot pattern, so every job of a mode takes the
+same number of cycles whatever its operands or the other context are doing.
+
+```
+           AXI4-Lite                                  AXI4 manager
+               |                                            ^
+        +------v------+   ring registers   +---------------+--------------+
+        |  bdl_csr    |------------------->| bdl_bus: bdl_ring x2,        |
+        |  registers, |                    |          bdl_axi_mgr         |
+        |  interrupts |                    +------+----------------^------+
+        +--+-------+--+                 operands  |        results |
+           |       |                       +------v----------------+------+
+   +-------v----+ +v----------+            | bdl_ctx x2: job control,     |
+   |bdl_keyslot | | bdl_fault |<-----------| bdl_engine: pseq, frf, ALU,  |
+   | 8 x 512 b  | | alarm_o   |            | scalar, tbuild, memop        |
+   +------------+ +-----------+            +----+-------------------+-----+
+                                                | micro-ops         | rows
+                                       +--------v--------+   +------v------+
+                                       | bdl_slot_sched  |   |  bdl_comb   |
+                                       | slots, RAW      |   | table RAM,  |
+                                       | scoreboards     |   | parity,     |
+                                       +---+---------+---+   | slot states |
+                                           |         |       +-------------+
+                                    +------v---+ +---v------+
+                                    |mont_mul 0| |mont_mul 1|
+                                    +----------+ +----------+
+```
+
+## Features
+
+- Job modes on both curves: two-base value commitment (COMMIT2), vector
+  commitment over one to eight resident bases with shared doublings
+  (COMMITN), variable-base multiplication of a compressed point with
+  validation (VARMUL), comb-slot build from a compressed base (BUILD), wide
+  reduction of a 512-bit value (REDUCE) and point validation (VALIDATE).
+- Complete extended-coordinate formulas, no branch on data, a randomized
+  starting Z from the entropy port, canonical 32-byte encodings.
+- Decompression rejects y at or above p, non-squares, x = 0 with the sign
+  bit set, small-order points and points outside the prime-order subgroup. A
+  rejected point ends the job with an invalid status after the same number
+  of cycles, without an alarm.
+- Two Montgomery multipliers (four moduli, 256 x 64 bits per pass, four
+  products in flight, 18-cycle dependent latency), a 16-entry bank and a
+  two-cycle modular ALU per context, and a microcode sequencer with counted
+  loops and calls.
+- Eight Lim-Lee comb slots (five teeth, four tables) in a 3,328-row table
+  RAM with parity on every 64-bit word, slot states and atomic claims.
+- Eight write-only 512-bit key slots with valid bits, zeroization of every
+  secret register on completion or abort, release checks on every result, a
+  sticky alarm, and level interrupts.
+- Descriptor rings on a 64-bit AXI4 manager with up to four reads
+  outstanding, and a 32-bit AXI4-Lite register port. The software header is
+  `sw/bdl_regs.h`.
+
+The specification is `doc/interface.rst`. The architecture, the microcode
+and the review findings are in `doc/architecture.rst`, `doc/microcode.rst`
+and `doc/design_review.rst`.
+
+## Build and test
+
+The test command, which continuous integration runs, is:
+
+```
+make lint elab test formal
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the 8-slot top and the 2-slot layout wrapper |
+| `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
+| `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
+| `make formal` | SymbiYosys proof of slot isolation (unbounded, abc pdr) |
+| `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
+| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv` against their tests |
+| `make coverage`, `make synth`, `make pnr` | not provided, see the known issues |
+
+The simulator, synthesis, layout and equivalence tools and their commands
+are described in `tools/README.rst`. The microcode ROM is generated by
+`python3 scripts/gen_ucode.py`, and `python3 scripts/gen_ucode.py --check`
+runs every routine in an instruction-level model against Python curve
+arithmetic.
+
+## Measured results
+
+The figures below were measured by `make test` (top-level test `timing`,
+which prints them as `MEASURED` lines in `build/test/top_timing.log`) unless
+another target is named. Compute cycles are the status-word count. The span
+runs from descriptor accepted to status written at the ports.
+
+| Quantity | Ed25519 | Jubjub | Target |
+|---|---|---|---|
+| COMMIT2 compute cycles | 9,163 | 10,010 | |
+| COMMIT2 span, other context busy | 9,202 | 10,049 | at most 11,000 |
+| COMMIT2 span, random AXI backpressure | 9,212 | 10,064 | at most 11,000 |
+| VARMUL compute cycles | 29,885 | 32,217 | |
+| VARMUL span, random AXI backpressure | 29,936 | 32,274 | at most 36,000 |
+| abort to aborted status written (test `abort`) | 12 | | at most 64 |
+
+The status-word counts showed zero spread over random inputs, all four start
+phases and the other context's load, and the idle span showed zero spread
+(test `timing`). Every top-level test also compares each job's count with
+the earlier jobs of the same mode, curve and base count in either context.
+
+The compute cycles of every routine are constants. The table below is
+printed by the instruction-level model (`python3 scripts/gen_ucode.py
+--check`), and the top-level tests measured the same COMMIT2 and VARMUL
+figures in the status words.
+
+| Job | Ed25519 | Jubjub |
+|---|---|---|
+| REDUCE | 58 | 58 |
+| COMMIT2 | 9,163 | 10,010 |
+| COMMITN, 1 base | 8,043 | 8,890 |
+| COMMITN, 2 bases | 10,566 | 11,413 |
+| COMMITN, 8 bases | 25,704 | 26,551 |
+| VARMUL | 29,885 | 32,217 |
+| VALIDATE | 24,941 | 26,434 |
+| BUILD | 64,457 | 66,793 |
+
+One multiplier synthesized alone (`make synth-mul`, IHP SG13G2 slow corner,
+1.08 V, 125 C, 12.5 ns) has a worst setup slack of +1.475 ns with 180,367
+cells and 2.0 mm2 of cell area.
+
+## Tests
+
+`make test` runs ten unit testbenches (multiplier, register bank and ALU,
+slot scheduler, sequencer, scalar unit, memory-op unit with the table
+builder, register port with key slots and fault unit, table RAM, rings with
+the AXI4 manager, context controller) and seventeen top-level tests, listed
+with the review findings they cover in `dv/top/README.rst`. Expected values
+come from the reference model `dv/model/bdl_ref_pkg.sv` and from Ed25519
+public keys derived by Python's cryptography package
+(`dv/scripts/gen_ed25519_vectors.py`, vectors in
+`dv/tests/cases/ed25519_vectors.txt`).
+
+## Known issues
+
+- `make synth` (the whole design with eight slots) and `make pnr` (layout,
+  equivalence of the routed netlist, gate-level test) are not provided.
+  Only the multiplier has been synthesized and timed.
+- `make coverage` is not provided, so no line or branch figure exists. The
+  top-level testbench has been run only in the simulator, not under
+  Verilator, whose C++ build of it needed more memory than was free.
+- `make formal` proves only slot isolation (a miter of two schedulers in
+  `dv/formal/`, unbounded by abc pdr; the same property runs as concurrent
+  SVA in the test `slot_iso`). Ring ordering and the zeroization bound have
+  no proof yet. The zeroization bound is asserted in simulation only.
+- `make mutants` does not run in CI, because it does not pass yet. Of the 30
+  faults of `dv/mutants/table.tsv`, 24 were killed and 6 survived. Three
+  survivors change functions that only assertions call (frf lines 73, 79
+  and 89) and three widen a loop over the bank past its last entry (frf
+  lines 104, 227 and 238). None has a new test or an equivalence proof yet.
+- A descriptor whose status address is not 8-byte aligned ends with
+  BAD_DESC written to that address rounded down to 8 bytes, which the
+  datasheet does not state. The ring should halt instead.
+- The ring and the register port have no fault output, so an illegal state
+  there returns the unit to idle without an alarm. Fault cause 3 is driven
+  by a descriptor check in the top level.
+- The 16-bit index wrap of the rings is not reached by any test, and the
+  round-robin fairness of the AXI4 manager is not checked.
+- Each multiplier takes about 2 mm2 of cell area because the partial
+  products are not Booth-recoded.
