@@ -339,7 +339,7 @@ module bdl_pseq
             loop_q       <= {loop_frame_t'('0), loop_q[LoopDepth-1:1]};
             loop_level_q <= loop_level_q - LoopLevelW'(1);
           end else begin
-            count_q[loop_top.counter] <= count_q[loop_top.counter] - CountW'(1);
+            count_q[loop_top.counter] <= top_count - CountW'(1);
           end
         end
         C_CALL: begin
