@@ -136,8 +136,10 @@ cells and 2.0 mm2 of cell area.
 `make test` runs ten unit testbenches (multiplier, register bank and ALU,
 slot scheduler, sequencer, scalar unit, memory-op unit with the table
 builder, register port with key slots and fault unit, table RAM, rings with
-the AXI4 manager, context controller) and seventeen top-level tests, listed
-with the review findings they cover in `dv/top/README.rst`. Expected values
+the AXI4 manager, context controller), a random run of the slot-isolation
+miter with its property as concurrent SVA (`slot_iso`), and seventeen
+top-level tests, listed with the review findings they cover in
+`dv/top/README.rst`. All 28 pass. Expected values
 come from the reference model `dv/model/bdl_ref_pkg.sv` and from Ed25519
 public keys derived by Python's cryptography package
 (`dv/scripts/gen_ed25519_vectors.py`, vectors in
@@ -159,7 +161,8 @@ public keys derived by Python's cryptography package
   faults of `dv/mutants/table.tsv`, 24 were killed and 6 survived. Three
   survivors change functions that only assertions call (frf lines 73, 79
   and 89) and three widen a loop over the bank past its last entry (frf
-  lines 104, 227 and 238). None has a new test or an equivalence proof yet.
+  lines 104, 227 and 238). None has a new test or an equivalence proof yet
+  (an equivalence run on frf line 73 did not finish within 15 minutes).
 - A descriptor whose status address is not 8-byte aligned ends with
   BAD_DESC written to that address rounded down to 8 bytes, which the
   datasheet does not state. The ring should halt instead.
