@@ -173,3 +173,8 @@ public keys derived by Python's cryptography package
   round-robin fairness of the AXI4 manager is not checked.
 - Each multiplier takes about 2 mm2 of cell area because the partial
   products are not Booth-recoded.
+- There is no separate codec unit. Compression, decompression and the
+  canonical checks run as microcode on ALU operations (range compare, bit
+  test, sign-bit clear and the result write that inserts the sign).
+- The microcode ROM, a combinational constant table, carries no
+  assertions.
