@@ -55,6 +55,21 @@ module bdl_axi_mgr
   localparam logic [2:0] AxiSize8 = 3'd3;
   localparam logic [3:0] AxiCache = 4'b0011;
   localparam logic [2:0] AxiProt = 3'b000;
+
+  // Address beat of an INCR burst of 8-byte beats
+  function automatic bdl_axi_ax_t burst_address(input logic ctx, input logic [63:0] addr,
+                                                input logic [7:0] len);
+    bdl_axi_ax_t ax;
+    ax       = '0;
+    ax.id    = axi_id_t'(ctx);
+    ax.addr  = addr;
+    ax.len   = len;
+    ax.size  = AxiSize8;
+    ax.burst = AXI_BURST_INCR;
+    ax.cache = AxiCache;
+    ax.prot  = AxiProt;
+    return ax;
+  endfunction
   localparam int unsigned BeatW = 9;
   localparam logic [CountW-1:0] CountMax = CountW'(MaxReads);
 
@@ -94,13 +109,7 @@ module bdl_axi_mgr
       ar_prio_q  <= 1'b0;
     end else if (ar_grant) begin
       ar_valid_q <= 1'b1;
-      ar_q.id    <= axi_id_t'(ar_ctx);
-      ar_q.addr  <= rd_req_addr_i[ar_ctx];
-      ar_q.len   <= rd_req_len_i[ar_ctx];
-      ar_q.size  <= AxiSize8;
-      ar_q.burst <= AXI_BURST_INCR;
-      ar_q.cache <= AxiCache;
-      ar_q.prot  <= AxiProt;
+      ar_q       <= burst_address(ar_ctx, rd_req_addr_i[ar_ctx], rd_req_len_i[ar_ctx]);
       ar_prio_q  <= !ar_ctx;
     end else if (axi_rsp_i.ar_ready) begin
       ar_valid_q <= 1'b0;
@@ -228,13 +237,7 @@ module bdl_axi_mgr
       aw_prio_q  <= 1'b0;
     end else if (aw_grant) begin
       aw_valid_q <= 1'b1;
-      aw_q.id    <= axi_id_t'(aw_ctx);
-      aw_q.addr  <= wr_req_addr_i[aw_ctx];
-      aw_q.len   <= wr_req_len_i[aw_ctx];
-      aw_q.size  <= AxiSize8;
-      aw_q.burst <= AXI_BURST_INCR;
-      aw_q.cache <= AxiCache;
-      aw_q.prot  <= AxiProt;
+      aw_q       <= burst_address(aw_ctx, wr_req_addr_i[aw_ctx], wr_req_len_i[aw_ctx]);
       aw_prio_q  <= !aw_ctx;
     end else if (axi_rsp_i.aw_ready) begin
       aw_valid_q <= 1'b0;
