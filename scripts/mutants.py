@@ -173,13 +173,14 @@ def run(only):
         lines = (work / name).read_text().splitlines()
         index = int(number) - 1
         if index >= len(lines) or lines[index].strip() != old:
-            # A line moved by edits above it is followed, if its text is unique
+            # A line moved by edits above it is followed to the nearest line
+            # with the drawn text
             matches = [i for i, text in enumerate(lines) if text.strip() == old]
-            if len(matches) != 1:
+            if not matches:
                 print(f"{ident} GONE     {name}:{number} no longer holds the drawn text")
                 broken += 1
                 continue
-            index = matches[0]
+            index = min(matches, key=lambda i: abs(i - index))
         lines[index] = lines[index].replace(old, new)
         (work / name).write_text("\n".join(lines) + "\n")
         result = subprocess.run(["make", "-s", "--no-print-directory", "test", f"ONLY={test}",
