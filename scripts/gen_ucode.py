@@ -1128,6 +1128,34 @@ def write_rom(program, path):
     path.write_text("\n".join(lines) + "\n")
 
 
+# =============================================================================
+# Schedule lengths
+# =============================================================================
+def schedule_cycles(emit):
+    """Cycles from the first issue of a lone schedule to its last result."""
+    a = Asm()
+    emit(a)
+    a.flush()
+    return max(a.timing.ready.values()) - 1
+
+
+def schedule_report():
+    entry = (EB(0), EB(1), EB(2))
+    cached = (EB(0), EB(1), EB(2), EB(3))
+    print("%-18s %-8s %8s" % ("schedule", "curve", "cycles"))
+    rows = [
+        ("madd", "both", lambda a: madd(a, A_PT, entry)),
+        ("dbl", "both", lambda a: dbl(a, A_PT)),
+        ("add", "both", lambda a: add_cached(a, A_PT, cached)),
+    ]
+    for curve in sim.CURVES:
+        tag = curve.name
+        rows.append(("inv", tag, lambda a, c=curve: inversion(a, c)))
+        rows.append(("sqrt", tag, lambda a, c=curve: sqrt_ratio(a, c)))
+    for name, tag, emit in rows:
+        print("%-18s %-8s %8d" % (name, tag, schedule_cycles(emit)))
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="microcode assembler")
     parser.add_argument("--check", action="store_true", help="simulate every routine")
@@ -1142,6 +1170,8 @@ def main(argv=None):
         checker = sim.Checker(program, seed=args.seed, runs=args.runs)
         errors = checker.check_all(args.only)
         checker.report()
+        print()
+        schedule_report()
         print("%d words, %d errors" % (len(program.words), errors))
         return 1 if errors else 0
     out = pathlib.Path(args.out)
