@@ -127,6 +127,19 @@ figures in the status words.
 | VALIDATE | 24,941 | 26,434 |
 | BUILD | 64,457 | 66,793 |
 
+The lone point schedules, inversions and square roots take the cycles
+below, from the first issue to the last result, as printed by the same model
+(`python3 scripts/gen_ucode.py --check`, table `schedule`). Inside the job
+routines they overlap with other work, so a job is not the sum of them.
+
+| Schedule | Ed25519 | Jubjub |
+|---|---|---|
+| mixed addition with an affine-Niels entry (madd) | 47 | 47 |
+| doubling (dbl) | 46 | 46 |
+| full addition with a cached entry (add) | 47 | 47 |
+| inversion by the fixed addition chain | 4,770 | 5,617 |
+| square root of u/v | 4,881 | 6,372 |
+
 One multiplier synthesized alone (`make synth-mul`, IHP SG13G2 slow corner,
 1.08 V, 125 C, 12.5 ns) has a worst setup slack of +1.475 ns with 180,367
 cells and 2.0 mm2 of cell area.
