@@ -46,7 +46,10 @@ module bdl_axi_mgr
 
     // Transfers in flight
     output logic [NUM_CTX-1:0][CountW-1:0] rd_count_o,
-    output logic [NUM_CTX-1:0][CountW-1:0] wr_count_o
+    output logic [NUM_CTX-1:0][CountW-1:0] wr_count_o,
+
+    // Alarm
+    output logic fault_o
 );
 
   // --------------------------------------------------------------------------
@@ -72,6 +75,17 @@ module bdl_axi_mgr
   endfunction
   localparam int unsigned BeatW = 9;
   localparam logic [CountW-1:0] CountMax = CountW'(MaxReads);
+  localparam int unsigned BurstStateW = 3;
+
+  // A waiting request sees at most this many grants to the other context
+  localparam int unsigned FairGrants = 1;
+
+  // Even-weight codes, so any single flipped bit lands on an illegal state
+  typedef enum logic [BurstStateW-1:0] {
+    BURST_IDLE  = 3'b000,
+    BURST_DATA  = 3'b011,
+    BURST_FLUSH = 3'b101
+  } burst_state_e;
 
   typedef logic [NUM_CTX-1:0] ctx_mask_t;
 
@@ -196,8 +210,11 @@ module bdl_axi_mgr
   logic                                  aw_valid_q;
   bdl_axi_ax_t                           aw_q;
   logic                                  aw_prio_q;
-  logic                                  burst_q;
+  logic        [BurstStateW-1:0]         burst_state_q;
   logic                                  burst_ctx_q;
+  ctx_mask_t                             poison_q;
+  logic                                  burst_illegal;
+  logic                                  fault_q;
   logic        [  BeatW-1:0]             beats_left_q;
   logic        [NUM_CTX-1:0][CountW-1:0] wr_count_q;
   ctx_mask_t                             aw_req;
@@ -210,6 +227,11 @@ module bdl_axi_mgr
   logic                                  w_fire;
   logic                                  w_load;
   ctx_mask_t                             wr_done_q;
+  logic                                  b_ctx;
+  logic                                  b_take;
+
+  assign b_ctx  = axi_rsp_i.b_id[0];
+  assign b_take = axi_rsp_i.b_valid;
 
   // One burst at a time, and a context never exceeds its write counter
   always_comb begin
@@ -218,16 +240,29 @@ module bdl_axi_mgr
     end
   end
 
+  // Plain case so that synthesis keeps the default branch for illegal codes
+  always_comb begin
+    case (burst_state_q)
+      BURST_IDLE, BURST_DATA, BURST_FLUSH: begin
+        burst_illegal = 1'b0;
+      end
+      default: begin
+        burst_illegal = 1'b1;
+      end
+    endcase
+  end
+
   assign aw_ctx   = pick(aw_req, aw_prio_q);
-  assign aw_grant = !burst_q && !aw_valid_q && |aw_req;
+  assign aw_grant = (burst_state_q == BURST_IDLE) && !aw_valid_q && |aw_req;
   assign w_fire   = w_valid_q && axi_rsp_i.w_ready;
-  assign w_load   = burst_q && (beats_left_q != '0) && (!w_valid_q || axi_rsp_i.w_ready);
+  assign w_load   = ((burst_state_q == BURST_DATA) || (burst_state_q == BURST_FLUSH))
+      && (beats_left_q != '0) && (!w_valid_q || axi_rsp_i.w_ready);
 
   always_comb begin
     wr_req_ready_o = '0;
     wr_req_ready_o[aw_ctx] = aw_grant;
     wr_take_o = '0;
-    wr_take_o[burst_ctx_q] = w_load;
+    wr_take_o[burst_ctx_q] = w_load && (burst_state_q == BURST_DATA);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -247,23 +282,63 @@ module bdl_axi_mgr
   // Burst in progress, from the grant to the last W handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_q      <= 1'b0;
-      burst_ctx_q  <= 1'b0;
-      beats_left_q <= '0;
-    end else if (aw_grant) begin
-      burst_q      <= 1'b1;
-      burst_ctx_q  <= aw_ctx;
-      beats_left_q <= BeatW'(wr_req_len_i[aw_ctx]) + 1'b1;
+      burst_state_q <= BURST_IDLE;
+      burst_ctx_q   <= 1'b0;
+      beats_left_q  <= '0;
+      poison_q      <= '0;
     end else begin
       if (w_load) begin
         beats_left_q <= beats_left_q - 1'b1;
       end
-      if (w_fire && w_last_q) begin
-        burst_q     <= 1'b0;
-        burst_ctx_q <= 1'b0;
+
+      case (burst_state_q)
+        BURST_IDLE: begin
+          if (aw_grant) begin
+            burst_state_q <= BURST_DATA;
+            burst_ctx_q   <= aw_ctx;
+            beats_left_q  <= BeatW'(wr_req_len_i[aw_ctx]) + 1'b1;
+          end
+        end
+
+        BURST_DATA, BURST_FLUSH: begin
+          if (w_fire && w_last_q) begin
+            burst_state_q <= BURST_IDLE;
+            burst_ctx_q   <= 1'b0;
+          end
+        end
+
+        // A burst whose AW may already be out must still get all its W beats,
+        // or the subordinate would take the next burst's beats for it. The
+        // rest go out with no strobes, and the burst's response reaches the
+        // ring as SLVERR.
+        default: begin
+          if ((beats_left_q != '0) || w_valid_q) begin
+            burst_state_q <= BURST_FLUSH;
+          end else begin
+            burst_state_q <= BURST_IDLE;
+            burst_ctx_q   <= 1'b0;
+          end
+          if (beats_left_q != '0) begin
+            poison_q[burst_ctx_q] <= 1'b1;
+          end
+        end
+      endcase
+
+      if (b_take) begin
+        poison_q[b_ctx] <= 1'b0;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+    end else begin
+      fault_q <= burst_illegal;
+    end
+  end
+
+  assign fault_o = fault_q;
 
   // W data register, cleared after every beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,8 +349,8 @@ module bdl_axi_mgr
       w_last_q  <= 1'b0;
     end else if (w_load) begin
       w_valid_q <= 1'b1;
-      w_data_q  <= wr_data_i[burst_ctx_q];
-      w_strb_q  <= wr_strb_i[burst_ctx_q];
+      w_data_q  <= (burst_state_q == BURST_DATA) ? wr_data_i[burst_ctx_q] : '0;
+      w_strb_q  <= (burst_state_q == BURST_DATA) ? wr_strb_i[burst_ctx_q] : '0;
       w_last_q  <= (beats_left_q == BeatW'(1));
     end else if (w_fire) begin
       w_valid_q <= 1'b0;
@@ -299,11 +374,8 @@ module bdl_axi_mgr
   // ==========================================================================
   // Write responses
   // ==========================================================================
-  logic            b_ctx;
   ctx_mask_t       b_valid_q;
   logic      [1:0] b_resp_q;
-
-  assign b_ctx = axi_rsp_i.b_id[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,8 +383,8 @@ module bdl_axi_mgr
       b_resp_q  <= '0;
     end else begin
       b_valid_q        <= '0;
-      b_valid_q[b_ctx] <= axi_rsp_i.b_valid;
-      b_resp_q         <= axi_rsp_i.b_valid ? axi_rsp_i.b_resp : 2'b00;
+      b_valid_q[b_ctx] <= b_take;
+      b_resp_q         <= !b_take ? 2'b00 : poison_q[b_ctx] ? AXI_RESP_SLVERR : axi_rsp_i.b_resp;
     end
   end
 
@@ -444,7 +516,49 @@ module bdl_axi_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       w_fire |-> (w_last_q == (w_count_q == BeatW'(burst_len_q))));
   a_w_in_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q |-> burst_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q |-> (burst_state_q != BURST_IDLE));
+
+  // Flushed beats carry nothing and go to no ring
+  a_flush_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (burst_state_q == BURST_FLUSH) |-> (wr_take_o == '0));
+
+  a_illegal_faults :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_illegal |=> fault_o);
+
+  // Fairness: grants to the other context while a request of this one waits
+  localparam int unsigned PassW = 2;
+  logic [NUM_CTX-1:0][PassW-1:0] rd_passed_q;
+  logic [NUM_CTX-1:0][PassW-1:0] wr_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_passed_q <= '0;
+      wr_passed_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (!rd_req_valid_i[ctx] || rd_req_ready_o[ctx]) begin
+          rd_passed_q[ctx] <= '0;
+        end else if (ar_grant && (rd_passed_q[ctx] != '1)) begin
+          rd_passed_q[ctx] <= rd_passed_q[ctx] + 1'b1;
+        end
+        if (!aw_req[ctx] || wr_req_ready_o[ctx]) begin
+          wr_passed_q[ctx] <= '0;
+        end else if (aw_grant && (wr_passed_q[ctx] != '1)) begin
+          wr_passed_q[ctx] <= wr_passed_q[ctx] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_fair
+    a_read_fair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_passed_q[ctx] <= PassW'(FairGrants));
+    a_write_fair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_passed_q[ctx] <= PassW'(FairGrants));
+  end
 
   // Data registers hold nothing between transfers
   a_w_clear :

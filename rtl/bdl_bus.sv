@@ -36,7 +36,11 @@ module bdl_bus
     output logic           [NUM_CTX-1:0] done_ready_o,
     input  fe_t            [NUM_CTX-1:0] result_i,
     output logic           [NUM_CTX-1:0] result_clear_o,
-    output logic           [NUM_CTX-1:0] commit_o
+    output logic           [NUM_CTX-1:0] commit_o,
+
+    // Illegal states
+    output logic           [NUM_CTX-1:0] ring_fault_o,
+    output logic                         axi_fault_o
 );
 
   localparam int unsigned MaxReads = 4;
@@ -115,7 +119,8 @@ module bdl_bus
         .wr_rsp_valid_i(wr_rsp_valid[ctx]),
         .wr_rsp_resp_i (wr_rsp_resp),
         .rd_count_i    (rd_count[ctx]),
-        .wr_count_i    (wr_count[ctx])
+        .wr_count_i    (wr_count[ctx]),
+        .fault_o       (ring_fault_o[ctx])
     );
   end
 
@@ -151,7 +156,8 @@ module bdl_bus
       .wr_rsp_valid_o(wr_rsp_valid),
       .wr_rsp_resp_o (wr_rsp_resp),
       .rd_count_o    (rd_count),
-      .wr_count_o    (wr_count)
+      .wr_count_o    (wr_count),
+      .fault_o       (axi_fault_o)
   );
 
 endmodule

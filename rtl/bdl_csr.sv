@@ -20,10 +20,11 @@ module bdl_csr
     input  logic          [ NUM_KEYS-1:0] key_valid_i,
     input  slot_info_t    [MAX_SLOTS-1:0] slot_info_i,
     input  logic                          alarm_i,
-    input  logic          [          3:0] alarm_cause_i,
+    input  logic          [ FAULT_W-1:0] alarm_cause_i,
     output logic                          alarm_clear_o,
     output logic                          irq_done_o,
-    output logic                          irq_error_o
+    output logic                          irq_error_o,
+    output logic                          fault_o
 );
 
   // ==========================================================================
@@ -38,6 +39,20 @@ module bdl_csr
   localparam logic [3:0] MaxRingLog2 = 4'd12;
   localparam logic [31:0] LoMask = ~32'((1 << RingAlign) - 1);
   localparam logic [31:0] ConfigValue = {16'h0, 8'(NUM_KEYS), 4'(NUM_CTX), Cfg.num_slots};
+  localparam int unsigned WriteStateW = 4;
+
+  // Write channel: address held, data held and response pending. Even-weight
+  // codes, so any single flipped bit lands on an illegal state.
+  typedef enum logic [WriteStateW-1:0] {
+    WR_IDLE      = 4'b0000,
+    WR_ADDR      = 4'b0011,
+    WR_DATA      = 4'b0101,
+    WR_FULL      = 4'b0110,
+    WR_RESP      = 4'b1001,
+    WR_RESP_ADDR = 4'b1010,
+    WR_RESP_DATA = 4'b1100,
+    WR_RESP_FULL = 4'b1111
+  } write_state_e;
 
   typedef enum logic [4:0] {
     R_NONE,
@@ -121,17 +136,41 @@ module bdl_csr
     return result;
   endfunction
 
+  function automatic logic [WriteStateW-1:0] write_state(input logic aw_full, input logic w_full,
+                                                         input logic b_valid);
+    write_state_e state;
+    unique case ({b_valid, aw_full, w_full})
+      3'b000:  state = WR_IDLE;
+      3'b010:  state = WR_ADDR;
+      3'b001:  state = WR_DATA;
+      3'b011:  state = WR_FULL;
+      3'b100:  state = WR_RESP;
+      3'b110:  state = WR_RESP_ADDR;
+      3'b101:  state = WR_RESP_DATA;
+      default: state = WR_RESP_FULL;
+    endcase
+    return state;
+  endfunction
+
   // ==========================================================================
   // Write channel
   // ==========================================================================
+  // The state flop is a plain vector so that any code, legal or not, can be
+  // held and then detected by the decode below.
   logic            port_ready_q;
-  logic            aw_full_q;
+  logic     [WriteStateW-1:0] write_state_q;
+  logic            aw_full;
   logic     [11:2] aw_addr_q;
-  logic            w_full_q;
+  logic            w_full;
   logic     [31:0] w_data_q;
   logic     [ 3:0] w_strb_q;
-  logic            b_valid_q;
+  logic            b_valid;
   logic     [ 1:0] b_resp_q;
+  logic            write_illegal;
+  logic            aw_full_d;
+  logic            w_full_d;
+  logic            b_valid_d;
+  logic            fault_q;
 
   logic            aw_take;
   logic            w_take;
@@ -141,9 +180,50 @@ module bdl_csr
   logic            write_error;
   logic            write_ok;
 
-  assign aw_take = axil_req_i.awvalid && port_ready_q && !aw_full_q;
-  assign w_take = axil_req_i.wvalid && port_ready_q && !w_full_q;
-  assign write_fire = aw_full_q && w_full_q && !b_valid_q;
+  // Plain case so that synthesis keeps the default branch for illegal codes
+  always_comb begin
+    aw_full     = 1'b0;
+    w_full      = 1'b0;
+    b_valid     = 1'b0;
+    write_illegal = 1'b0;
+    case (write_state_q)
+      WR_IDLE: begin
+      end
+      WR_ADDR: begin
+        aw_full = 1'b1;
+      end
+      WR_DATA: begin
+        w_full = 1'b1;
+      end
+      WR_FULL: begin
+        aw_full = 1'b1;
+        w_full  = 1'b1;
+      end
+      WR_RESP: begin
+        b_valid = 1'b1;
+      end
+      WR_RESP_ADDR: begin
+        b_valid = 1'b1;
+        aw_full = 1'b1;
+      end
+      WR_RESP_DATA: begin
+        b_valid = 1'b1;
+        w_full  = 1'b1;
+      end
+      WR_RESP_FULL: begin
+        b_valid = 1'b1;
+        aw_full = 1'b1;
+        w_full  = 1'b1;
+      end
+      default: begin
+        write_illegal = 1'b1;
+      end
+    endcase
+  end
+
+  assign aw_take = axil_req_i.awvalid && port_ready_q && !aw_full;
+  assign w_take = axil_req_i.wvalid && port_ready_q && !w_full;
+  assign write_fire = aw_full && w_full && !b_valid;
   assign write_hit = decode(aw_addr_q);
   assign write_full_strb = w_strb_q == 4'hF;
   assign write_error     = write_hit.sel == R_NONE ||
@@ -159,43 +239,63 @@ module bdl_csr
     end
   end
 
-  // The write data is cleared once used because key words pass through it
+  always_comb begin
+    aw_full_d = aw_full;
+    w_full_d  = w_full;
+    b_valid_d = b_valid;
+    if (aw_take) begin
+      aw_full_d = 1'b1;
+    end else if (write_fire) begin
+      aw_full_d = 1'b0;
+    end
+    if (w_take) begin
+      w_full_d = 1'b1;
+    end else if (write_fire) begin
+      w_full_d = 1'b0;
+    end
+    if (write_fire) begin
+      b_valid_d = 1'b1;
+    end else if (axil_req_i.bready) begin
+      b_valid_d = 1'b0;
+    end
+  end
+
+  // The write data is cleared once used because key words pass through it.
+  // An illegal state drops the write held, so nothing is written and no
+  // response is given for it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_full_q <= 1'b0;
-      aw_addr_q <= '0;
-      w_full_q  <= 1'b0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-      b_valid_q <= 1'b0;
-      b_resp_q  <= AXI_RESP_OKAY;
+      write_state_q <= WR_IDLE;
+      aw_addr_q     <= '0;
+      w_data_q      <= '0;
+      w_strb_q      <= '0;
+      b_resp_q      <= AXI_RESP_OKAY;
+      fault_q       <= 1'b0;
     end else begin
+      fault_q <= write_illegal;
+      write_state_q <= write_state(aw_full_d, w_full_d, b_valid_d);
+
       if (aw_take) begin
-        aw_full_q <= 1'b1;
         aw_addr_q <= axil_req_i.awaddr[11:2];
-      end else if (write_fire) begin
-        aw_full_q <= 1'b0;
       end
 
       if (w_take) begin
-        w_full_q <= 1'b1;
         w_data_q <= axil_req_i.wdata;
         w_strb_q <= axil_req_i.wstrb;
-      end else if (write_fire) begin
-        w_full_q <= 1'b0;
+      end else if (write_fire || write_illegal) begin
         w_data_q <= '0;
         w_strb_q <= '0;
       end
 
       if (write_fire) begin
-        b_valid_q <= 1'b1;
-        b_resp_q  <= write_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        b_resp_q <= write_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end else if (axil_req_i.bready) begin
-        b_valid_q <= 1'b0;
-        b_resp_q  <= AXI_RESP_OKAY;
+        b_resp_q <= AXI_RESP_OKAY;
       end
     end
   end
+
+  assign fault_o = fault_q;
 
   // ==========================================================================
   // Registers
@@ -345,7 +445,7 @@ module bdl_csr
       R_CONFIG:     read_data = ConfigValue;
       R_IRQ_STATUS: read_data = 32'(irq_status_q);
       R_IRQ_ENABLE: read_data = 32'(irq_enable_q);
-      R_ALARM:      read_data = {24'h0, alarm_cause_i, 3'b000, alarm_i};
+      R_ALARM:      read_data = {20'h0, alarm_cause_i, 3'b000, alarm_i};
       R_SLOT_STATE: begin
         for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
           read_data[4*slot+:4] = {
@@ -392,9 +492,9 @@ module bdl_csr
 
   always_comb begin
     axil_rsp_o         = '0;
-    axil_rsp_o.awready = port_ready_q && !aw_full_q;
-    axil_rsp_o.wready  = port_ready_q && !w_full_q;
-    axil_rsp_o.bvalid  = b_valid_q;
+    axil_rsp_o.awready = port_ready_q && !aw_full;
+    axil_rsp_o.wready  = port_ready_q && !w_full;
+    axil_rsp_o.bvalid  = b_valid;
     axil_rsp_o.bresp   = b_resp_q;
     axil_rsp_o.arready = port_ready_q && !r_valid_q;
     axil_rsp_o.rvalid  = r_valid_q;
@@ -418,7 +518,7 @@ module bdl_csr
   a_b_held :
   assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    b_valid_q && !axil_req_i.bready |=> b_valid_q && $stable(
+    b_valid && !axil_req_i.bready |=> write_illegal || b_valid && $stable(
       b_resp_q
   ));
 
@@ -437,10 +537,13 @@ module bdl_csr
   ) |-> !axil_rsp_o.awready && !axil_rsp_o.wready && !axil_rsp_o.arready);
 
   a_one_write_per_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_fire |=> b_valid_q && !write_fire);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_fire |=> b_valid && !write_fire);
 
   a_w_cleared_after_use :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !w_full_q |-> w_data_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !w_full && !write_illegal |-> w_data_q == '0);
+
+  a_illegal_faults :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_illegal |=> fault_o);
 
   a_key_write_full_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) key_wr_o.valid |-> w_strb_q == 4'hF);

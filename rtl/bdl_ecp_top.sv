@@ -27,7 +27,6 @@ module bdl_ecp_top
 
   localparam int unsigned RomAddrW = bdl_ucode_pkg::UCODE_AW;
   localparam int unsigned KeyPorts = NUM_CTX * 2;
-  localparam int unsigned FaultW = 4;
 
   // --------------------------------------------------------------------------
   // Reset
@@ -47,9 +46,9 @@ module bdl_ecp_top
   // --------------------------------------------------------------------------
   phase_t phase;
   logic alarm;
-  logic [FaultW-1:0] alarm_cause;
+  logic [FAULT_W-1:0] alarm_cause;
   logic alarm_clear;
-  logic [FaultW-1:0] fault;
+  logic [FAULT_W-1:0] fault;
 
   // Registers and key slots
   bdl_ring_cfg_t [NUM_CTX-1:0] ring_cfg;
@@ -110,6 +109,9 @@ module bdl_ecp_top
   logic [NUM_CTX-1:0] ctx_fault;
   logic comb_fault;
   logic handoff_fault;
+  logic [NUM_CTX-1:0] ring_fault;
+  logic axi_fault;
+  logic csr_fault;
 
   // --------------------------------------------------------------------------
   // Registers, key slots and alarm
@@ -133,7 +135,8 @@ module bdl_ecp_top
       .alarm_cause_i(alarm_cause),
       .alarm_clear_o(alarm_clear),
       .irq_done_o   (irq_done_o),
-      .irq_error_o  (irq_error_o)
+      .irq_error_o  (irq_error_o),
+      .fault_o      (csr_fault)
   );
 
   bdl_keyslot u_keyslot (
@@ -166,9 +169,21 @@ module bdl_ecp_top
     end
   end
 
-  assign fault = {handoff_fault, comb_fault, ctx_fault[1], ctx_fault[0]};
+  always_comb begin
+    fault              = '0;
+    fault[FAULT_CTX0]  = ctx_fault[0];
+    fault[FAULT_CTX1]  = ctx_fault[1];
+    fault[FAULT_COMB]  = comb_fault;
+    fault[FAULT_OTHER] = handoff_fault;
+    fault[FAULT_RING0] = ring_fault[0];
+    fault[FAULT_RING1] = ring_fault[1];
+    fault[FAULT_AXI]   = axi_fault;
+    fault[FAULT_CSR]   = csr_fault;
+  end
 
-  bdl_fault u_fault (
+  bdl_fault #(
+      .Causes(FAULT_W)
+  ) u_fault (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
       .fault_i(fault),
@@ -208,7 +223,9 @@ module bdl_ecp_top
       .done_ready_o  (done_ready),
       .result_i      (result),
       .result_clear_o(result_clear),
-      .commit_o      (commit)
+      .commit_o      (commit),
+      .ring_fault_o  (ring_fault),
+      .axi_fault_o   (axi_fault)
   );
 
   // --------------------------------------------------------------------------

@@ -2,17 +2,19 @@
 // bdl_fault.sv : sticky fault causes and alarm
 // ============================================================================
 
-module bdl_fault (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic [3:0] fault_i,
-    input  logic       clear_i,
-    output logic       alarm_o,
-    output logic [3:0] cause_o
+module bdl_fault #(
+    parameter int unsigned Causes = 8
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic [Causes-1:0] fault_i,
+    input  logic              clear_i,
+    output logic              alarm_o,
+    output logic [Causes-1:0] cause_o
 );
 
-  logic [3:0] cause_q;
-  logic       alarm_q;
+  logic [Causes-1:0] cause_q;
+  logic              alarm_q;
 
   // A fault in the clear cycle survives the clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -37,7 +39,7 @@ module bdl_fault (
   a_alarm_matches_causes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alarm_q == (|cause_q));
 
-  for (genvar cause = 0; cause < 4; cause++) begin : g_assert_cause
+  for (genvar cause = 0; cause < Causes; cause++) begin : g_assert_cause
     a_fault_sets_cause :
     assert property (
       @(posedge clk_i) disable iff (!rst_ni)

@@ -357,6 +357,17 @@ package bdl_pkg;
   localparam logic [31:0] BDL_ID_VALUE      = 32'h4244_4C45;
   localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0000;
 
+  // Alarm causes, ALARM bit 4 + cause
+  localparam int unsigned FAULT_W     = 8;
+  localparam int unsigned FAULT_CTX0  = 0;
+  localparam int unsigned FAULT_CTX1  = 1;
+  localparam int unsigned FAULT_COMB  = 2;
+  localparam int unsigned FAULT_OTHER = 3;
+  localparam int unsigned FAULT_RING0 = 4;
+  localparam int unsigned FAULT_RING1 = 5;
+  localparam int unsigned FAULT_AXI   = 6;
+  localparam int unsigned FAULT_CSR   = 7;
+
   // --------------------------------------------------------------------------
   // Register interfaces of one context
   // --------------------------------------------------------------------------

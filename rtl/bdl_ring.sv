@@ -58,23 +58,29 @@ module bdl_ring
 
     // Transfers in flight
     input logic [CountW-1:0] rd_count_i,
-    input logic [CountW-1:0] wr_count_i
+    input logic [CountW-1:0] wr_count_i,
+
+    // Alarm
+    output logic fault_o
 );
 
   // --------------------------------------------------------------------------
   // Types and constants
   // --------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    RING_IDLE       = 4'd0,
-    RING_DESC_REQ   = 4'd1,
-    RING_DESC_DATA  = 4'd2,
-    RING_DESC_CHECK = 4'd3,
-    RING_OFFER      = 4'd4,
-    RING_JOB        = 4'd5,
-    RING_RES_REQ    = 4'd6,
-    RING_RES_DATA   = 4'd7,
-    RING_STAT_REQ   = 4'd8,
-    RING_STAT_RSP   = 4'd9
+  localparam int unsigned StateW = 5;
+
+  // Even-weight codes, so any single flipped bit lands on an illegal state
+  typedef enum logic [StateW-1:0] {
+    RING_IDLE       = 5'b00000,
+    RING_DESC_REQ   = 5'b00011,
+    RING_DESC_DATA  = 5'b00101,
+    RING_DESC_CHECK = 5'b00110,
+    RING_OFFER      = 5'b01001,
+    RING_JOB        = 5'b01010,
+    RING_RES_REQ    = 5'b01100,
+    RING_RES_DATA   = 5'b10001,
+    RING_STAT_REQ   = 5'b10010,
+    RING_STAT_RSP   = 5'b10100
   } ring_state_e;
 
   localparam logic [7:0] DescLen = 8'(DESC_BEATS - 1);
@@ -91,7 +97,9 @@ module bdl_ring
   // ==========================================================================
   // Registers
   // ==========================================================================
-  ring_state_e               state_q;
+  // The state flop is a plain vector so that any code, legal or not, can be
+  // held and then detected by the decode below.
+  logic         [StateW-1:0] state_q;
   logic         [ 15:0]      cons_q;
   logic                      run_q;
   logic                      halted_q;
@@ -108,6 +116,9 @@ module bdl_ring
   bdl_desc_t                 desc_q;
   logic         [ 63:0]      status_addr_q;
   logic                      job_q;
+  logic                      ctx_job_q;
+  logic                      discard_q;
+  logic                      fault_q;
   logic                      aborted_q;
   logic                      abort_q;
   logic                      dropping_q;
@@ -139,6 +150,7 @@ module bdl_ring
   logic         [  3:0]      used_bases;
   logic         [  3:0]      scalar_count;
   logic                      desc_bad;
+  logic                      status_misaligned;
   bdl_desc_t                 desc_dec;
 
   assign dword0          = desc_raw_q[0*WORD_W+:WORD_W];
@@ -148,6 +160,9 @@ module bdl_ring
   assign result_addr_raw = desc_raw_q[4*WORD_W+:WORD_W];
   assign status_addr_raw = desc_raw_q[5*WORD_W+:WORD_W];
   assign tail_raw        = desc_raw_q[6*WORD_W+:2*WORD_W];
+
+  // No status word can be written to this address, so the ring halts instead
+  assign status_misaligned = (status_addr_raw[2:0] != 3'd0);
 
   always_comb begin
     // Bases and scalars of the mode
@@ -191,7 +206,6 @@ module bdl_ring
     if (key_bytes[7:4] != '0) desc_bad = 1'b1;
     if (dword0[7:6] != '0) desc_bad = 1'b1;
     if (opnd_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
-    if (status_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
     if (writes_result(mode_e'(dword0[0])) && (result_addr_raw[4:0] != 5'd0)) desc_bad = 1'b1;
     if (tail_raw != '0) desc_bad = 1'b1;
 
@@ -214,6 +228,24 @@ module bdl_ring
     desc_dec.opnd_addr   = opnd_addr_raw;
     desc_dec.result_addr = writes_result(mode_e'(dword0[0])) ? result_addr_raw : 64'd0;
     desc_dec.status_addr = status_addr_raw;
+  end
+
+  // ==========================================================================
+  // State decode
+  // ==========================================================================
+  logic state_illegal;
+
+  // Plain case so that synthesis keeps the default branch for illegal codes
+  always_comb begin
+    case (state_q)
+      RING_IDLE, RING_DESC_REQ, RING_DESC_DATA, RING_DESC_CHECK, RING_OFFER, RING_JOB,
+      RING_RES_REQ, RING_RES_DATA, RING_STAT_REQ, RING_STAT_RSP: begin
+        state_illegal = 1'b0;
+      end
+      default: begin
+        state_illegal = 1'b1;
+      end
+    endcase
   end
 
   // ==========================================================================
@@ -328,6 +360,8 @@ module bdl_ring
       desc_q         <= '0;
       status_addr_q  <= '0;
       job_q          <= 1'b0;
+      ctx_job_q      <= 1'b0;
+      discard_q      <= 1'b0;
       aborted_q      <= 1'b0;
       abort_q        <= 1'b0;
       res_beat_q     <= '0;
@@ -354,7 +388,14 @@ module bdl_ring
         halted_q <= 1'b1;
       end
 
-      unique case (state_q)
+      // The context holds a job from the offer taken to the done taken
+      if ((state_q == RING_OFFER) && desc_ready_i) begin
+        ctx_job_q <= 1'b1;
+      end else if (done_fire) begin
+        ctx_job_q <= 1'b0;
+      end
+
+      case (state_q)
         RING_IDLE: begin
           if (fetch_start) begin
             desc_addr_q <= cfg_i.ring_base + {42'd0, entry, 6'd0};
@@ -392,13 +433,17 @@ module bdl_ring
           end
         end
 
-        // A misaligned status address is itself a bad descriptor. Its BAD_DESC
-        // word goes to the address rounded down to 8 bytes to keep the beat aligned.
         RING_DESC_CHECK: begin
           desc_q        <= desc_dec;
-          status_addr_q <= {status_addr_raw[63:3], 3'd0};
+          status_addr_q <= status_addr_raw;
           if (abort) begin
             state_q <= RING_IDLE;
+          end else if (status_misaligned) begin
+            halted_q      <= 1'b1;
+            err_code_q    <= ST_BAD_DESC;
+            err_idx_q     <= cons_q;
+            error_pulse_q <= 1'b1;
+            state_q       <= RING_IDLE;
           end else if (desc_bad) begin
             job_q    <= 1'b0;
             status_q <= '{cycles: '0, tag: desc_dec.tag, reserved: '0, code: ST_BAD_DESC};
@@ -424,7 +469,11 @@ module bdl_ring
             aborted_q <= 1'b1;
             abort_q   <= 1'b1;
           end
-          if (done_fire) begin
+          if (done_fire && discard_q) begin
+            discard_q <= 1'b0;
+            aborted_q <= 1'b0;
+            state_q   <= RING_IDLE;
+          end else if (done_fire) begin
             status_q <= '{
                 cycles: done_i.cycles,
                 tag: desc_q.tag,
@@ -505,9 +554,28 @@ module bdl_ring
           end
         end
 
+        // An illegal state halts the ring with FAULT and writes nothing. A job
+        // still in the context is aborted and its done is taken and dropped,
+        // so CONS stays and the descriptor runs again after a restart.
         default: begin
-          halted_q <= 1'b1;
-          state_q  <= RING_IDLE;
+          halted_q       <= 1'b1;
+          err_code_q     <= ST_FAULT;
+          err_idx_q      <= cons_q;
+          error_pulse_q  <= 1'b1;
+          result_clear_q <= 1'b1;
+          job_q          <= 1'b0;
+          status_q       <= '0;
+          res_beat_q     <= '0;
+          if (ctx_job_q) begin
+            aborted_q <= 1'b1;
+            abort_q   <= 1'b1;
+            discard_q <= 1'b1;
+            state_q   <= RING_JOB;
+          end else begin
+            aborted_q <= 1'b0;
+            discard_q <= 1'b0;
+            state_q   <= RING_IDLE;
+          end
         end
       endcase
     end
@@ -533,7 +601,7 @@ module bdl_ring
   assign opnd_beat = (state_q == RING_JOB) && opnd_active_q && rd_beat;
 
   // An abort or an early end leaves the remaining beats to be dropped
-  assign opnd_stop = opnd_active_q && ((abort && (state_q == RING_JOB)) || done_fire);
+  assign opnd_stop = opnd_active_q && ((abort && (state_q == RING_JOB)) || done_fire || state_illegal);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -598,8 +666,8 @@ module bdl_ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dropping_q <= 1'b0;
-    end else if (opnd_stop || (abort && ((state_q == RING_DESC_REQ) ||
-                                         (state_q == RING_DESC_DATA)))) begin
+    end else if (opnd_stop || state_illegal || (abort && ((state_q == RING_DESC_REQ) ||
+                                                          (state_q == RING_DESC_DATA)))) begin
       dropping_q <= 1'b1;
     end else if (rd_count_i == '0) begin
       dropping_q <= 1'b0;
@@ -614,6 +682,15 @@ module bdl_ring
   assign abort_o        = abort_q;
   assign commit_o       = commit_q;
   assign result_clear_o = result_clear_q;
+  assign fault_o        = fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+    end else begin
+      fault_q <= state_illegal;
+    end
+  end
 
   always_comb begin
     sts_o = '0;
@@ -633,8 +710,12 @@ module bdl_ring
 `ifndef SYNTHESIS
   // The assertions sample the reset that the flops use asynchronously.
   /* verilator lint_off SYNCASYNCNET */
-  a_state_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q <= RING_STAT_RSP);
+  a_illegal_faults :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_illegal |=> fault_o && sts_o.halted);
+
+  a_discard_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      discard_q |-> (state_q == RING_JOB) && aborted_q && ctx_job_q);
 
   // Fetches start on a frame boundary with nothing in flight
   a_fetch_phase :
@@ -648,18 +729,18 @@ module bdl_ring
       wr_count_i
   ) == '0));
 
-  // Offer held until taken or aborted
+  // Offer held until taken, aborted or dropped by an illegal state
   a_offer_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      desc_valid_o && !desc_ready_i && !abort |=> desc_valid_o && $stable(
+      desc_valid_o && !desc_ready_i && !abort |=> state_illegal || desc_valid_o && $stable(
       desc_o
   ));
 
-  // Requests held until granted or aborted
+  // Requests held until granted, aborted or dropped by an illegal state
   a_rd_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_valid_o && !rd_req_ready_i && !abort && !done_fire |=>
-      rd_req_valid_o && $stable(
+      state_illegal || rd_req_valid_o && $stable(
       rd_req_addr_o
   ) && $stable(
       rd_req_len_o
@@ -667,7 +748,7 @@ module bdl_ring
   a_wr_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_req_valid_o && !wr_req_ready_i && !abort |=>
-      wr_req_valid_o && $stable(
+      state_illegal || wr_req_valid_o && $stable(
       wr_req_addr_o
   ) && $stable(
       wr_req_len_o

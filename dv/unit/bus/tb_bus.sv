@@ -121,6 +121,8 @@ module tb_bus;
   fe_t            [NUM_CTX-1:0] result;
   logic           [NUM_CTX-1:0] result_clear;
   logic           [NUM_CTX-1:0] commit;
+  logic           [NUM_CTX-1:0] ring_fault;
+  logic                         axi_fault;
 
   bdl_bus #(
       .Cfg      (Cfg),
@@ -148,7 +150,9 @@ module tb_bus;
       .done_ready_o  (done_ready),
       .result_i      (result),
       .result_clear_o(result_clear),
-      .commit_o      (commit)
+      .commit_o      (commit),
+      .ring_fault_o  (ring_fault),
+      .axi_fault_o   (axi_fault)
   );
 
   bdl_axi_mem #(
@@ -404,6 +408,8 @@ module tb_bus;
   int unsigned done_count     [NUM_CTX];
   int unsigned error_count    [NUM_CTX];
   int unsigned commit_count   [NUM_CTX];
+  int unsigned ring_faults    [NUM_CTX];
+  int unsigned axi_faults = 0;
   longint      w_first = 0;
   logic        w_wait = 1'b0;
   int          w_ctx_q        [      $];
@@ -454,7 +460,9 @@ module tb_bus;
         if (ring_sts[c].done_pulse) done_count[c]++;
         if (ring_sts[c].error_pulse) error_count[c]++;
         if (commit[c]) commit_count[c]++;
+        if (ring_fault[c]) ring_faults[c]++;
       end
+      if (axi_fault) axi_faults++;
     end
   end
 
@@ -517,7 +525,6 @@ module tb_bus;
     for (int i = 20; i < 24; i++) if (b[i] != 0) bad = 1'b1;
     for (int i = 48; i < 64; i++) if (b[i] != 0) bad = 1'b1;
     if (opnd_addr % 8 != 0) bad = 1'b1;
-    if (status_addr % 8 != 0) bad = 1'b1;
     if ((mode inside {0, 1, 2, 4}) && (result_addr % 32 != 0)) bad = 1'b1;
 
     dec            = '0;
@@ -1058,7 +1065,7 @@ module tb_bus;
         end
         21: begin
           make_job(1, MODE_VALIDATE, raw, e);
-          raw = set_word(raw, 5, e.status_addr + 64'd4);
+          raw = set_word(raw, 3, e.opnd_addr + 64'd2);
         end
         22: begin
           make_job(1, MODE_COMMIT2, raw, e);
@@ -1078,7 +1085,7 @@ module tb_bus;
         end
         default: begin
           make_job(1, MODE_VARMUL, raw, e);
-          raw = set_word(raw, 5, e.status_addr + 64'd1);
+          raw = set_word(raw, 4, e.result_addr + 64'd4);
         end
       endcase
       e.bad = 1'b1;
@@ -1538,6 +1545,218 @@ module tb_bus;
     if (reads_peak != MaxReads) fail($sformatf("read peak %0d", reads_peak));
   endtask
 
+  // A misaligned status address halts the ring with BAD_DESC, writes nothing
+  // and leaves CONS, so a restart fetches the same descriptor again
+  task automatic test_status_align(input int ctx);
+    desc_raw_t raw;
+    exp_t e;
+    logic [15:0] cons;
+    int unsigned errs;
+    int unsigned dones;
+    int unsigned reads;
+    int unsigned writes;
+    cons = ring_sts[ctx].cons_idx;
+    make_job(ctx, MODE_COMMIT2, raw, e);
+    raw = set_word(raw, 5, e.status_addr + 64'($urandom_range(7, 1)));
+    e.raw = raw;
+    e.idx = write_idx[ctx];
+    write_idx[ctx]++;
+    ring_q[ctx].push_back(e);
+    for (int round = 0; round < 2; round++) begin
+      errs   = error_count[ctx];
+      dones  = done_count[ctx];
+      reads  = ar_count;
+      writes = aw_count[ctx];
+      if (round == 0) begin
+        publish(ctx, write_idx[ctx]);
+      end else begin
+        restart(ctx);
+        while (ring_sts[ctx].halted) @(posedge clk);
+      end
+      wait_halted(ctx);
+      check_sts(ctx, 1'b1, ST_BAD_DESC, cons, "misaligned status address");
+      if (ring_sts[ctx].cons_idx != cons) fail("misaligned status address advanced the ring");
+      if (error_count[ctx] != errs + 1) fail("misaligned status address: no error pulse");
+      if (done_count[ctx] != dones) fail("misaligned status address: done pulse");
+      if (ar_count != reads + 1) fail($sformatf("misaligned status address: %0d reads", ar_count - reads));
+      if (aw_count[ctx] != writes) fail("misaligned status address: write made");
+      if (job_log[ctx].size() != 0) fail("misaligned status address reached the context");
+      check_status(e.status_addr, Sentinel, "misaligned status address");
+    end
+
+    // The host mends the entry and restarts
+    raw = set_word(raw, 5, e.status_addr);
+    for (int i = 0; i < DESC_BEATS; i++) begin
+      u_mem.write_word(entry_address(ctx, e.idx) + 64'(8 * i), raw[64*i+:64]);
+    end
+    e.raw = raw;
+    exp_q[ctx].push_back(e);
+    push_plan(ctx, PLAN_NORMAL, 2, 10);
+    restart(ctx);
+    wait_cons(ctx, cons + 16'd1);
+    check_sts(ctx, 1'b0, ST_NONE, '0, "mended status address");
+    check_ctx(ctx);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Illegal states, forced for one clock edge
+  // --------------------------------------------------------------------------
+  logic [4:0] forced_ring_state;
+  logic [2:0] forced_burst_state;
+
+  task automatic force_ring_state(input int ctx, input logic [4:0] code);
+    forced_ring_state = code;
+    @(negedge clk);
+    if (ctx == 0) force dut.g_ring[0].u_ring.state_q = forced_ring_state;
+    else force dut.g_ring[1].u_ring.state_q = forced_ring_state;
+    #1;
+    if (ctx == 0) release dut.g_ring[0].u_ring.state_q;
+    else release dut.g_ring[1].u_ring.state_q;
+  endtask
+
+  task automatic force_burst_state(input logic [2:0] code);
+    forced_burst_state = code;
+    @(negedge clk);
+    force dut.u_axi_mgr.burst_state_q = forced_burst_state;
+    #1;
+    release dut.u_axi_mgr.burst_state_q;
+  endtask
+
+  // Halted with FAULT, nothing written, the job dropped, then the same
+  // descriptor runs after a restart
+  task automatic check_ring_fault(input int ctx, input exp_t e, input logic [15:0] cons,
+                                  input int unsigned faults_before, input int unsigned errs,
+                                  input string what);
+    job_rec_t rec;
+    wait_halted(ctx);
+    check_sts(ctx, 1'b1, ST_FAULT, cons, what);
+    if (ring_faults[ctx] != faults_before + 1) fail($sformatf("%s: no fault pulse", what));
+    if (error_count[ctx] != errs + 1) fail($sformatf("%s: no error pulse", what));
+    if (ring_sts[ctx].cons_idx != cons) fail($sformatf("%s: ring advanced", what));
+    check_status(e.status_addr, Sentinel, what);
+    if (aw_log[ctx].size() != 0) fail($sformatf("%s: %0d writes", what, aw_log[ctx].size()));
+    if (job_log[ctx].size() != 1) begin
+      fail($sformatf("%s: %0d jobs logged", what, job_log[ctx].size()));
+    end else begin
+      rec = job_log[ctx].pop_front();
+      if (!rec.aborted || (rec.commits != 0)) fail($sformatf("%s: job not dropped", what));
+    end
+    push_plan(ctx, PLAN_NORMAL, 2, 10);
+    restart(ctx);
+    wait_cons(ctx, cons + 16'd1);
+    check_sts(ctx, 1'b0, ST_NONE, '0, what);
+    check_ctx(ctx);
+  endtask
+
+  task automatic test_illegal_ring();
+    desc_raw_t raw;
+    exp_t e;
+    plan_t p;
+    logic [15:0] cons;
+    int unsigned marks[2];
+    int unsigned reads;
+
+    // Idle ring
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      cons = ring_sts[ctx].cons_idx;
+      marks = '{ring_faults[ctx], error_count[ctx]};
+      force_ring_state(ctx, 5'b00001 << (2 * ctx));
+      repeat (4) @(posedge clk);
+      check_sts(ctx, 1'b1, ST_FAULT, cons, "illegal state in an idle ring");
+      if (ring_faults[ctx] != marks[0] + 1) fail("illegal state in an idle ring: no fault pulse");
+      if (error_count[ctx] != marks[1] + 1) fail("illegal state in an idle ring: no error pulse");
+      add_job(ctx, MODE_REDUCE);
+      reads = ar_count;
+      publish(ctx, write_idx[ctx]);
+      repeat (100) @(posedge clk);
+      if (ar_count != reads) fail("ring halted by an illegal state fetched");
+      restart(ctx);
+      wait_cons(ctx, cons + 16'd1);
+      check_ctx(ctx);
+    end
+
+    // Context computing
+    p.kind    = PLAN_HOLD_COMPUTE;
+    p.code    = ST_OK;
+    p.delay   = 0;
+    p.compute = 0;
+    p.cycles  = 32'h99;
+    p.result  = {8{32'hfa17_0001}};
+    cons = ring_sts[0].cons_idx;
+    marks = '{ring_faults[0], error_count[0]};
+    plan_q[0].push_back(p);
+    make_job(0, MODE_COMMIT2, raw, e);
+    push_job(0, raw, e);
+    publish(0, write_idx[0]);
+    wait_state(0, C_COMPUTE);
+    repeat ($urandom_range(10)) @(posedge clk);
+    force_ring_state(0, 5'b01110);
+    check_ring_fault(0, e, cons, marks[0], marks[1], "illegal state while computing");
+
+    // Operand fetch held on R, reads outstanding
+    p.kind  = PLAN_NORMAL;
+    p.delay = 10;
+    cons = ring_sts[1].cons_idx;
+    marks = '{ring_faults[1], error_count[1]};
+    plan_q[1].push_back(p);
+    make_job(1, MODE_COMMITN, raw, e);
+    push_job(1, raw, e);
+    publish(1, write_idx[1]);
+    wait_state(1, C_PREFETCH);
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+    wait_state(1, C_FETCH);
+    repeat (8) @(posedge clk);
+    force_ring_state(1, 5'b11111);
+    repeat (10) @(posedge clk);
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    check_ring_fault(1, e, cons, marks[0], marks[1], "illegal state while fetching operands");
+  endtask
+
+  // The manager flushes the burst with no strobes and fails its response
+  task automatic test_illegal_burst();
+    desc_raw_t raw;
+    exp_t e;
+    int unsigned mark;
+    int unsigned faults_before;
+    logic [15:0] cons;
+    logic [63:0] word;
+
+    // Idle manager
+    faults_before = axi_faults;
+    force_burst_state(3'b111);
+    repeat (4) @(posedge clk);
+    if (axi_faults != faults_before + 1) fail("illegal burst state while idle: no fault pulse");
+    for (int c = 0; c < NUM_CTX; c++) check_sts(c, 1'b0, ST_NONE, '0, "illegal burst state while idle");
+
+    // Result burst stalled on W
+    faults_before = axi_faults;
+    cons = ring_sts[0].cons_idx;
+    push_plan(0, PLAN_NORMAL, 0, 5);
+    make_job(0, MODE_COMMIT2, raw, e);
+    e.result_err = 1'b1;
+    push_job(0, raw, e);
+    u_mem.set_holds(1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+    mark = aw_count[0];
+    publish(0, write_idx[0]);
+    while (aw_count[0] == mark) @(posedge clk);
+    repeat (6) @(posedge clk);
+    force_burst_state(3'b110);
+    repeat (10) @(posedge clk);
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    wait_cons(0, cons + 16'd1);
+    if (axi_faults != faults_before + 1) fail("illegal burst state: no fault pulse");
+    check_sts(0, 1'b0, ST_NONE, '0, "illegal burst state");
+    if (w_log[0].size() != 5) fail($sformatf("flushed burst: %0d W beats", w_log[0].size()));
+    for (int i = 1; i < 4; i++) begin
+      if (w_log[0][i].strb != 8'h00) fail($sformatf("flushed beat %0d carries strobes", i));
+    end
+
+    // The beat offered before the fault is written as offered
+    u_mem.read_word(e.result_addr, word);
+    if (word !== Sentinel) u_mem.write_word(e.result_addr, Sentinel);
+    check_ctx(0);
+  endtask
+
   // Reset with both rings busy, then a fetch right after reset
   task automatic test_reset();
     desc_raw_t raw;
@@ -1609,6 +1828,7 @@ module tb_bus;
       statuses[c]        = 0;
       faults[c]          = 0;
       error_count[c]     = 0;
+      ring_faults[c]     = 0;
       commit_count[c]    = 0;
       abort_on_accept[c] = 1'b0;
     end
@@ -1648,6 +1868,16 @@ module tb_bus;
              checked, errors);
     test_read_limit();
     $display("tb_bus: test_read_limit done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_status_align(0);
+    test_status_align(1);
+    $display("tb_bus: test_status_align done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_illegal_ring();
+    $display("tb_bus: test_illegal_ring done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_illegal_burst();
+    $display("tb_bus: test_illegal_burst done at cycle %0d, %0d descriptors checked, %0d errors",
              cycle, checked, errors);
     u_mem.set_stalls(30, 30, 30, 30, 30);
     test_reset();

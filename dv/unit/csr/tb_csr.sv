@@ -33,11 +33,13 @@ module tb_csr;
   logic          [ NUM_KEYS-1:0]      key_valid;
   slot_info_t    [MAX_SLOTS-1:0]      slot_info;
   logic                               alarm;
-  logic          [          3:0]      alarm_cause;
+  logic          [   FAULT_W-1:0]      alarm_cause;
   logic                               alarm_clear;
   logic                               irq_done;
   logic                               irq_error;
-  logic          [          3:0]      fault;
+  logic          [   FAULT_W-1:0]      fault;
+  logic                               csr_fault;
+  logic          [   FAULT_W-1:0]      fault_in;
   logic          [ReadPorts-1:0][2:0] rd_slot;
   key_t          [ReadPorts-1:0]      rd_data;
   logic          [ReadPorts-1:0]      rd_valid;
@@ -72,7 +74,8 @@ module tb_csr;
       .alarm_cause_i(alarm_cause),
       .alarm_clear_o(alarm_clear),
       .irq_done_o   (irq_done),
-      .irq_error_o  (irq_error)
+      .irq_error_o  (irq_error),
+      .fault_o      (csr_fault)
   );
 
   bdl_keyslot u_keyslot (
@@ -87,10 +90,14 @@ module tb_csr;
       .rd_valid_o (rd_valid)
   );
 
-  bdl_fault u_fault (
+  assign fault_in = fault | (FAULT_W'(csr_fault) << FAULT_CSR);
+
+  bdl_fault #(
+      .Causes(FAULT_W)
+  ) u_fault (
       .clk_i  (clk),
       .rst_ni (rst_n),
-      .fault_i(fault),
+      .fault_i(fault_in),
       .clear_i(alarm_clear),
       .alarm_o(alarm),
       .cause_o(alarm_cause)
@@ -113,7 +120,7 @@ module tb_csr;
   logic        [        15:0] m_written    [NUM_KEYS];
   logic        [NUM_KEYS-1:0] m_valid;
   logic                       m_alarm;
-  logic        [         3:0] m_cause;
+  logic        [ FAULT_W-1:0] m_cause;
 
   task automatic fail(input string what);
     errors++;
@@ -209,7 +216,7 @@ module tb_csr;
           12'h008: return {16'h0, 8'd8, 4'd2, Cfg.num_slots};
           12'h010: return 32'(m_irq_status);
           12'h014: return 32'(m_irq_enable);
-          12'h018: return {24'h0, m_cause, 3'b000, m_alarm};
+          12'h018: return {20'h0, m_cause, 3'b000, m_alarm};
           12'h01C: begin
             logic [31:0] value;
             for (int slot = 0; slot < 8; slot++) begin
@@ -301,7 +308,7 @@ module tb_csr;
     endcase
   endfunction
 
-  task automatic model_fault(input logic [3:0] causes);
+  task automatic model_fault(input logic [FAULT_W-1:0] causes);
     if (!m_alarm) m_irq_status[4] = 1'b1;
     m_alarm = 1'b1;
     m_cause = m_cause | causes;
@@ -388,7 +395,7 @@ module tb_csr;
         irq_error !== |(m_irq_status[4:2] & m_irq_enable[4:2])) begin
       fail("interrupt outputs differ from the model");
     end
-    if (key_valid !== m_valid) fail("key valid bits differ from the model");
+    if (key_valid !== m_valid) fail($sformatf("key valid bits %h differ from the model %h", key_valid, m_valid));
     if (alarm !== m_alarm || alarm_cause !== m_cause) fail("alarm differs from the model");
     for (int port = 0; port < ReadPorts; port++) begin
       if (rd_data[port] !== m_key[rd_slot[port]] || rd_valid[port] !== m_valid[rd_slot[port]]) begin
@@ -498,7 +505,7 @@ module tb_csr;
     repeat (cycles) @(posedge clk);
   endtask
 
-  task automatic pulse_fault(input logic [3:0] causes);
+  task automatic pulse_fault(input logic [FAULT_W-1:0] causes);
     fault <= causes;
     @(posedge clk);
     fault <= '0;
@@ -816,8 +823,8 @@ module tb_csr;
   endtask
 
   task automatic test_alarm();
-    for (int cause = 0; cause < 4; cause++) begin
-      pulse_fault(4'(1 << cause));
+    for (int cause = 0; cause < FAULT_W; cause++) begin
+      pulse_fault(FAULT_W'(1 << cause));
       read_check(12'h018);
       read_check(12'h010);
       check_outputs();
@@ -847,6 +854,41 @@ module tb_csr;
     write_check(12'h018, 32'h1);
     write_check(12'h010, 32'h1F);
     check_outputs();
+  endtask
+
+  // A forced illegal write state raises the register-port cause and writes
+  // nothing; the port then works as before
+  localparam logic [3:0] IllegalWriteStates[3] = '{4'b0001, 4'b0111, 4'b1110};
+  logic [3:0] forced_state;
+
+  task automatic test_illegal_state();
+    key_t value;
+    value = {16{$urandom}};
+    write_key(2, value);
+    check_outputs();
+    foreach (IllegalWriteStates[i]) begin
+      idle(3);
+      forced_state = IllegalWriteStates[i];
+      @(negedge clk);
+      force u_csr.write_state_q = forced_state;
+      #1;
+      release u_csr.write_state_q;
+      @(posedge clk);
+      #1;
+      if (u_csr.write_state_q != 4'b0000) fail("illegal write state did not return to idle");
+      if (axil_rsp.bvalid) fail("illegal write state gave a write response");
+      idle(3);
+      model_fault(FAULT_W'(1) << FAULT_CSR);
+      check_outputs();
+      read_check(12'h018);
+      read_check(12'h010);
+      write_check(12'h108, 32'h0000_1240 + 32'(i));
+      read_check(12'h108);
+      write_check(12'h018, 32'h1);
+      write_check(12'h010, 32'h1F);
+      read_check(12'h018);
+      check_outputs();
+    end
   endtask
 
   task automatic test_keys();
@@ -1066,6 +1108,7 @@ module tb_csr;
     test_set_wins();
     test_read_during_write();
     test_alarm();
+    test_illegal_state();
     test_keys();
     test_key_copy();
     random_traffic(RandomOps);
