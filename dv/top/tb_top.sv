@@ -1935,6 +1935,8 @@ module tb_top;
     reg_write(REG_IRQ_STATUS, 32'h02);
   endtask
 
+`include "test_illegal_state.svh"
+
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
@@ -1957,6 +1959,7 @@ module tb_top;
       "bus_errors":       test_bus_errors();
       "reset":            test_reset();
       "regs":             test_regs();
+      "illegal_state":    test_illegal_state();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
