@@ -99,8 +99,8 @@ Offset   Name        Access  Fields
 0x010    IRQ_STATUS  W1C     [0] done ctx0, [1] done ctx1, [2] error ctx0,
                              [3] error ctx1, [4] alarm
 0x014    IRQ_ENABLE  RW      [4:0], reset 0
-0x018    ALARM       R/W1    read [0] alarm, [7:4] causes (ctx0, ctx1, table
-                             RAM, other); write 1 to [0] clears the alarm
+0x018    ALARM       R/W1    read [0] alarm, [11:4] causes (section 7.3);
+                             write 1 to [0] clears the alarm
 0x01C    SLOT_STATE  RO      slot k in [4k+3:4k]: [1:0] state (0 EMPTY,
                              1 BUILDING, 2 READY), [2] curve, [3] owner context
 0x020    KEY_VALID   RO      [7:0] valid bit of each key slot
@@ -202,10 +202,19 @@ writes that status word, advances CONS and fetches nothing else for it.
   index of an enabled select is below the mode's scalar count (2, the base
   count, 1), and the two selects do not name the same scalar. REDUCE, BUILD
   and VALIDATE take no key select, so a key slot can never be written out.
-* The operand and status addresses are 8-byte aligned. The result address
-  of a mode with a result is 32-byte aligned, so the 32-byte result never
-  crosses a 4 KiB boundary.
+* The operand address is 8-byte aligned. The result address of a mode with
+  a result is 32-byte aligned, so the 32-byte result never crosses a 4 KiB
+  boundary.
 * Every zero field is zero.
+
+A descriptor whose status address is not 8-byte aligned gets no status word,
+because none can be written there. The ring halts instead, whatever the other
+checks give, and the context never sees the descriptor. STATUS then holds
+BAD_DESC (0x03) in its error code and the ring index of the descriptor, and
+the error event is raised. No operand is read, no result and no status word
+is written, and CONS does not advance. Writing RUN 0 and then 1 fetches the
+same descriptor again, so the host must correct the entry, or reset the ring,
+before the restart.
 
 6. Jobs
 =======
@@ -309,7 +318,9 @@ bus.
 SLVERR or DECERR on an operand read ends the job with BUS_ERR. SLVERR or
 DECERR on a descriptor read or a status write halts the ring. STATUS then
 holds BUS_ERR and the ring index, the error event is raised, and CONS does not
-advance. A halted ring restarts when RUN is written 0 and then 1.
+advance. A descriptor with a misaligned status address halts the ring in the
+same way, with BAD_DESC in STATUS and nothing written (section 5.3). A halted
+ring restarts when RUN is written 0 and then 1.
 
 7.2 Abort
 ---------
@@ -334,19 +345,58 @@ affects the other context.
 --------------------
 
 A parity error in the table RAM, a failed release check on a result, or an
-illegal state encoding is a fault. The job ends with FAULT and writes no
-result. ``alarm_o`` rises and ALARM records the cause. While the alarm is set,
-every key slot is held cleared, and neither ring fetches a new descriptor, but
-jobs already running finish. Writing 1 to ALARM[0] clears the alarm. An
-invalid point, a bad descriptor, a slot or key status and a bus error are not
-faults.
+illegal state encoding is a fault. ``alarm_o`` rises and ALARM records the
+cause. While the alarm is set, every key slot is held cleared, and neither
+ring fetches a new descriptor, but jobs already running finish. Writing 1 to
+ALARM[0] clears the alarm. An invalid point, a bad descriptor, a slot or key
+status and a bus error are not faults.
+
+Every encoded state register has states of even weight, so a single flipped
+bit always gives an illegal code. The ALARM cause bits and what follows each
+fault are listed below.
+
+=====  ==============  ======================================================
+Bit    Cause           Outcome
+=====  ==============  ======================================================
+4      context 0       parity error, failed result check or illegal state of
+                       context 0: the job ends with FAULT and no result
+5      context 1       the same for context 1
+6      table RAM       illegal state of a table slot: the slot becomes EMPTY
+7      other           a descriptor reached a context with a mode or base
+                       count that the ring refuses
+8      ring 0          illegal state of ring 0, see below
+9      ring 1          illegal state of ring 1, see below
+10     AXI4 manager    illegal state of the write-burst control, see below
+11     register port   illegal state of the register write channel, see
+                       below
+=====  ==============  ======================================================
+
+A ring in an illegal state halts. STATUS holds FAULT (0x08) and the ring index
+CONS, and the error event is raised. A job that the context holds is aborted,
+its end is taken from the context and dropped, and no result and no status
+word is written for it. Result beats still owed to the bus go out with WSTRB
+low, except a beat already offered, which is written as offered (as for an
+abort, section 7.2). CONS does not advance, so after the alarm is cleared and
+RUN is written 0 and then 1, the same descriptor is fetched and its job runs
+again.
+
+The AXI4 manager in an illegal write-burst state completes the burst in
+progress with WSTRB low on every remaining beat, because the subordinate may
+already hold its address. The write response of that burst reaches the ring as
+SLVERR, so a result write ends the job with BUS_ERR and a status write halts
+the ring with BUS_ERR. Reads are not affected.
+
+The register port in an illegal write-channel state drops the write it holds,
+if any. Nothing is written and no response is given for that write, so a host
+with a write outstanding must reset the block. Reads are not affected.
 
 8. Interrupts
 =============
 
 The done event of context k sets IRQ_STATUS[k] when a status word is
 acknowledged. The error event sets IRQ_STATUS[2 + k] when the ring halts on a
-bus error or a status word with code FAULT is written. The alarm sets
+bus error, a misaligned status address or an illegal state, or when a status
+word with code FAULT is written. The alarm sets
 IRQ_STATUS[4]. ``irq_done_o`` is the OR of IRQ_STATUS[1:0] and
 IRQ_ENABLE[1:0], and ``irq_error_o`` the OR of IRQ_STATUS[4:2] and
 IRQ_ENABLE[4:2], bit by bit.
@@ -415,7 +465,16 @@ register in one cycle
 IRQ event and W1C of the same bit  the bit stays set
 alarm clear and a new fault in     the alarm stays set
 one cycle
-AXI4 reads of both contexts        arbitrated round-robin, at most four
-                                   reads outstanding in total; order
-                                   between contexts is free
+AXI4 reads or writes of both       arbitrated round-robin on AR and on AW,
+contexts                           at most four reads outstanding in
+                                   total; order between contexts is free;
+                                   a waiting request is granted before the
+                                   other context gets a second grant on
+                                   its channel, but the wait in cycles
+                                   follows the subordinate (reads
+                                   outstanding, a burst held on W) and has
+                                   no bound
+abort and a misaligned status      the abort wins, the ring halts with no
+address in one cycle               error code and the descriptor is
+                                   fetched again after a restart
 =================================  ========================================

@@ -72,11 +72,15 @@
 /* ALARM: write BDL_ALARM_ACTIVE to clear */
 #define BDL_ALARM_ACTIVE        (1u << 0)
 #define BDL_ALARM_CAUSE_SHIFT   4u
-#define BDL_ALARM_CAUSE_MASK    0x000000F0u
+#define BDL_ALARM_CAUSE_MASK    0x00000FF0u
 #define BDL_ALARM_CAUSE_CTX0    (1u << 4)
 #define BDL_ALARM_CAUSE_CTX1    (1u << 5)
 #define BDL_ALARM_CAUSE_COMB    (1u << 6)
 #define BDL_ALARM_CAUSE_CONTROL (1u << 7)
+#define BDL_ALARM_CAUSE_RING0   (1u << 8)
+#define BDL_ALARM_CAUSE_RING1   (1u << 9)
+#define BDL_ALARM_CAUSE_AXI     (1u << 10)
+#define BDL_ALARM_CAUSE_REGS    (1u << 11)
 
 /* SLOT_STATE: four bits per table slot */
 #define BDL_SLOT_SHIFT(slot)    (4u * (slot))

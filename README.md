@@ -150,9 +150,9 @@ cells and 2.0 mm2 of cell area.
 slot scheduler, sequencer, scalar unit, memory-op unit with the table
 builder, register port with key slots and fault unit, table RAM, rings with
 the AXI4 manager, context controller), a random run of the slot-isolation
-miter with its property as concurrent SVA (`slot_iso`), and seventeen
+miter with its property as concurrent SVA (`slot_iso`), and eighteen
 top-level tests, listed with the review findings they cover in
-`dv/top/README.rst`. All 28 pass. Expected values
+`dv/top/README.rst`. All 29 pass. Expected values
 come from the reference model `dv/model/bdl_ref_pkg.sv` and from Ed25519
 public keys derived by Python's cryptography package
 (`dv/scripts/gen_ed25519_vectors.py`, vectors in
@@ -176,14 +176,11 @@ public keys derived by Python's cryptography package
   and 89) and three widen a loop over the bank past its last entry (frf
   lines 104, 227 and 238). None has a new test or an equivalence proof yet
   (an equivalence run on frf line 73 did not finish within 15 minutes).
-- A descriptor whose status address is not 8-byte aligned ends with
-  BAD_DESC written to that address rounded down to 8 bytes, which the
-  datasheet does not state. The ring should halt instead.
-- The ring and the register port have no fault output, so an illegal state
-  there returns the unit to idle without an alarm. Fault cause 3 is driven
-  by a descriptor check in the top level.
-- The 16-bit index wrap of the rings is not reached by any test, and the
-  round-robin fairness of the AXI4 manager is not checked.
+- The 16-bit index wrap of the rings is not reached by any test. The
+  fairness of the AXI4 manager is asserted as a bound in grants, not in
+  cycles, because the wait in cycles follows the subordinate.
+- An illegal state of the register port's write channel drops a write that
+  the host may still wait for, so the host must then reset the block.
 - Each multiplier takes about 2 mm2 of cell area because the partial
   products are not Booth-recoded.
 - There is no separate codec unit. Compression, decompression and the
