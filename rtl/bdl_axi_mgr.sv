@@ -87,6 +87,8 @@ module bdl_axi_mgr
     BURST_FLUSH = 3'b101
   } burst_state_e;
 
+  typedef logic [BurstStateW-1:0] burst_code_t;
+
   typedef logic [NUM_CTX-1:0] ctx_mask_t;
 
   // Two-way round robin, priority side first
@@ -210,7 +212,7 @@ module bdl_axi_mgr
   logic                                  aw_valid_q;
   bdl_axi_ax_t                           aw_q;
   logic                                  aw_prio_q;
-  logic        [BurstStateW-1:0]         burst_state_q;
+  burst_code_t                           burst_state_q;
   logic                                  burst_ctx_q;
   ctx_mask_t                             poison_q;
   logic                                  burst_illegal;
@@ -252,9 +254,9 @@ module bdl_axi_mgr
     endcase
   end
 
-  assign aw_ctx   = pick(aw_req, aw_prio_q);
+  assign aw_ctx = pick(aw_req, aw_prio_q);
   assign aw_grant = (burst_state_q == BURST_IDLE) && !aw_valid_q && |aw_req;
-  assign w_fire   = w_valid_q && axi_rsp_i.w_ready;
+  assign w_fire = w_valid_q && axi_rsp_i.w_ready;
   assign w_load   = ((burst_state_q == BURST_DATA) || (burst_state_q == BURST_FLUSH))
       && (beats_left_q != '0) && (!w_valid_q || axi_rsp_i.w_ready);
 
@@ -553,11 +555,9 @@ module bdl_axi_mgr
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_fair
     a_read_fair :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rd_passed_q[ctx] <= PassW'(FairGrants));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_passed_q[ctx] <= PassW'(FairGrants));
     a_write_fair :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        wr_passed_q[ctx] <= PassW'(FairGrants));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_passed_q[ctx] <= PassW'(FairGrants));
   end
 
   // Data registers hold nothing between transfers

@@ -39,8 +39,8 @@ module bdl_bus
     output logic           [NUM_CTX-1:0] commit_o,
 
     // Illegal states
-    output logic           [NUM_CTX-1:0] ring_fault_o,
-    output logic                         axi_fault_o
+    output logic [NUM_CTX-1:0] ring_fault_o,
+    output logic               axi_fault_o
 );
 
   localparam int unsigned MaxReads = 4;

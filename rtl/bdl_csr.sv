@@ -20,7 +20,7 @@ module bdl_csr
     input  logic          [ NUM_KEYS-1:0] key_valid_i,
     input  slot_info_t    [MAX_SLOTS-1:0] slot_info_i,
     input  logic                          alarm_i,
-    input  logic          [ FAULT_W-1:0] alarm_cause_i,
+    input  logic          [  FAULT_W-1:0] alarm_cause_i,
     output logic                          alarm_clear_o,
     output logic                          irq_done_o,
     output logic                          irq_error_o,
@@ -53,6 +53,8 @@ module bdl_csr
     WR_RESP_DATA = 4'b1100,
     WR_RESP_FULL = 4'b1111
   } write_state_e;
+
+  typedef logic [WriteStateW-1:0] write_code_t;
 
   typedef enum logic [4:0] {
     R_NONE,
@@ -136,10 +138,12 @@ module bdl_csr
     return result;
   endfunction
 
-  function automatic logic [WriteStateW-1:0] write_state(input logic aw_full, input logic w_full,
-                                                         input logic b_valid);
+  function automatic write_code_t write_state(input logic aw_full, input logic w_full,
+                                              input logic b_valid);
     write_state_e state;
-    unique case ({b_valid, aw_full, w_full})
+    logic [2:0] flags;
+    flags = {b_valid, aw_full, w_full};
+    unique case (flags)
       3'b000:  state = WR_IDLE;
       3'b010:  state = WR_ADDR;
       3'b001:  state = WR_DATA;
@@ -157,34 +161,34 @@ module bdl_csr
   // ==========================================================================
   // The state flop is a plain vector so that any code, legal or not, can be
   // held and then detected by the decode below.
-  logic            port_ready_q;
-  logic     [WriteStateW-1:0] write_state_q;
-  logic            aw_full;
-  logic     [11:2] aw_addr_q;
-  logic            w_full;
-  logic     [31:0] w_data_q;
-  logic     [ 3:0] w_strb_q;
-  logic            b_valid;
-  logic     [ 1:0] b_resp_q;
-  logic            write_illegal;
-  logic            aw_full_d;
-  logic            w_full_d;
-  logic            b_valid_d;
-  logic            fault_q;
+  logic               port_ready_q;
+  write_code_t        write_state_q;
+  logic               aw_full;
+  logic        [11:2] aw_addr_q;
+  logic               w_full;
+  logic        [31:0] w_data_q;
+  logic        [ 3:0] w_strb_q;
+  logic               b_valid;
+  logic        [ 1:0] b_resp_q;
+  logic               write_illegal;
+  logic               aw_full_d;
+  logic               w_full_d;
+  logic               b_valid_d;
+  logic               fault_q;
 
-  logic            aw_take;
-  logic            w_take;
-  logic            write_fire;
-  reg_hit_t        write_hit;
-  logic            write_full_strb;
-  logic            write_error;
-  logic            write_ok;
+  logic               aw_take;
+  logic               w_take;
+  logic               write_fire;
+  reg_hit_t           write_hit;
+  logic               write_full_strb;
+  logic               write_error;
+  logic               write_ok;
 
   // Plain case so that synthesis keeps the default branch for illegal codes
   always_comb begin
-    aw_full     = 1'b0;
-    w_full      = 1'b0;
-    b_valid     = 1'b0;
+    aw_full       = 1'b0;
+    w_full        = 1'b0;
+    b_valid       = 1'b0;
     write_illegal = 1'b0;
     case (write_state_q)
       WR_IDLE: begin

@@ -83,6 +83,8 @@ module bdl_ring
     RING_STAT_RSP   = 5'b10100
   } ring_state_e;
 
+  typedef logic [StateW-1:0] ring_code_t;
+
   localparam logic [7:0] DescLen = 8'(DESC_BEATS - 1);
   localparam logic [7:0] ResultLen = 8'd3;
   localparam logic [7:0] StatusLen = 8'd0;
@@ -99,7 +101,7 @@ module bdl_ring
   // ==========================================================================
   // The state flop is a plain vector so that any code, legal or not, can be
   // held and then detected by the decode below.
-  logic         [StateW-1:0] state_q;
+  ring_code_t                state_q;
   logic         [ 15:0]      cons_q;
   logic                      run_q;
   logic                      halted_q;
@@ -150,7 +152,7 @@ module bdl_ring
   logic         [  3:0]      used_bases;
   logic         [  3:0]      scalar_count;
   logic                      desc_bad;
-  logic                      status_misaligned;
+  logic                      bad_status_addr;
   bdl_desc_t                 desc_dec;
 
   assign dword0          = desc_raw_q[0*WORD_W+:WORD_W];
@@ -162,7 +164,7 @@ module bdl_ring
   assign tail_raw        = desc_raw_q[6*WORD_W+:2*WORD_W];
 
   // No status word can be written to this address, so the ring halts instead
-  assign status_misaligned = (status_addr_raw[2:0] != 3'd0);
+  assign bad_status_addr = (status_addr_raw[2:0] != 3'd0);
 
   always_comb begin
     // Bases and scalars of the mode
@@ -438,7 +440,7 @@ module bdl_ring
           status_addr_q <= status_addr_raw;
           if (abort) begin
             state_q <= RING_IDLE;
-          end else if (status_misaligned) begin
+          end else if (bad_status_addr) begin
             halted_q      <= 1'b1;
             err_code_q    <= ST_BAD_DESC;
             err_idx_q     <= cons_q;

@@ -1935,7 +1935,7 @@ module tb_top;
     reg_write(REG_IRQ_STATUS, 32'h02);
   endtask
 
-`include "test_illegal_state.svh"
+  `include "test_illegal_state.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch

@@ -1557,7 +1557,7 @@ module tb_bus;
     int unsigned writes;
     cons = ring_sts[ctx].cons_idx;
     make_job(ctx, MODE_COMMIT2, raw, e);
-    raw = set_word(raw, 5, e.status_addr + 64'($urandom_range(7, 1)));
+    raw   = set_word(raw, 5, e.status_addr + 64'($urandom_range(7, 1)));
     e.raw = raw;
     e.idx = write_idx[ctx];
     write_idx[ctx]++;
@@ -1578,7 +1578,8 @@ module tb_bus;
       if (ring_sts[ctx].cons_idx != cons) fail("misaligned status address advanced the ring");
       if (error_count[ctx] != errs + 1) fail("misaligned status address: no error pulse");
       if (done_count[ctx] != dones) fail("misaligned status address: done pulse");
-      if (ar_count != reads + 1) fail($sformatf("misaligned status address: %0d reads", ar_count - reads));
+      if (ar_count != reads + 1)
+        fail($sformatf("misaligned status address: %0d reads", ar_count - reads));
       if (aw_count[ctx] != writes) fail("misaligned status address: write made");
       if (job_log[ctx].size() != 0) fail("misaligned status address reached the context");
       check_status(e.status_addr, Sentinel, "misaligned status address");
@@ -1658,7 +1659,7 @@ module tb_bus;
 
     // Idle ring
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      cons = ring_sts[ctx].cons_idx;
+      cons  = ring_sts[ctx].cons_idx;
       marks = '{ring_faults[ctx], error_count[ctx]};
       force_ring_state(ctx, 5'b00001 << (2 * ctx));
       repeat (4) @(posedge clk);
@@ -1694,7 +1695,7 @@ module tb_bus;
     check_ring_fault(0, e, cons, marks[0], marks[1], "illegal state while computing");
 
     // Operand fetch held on R, reads outstanding
-    p.kind  = PLAN_NORMAL;
+    p.kind = PLAN_NORMAL;
     p.delay = 10;
     cons = ring_sts[1].cons_idx;
     marks = '{ring_faults[1], error_count[1]};
@@ -1726,7 +1727,8 @@ module tb_bus;
     force_burst_state(3'b111);
     repeat (4) @(posedge clk);
     if (axi_faults != faults_before + 1) fail("illegal burst state while idle: no fault pulse");
-    for (int c = 0; c < NUM_CTX; c++) check_sts(c, 1'b0, ST_NONE, '0, "illegal burst state while idle");
+    for (int c = 0; c < NUM_CTX; c++)
+      check_sts(c, 1'b0, ST_NONE, '0, "illegal burst state while idle");
 
     // Result burst stalled on W
     faults_before = axi_faults;

@@ -33,13 +33,13 @@ module tb_csr;
   logic          [ NUM_KEYS-1:0]      key_valid;
   slot_info_t    [MAX_SLOTS-1:0]      slot_info;
   logic                               alarm;
-  logic          [   FAULT_W-1:0]      alarm_cause;
+  logic          [  FAULT_W-1:0]      alarm_cause;
   logic                               alarm_clear;
   logic                               irq_done;
   logic                               irq_error;
-  logic          [   FAULT_W-1:0]      fault;
+  logic          [  FAULT_W-1:0]      fault;
   logic                               csr_fault;
-  logic          [   FAULT_W-1:0]      fault_in;
+  logic          [  FAULT_W-1:0]      fault_in;
   logic          [ReadPorts-1:0][2:0] rd_slot;
   key_t          [ReadPorts-1:0]      rd_data;
   logic          [ReadPorts-1:0]      rd_valid;
@@ -395,7 +395,8 @@ module tb_csr;
         irq_error !== |(m_irq_status[4:2] & m_irq_enable[4:2])) begin
       fail("interrupt outputs differ from the model");
     end
-    if (key_valid !== m_valid) fail($sformatf("key valid bits %h differ from the model %h", key_valid, m_valid));
+    if (key_valid !== m_valid)
+      fail($sformatf("key valid bits %h differ from the model %h", key_valid, m_valid));
     if (alarm !== m_alarm || alarm_cause !== m_cause) fail("alarm differs from the model");
     for (int port = 0; port < ReadPorts; port++) begin
       if (rd_data[port] !== m_key[rd_slot[port]] || rd_valid[port] !== m_valid[rd_slot[port]]) begin
