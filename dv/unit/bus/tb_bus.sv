@@ -1653,6 +1653,9 @@ module tb_bus;
     desc_raw_t raw;
     exp_t e;
     plan_t p;
+    job_rec_t rec;
+    logic [63:0] word;
+    int unsigned writes;
     logic [15:0] cons;
     int unsigned marks[2];
     int unsigned reads;
@@ -1711,6 +1714,52 @@ module tb_bus;
     repeat (10) @(posedge clk);
     u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
     check_ring_fault(1, e, cons, marks[0], marks[1], "illegal state while fetching operands");
+
+    // Result burst held on W, after the context's end was taken
+    cons  = ring_sts[0].cons_idx;
+    marks = '{ring_faults[0], error_count[0]};
+    push_plan(0, PLAN_NORMAL, 0, 5);
+    make_job(0, MODE_COMMIT2, raw, e);
+    push_job(0, raw, e);
+    u_mem.set_holds(1'b0, 1'b0, 1'b1, 1'b0, 1'b0);
+    writes = aw_count[0];
+    publish(0, write_idx[0]);
+    while (aw_count[0] == writes) @(posedge clk);
+    repeat (6) @(posedge clk);
+    force_ring_state(0, 5'b10110);
+    repeat (10) @(posedge clk);
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    wait_halted(0);
+    check_sts(0, 1'b1, ST_FAULT, cons, "illegal state in a result burst");
+    if (ring_faults[0] != marks[0] + 1) fail("illegal state in a result burst: no fault pulse");
+    if (error_count[0] != marks[1] + 1) fail("illegal state in a result burst: no error pulse");
+    if (ring_sts[0].cons_idx != cons) fail("illegal state in a result burst: ring advanced");
+    check_status(e.status_addr, Sentinel, "illegal state in a result burst");
+    if (w_log[0].size() != 4) begin
+      fail($sformatf("illegal state in a result burst: %0d W beats", w_log[0].size()));
+    end else begin
+      for (int i = 1; i < 4; i++) begin
+        if (w_log[0][i].strb != 8'h00) fail($sformatf("result beat %0d not cut", i));
+      end
+    end
+    w_log[0].delete();
+    for (int i = 1; i < 4; i++) begin
+      u_mem.read_word(e.result_addr + 64'(8 * i), word);
+      if (word !== Sentinel) fail($sformatf("result word %0d written after the fault", i));
+    end
+    u_mem.write_word(e.result_addr, Sentinel);
+    expect_aw(0, e.result_addr, 8'd3, "illegal state in a result burst");
+    if (job_log[0].size() != 1) begin
+      fail($sformatf("illegal state in a result burst: %0d jobs logged", job_log[0].size()));
+    end else begin
+      rec = job_log[0].pop_front();
+      if (rec.commits != 0) fail("illegal state in a result burst: job committed");
+    end
+    push_plan(0, PLAN_NORMAL, 2, 10);
+    restart(0);
+    wait_cons(0, cons + 16'd1);
+    check_sts(0, 1'b0, ST_NONE, '0, "illegal state in a result burst");
+    check_ctx(0);
   endtask
 
   // The manager flushes the burst with no strobes and fails its response
