@@ -216,6 +216,7 @@ module bdl_axi_mgr
   logic                                  burst_ctx_q;
   ctx_mask_t                             poison_q;
   logic                                  burst_illegal;
+  logic                                  burst_on;
   logic                                  fault_q;
   logic        [  BeatW-1:0]             beats_left_q;
   logic        [NUM_CTX-1:0][CountW-1:0] wr_count_q;
@@ -254,11 +255,12 @@ module bdl_axi_mgr
     endcase
   end
 
-  assign aw_ctx = pick(aw_req, aw_prio_q);
+  assign burst_on = (burst_state_q == BURST_DATA) || (burst_state_q == BURST_FLUSH);
+
+  assign aw_ctx   = pick(aw_req, aw_prio_q);
   assign aw_grant = (burst_state_q == BURST_IDLE) && !aw_valid_q && |aw_req;
-  assign w_fire = w_valid_q && axi_rsp_i.w_ready;
-  assign w_load   = ((burst_state_q == BURST_DATA) || (burst_state_q == BURST_FLUSH))
-      && (beats_left_q != '0) && (!w_valid_q || axi_rsp_i.w_ready);
+  assign w_fire   = w_valid_q && axi_rsp_i.w_ready;
+  assign w_load   = burst_on && (beats_left_q != '0) && (!w_valid_q || axi_rsp_i.w_ready);
 
   always_comb begin
     wr_req_ready_o = '0;
