@@ -351,9 +351,10 @@ ring fetches a new descriptor, but jobs already running finish. Writing 1 to
 ALARM[0] clears the alarm. An invalid point, a bad descriptor, a slot or key
 status and a bus error are not faults.
 
-Every encoded state register has states of even weight, so a single flipped
-bit always gives an illegal code. The ALARM cause bits and what follows each
-fault are listed below.
+The state codes of the contexts, the rings, the AXI4 manager's write-burst
+control and the register write channel have even weight, so a single flipped
+bit there always gives an illegal code. The ALARM cause bits and what follows
+each fault are listed below.
 
 =====  ==============  ======================================================
 Bit    Cause           Outcome
@@ -374,11 +375,12 @@ Bit    Cause           Outcome
 A ring in an illegal state halts. STATUS holds FAULT (0x08) and the ring index
 CONS, and the error event is raised. A job that the context holds is aborted,
 its end is taken from the context and dropped, and no result and no status
-word is written for it. Result beats still owed to the bus go out with WSTRB
-low, except a beat already offered, which is written as offered (as for an
-abort, section 7.2). CONS does not advance, so after the alarm is cleared and
-RUN is written 0 and then 1, the same descriptor is fetched and its job runs
-again.
+word is written for it. Beats still owed to the bus go out with WSTRB low,
+except a beat already offered, which is written as offered (as for an abort,
+section 7.2). CONS does not advance, so after the alarm is cleared and RUN is
+written 0 and then 1, the same descriptor is fetched and its job runs again. A
+status beat that was already offered is therefore written a second time by
+that run.
 
 The AXI4 manager in an illegal write-burst state completes the burst in
 progress with WSTRB low on every remaining beat, because the subordinate may
