@@ -1936,6 +1936,7 @@ module tb_top;
   endtask
 
   `include "test_illegal_state.svh"
+  `include "test_ring_wrap.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1960,6 +1961,7 @@ module tb_top;
       "reset":            test_reset();
       "regs":             test_regs();
       "illegal_state":    test_illegal_state();
+      "ring_wrap":        test_ring_wrap();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

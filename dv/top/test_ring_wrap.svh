@@ -1,0 +1,335 @@
+// ============================================================================
+// test_ring_wrap.svh : both rings past the 16-bit index wrap
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // Ring geometry and job counts
+  // --------------------------------------------------------------------------
+  localparam int unsigned WrapRingLog2 = 4;
+  localparam int unsigned WrapEntries = 1 << WrapRingLog2;
+  localparam int unsigned WrapRefill = WrapEntries / 2;
+  localparam int unsigned WrapRealBefore = 24;
+  localparam int unsigned WrapRealAfter = 24;
+  localparam int unsigned WrapReducePeriod = 512;
+  localparam int unsigned WrapConsPeriod = 8;
+
+  // Transfers of each context seen at the port, counted in beats
+  longint unsigned wrap_opnd_beats  [2];
+  longint unsigned wrap_result_beats[2];
+  longint unsigned wrap_desc_reads  [2];
+
+  // Expected totals, from the model's verdict of each job
+  longint unsigned wrap_opnd_expect  [2];
+  longint unsigned wrap_result_expect[2];
+  longint unsigned wrap_desc_expect  [2];
+
+  // Checked jobs, by status code
+  int unsigned wrap_codes[2][16];
+  logic [31:0] wrap_bad_desc_cycles;
+  bit wrap_bad_desc_seen = 1'b0;
+
+  always @(posedge clk) begin
+    xfer_t x;
+    if (rst_n && test_name == "ring_wrap") begin
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        x = classify(axi_req.ar.addr, 1'b0);
+        if (x.kind == XFER_OPND) wrap_opnd_beats[x.ctx] += longint'(axi_req.ar.len) + 1;
+        if (x.kind == XFER_DESC) wrap_desc_reads[x.ctx]++;
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        x = classify(axi_req.aw.addr, 1'b1);
+        if (x.kind == XFER_RESULT) wrap_result_beats[x.ctx] += longint'(axi_req.aw.len) + 1;
+      end
+    end
+  end
+
+  function automatic logic [63:0] wrap_ring_addr(input int k, input logic [15:0] idx);
+    return RingArea + ContextStride * k + 64'(DESC_BYTES) * 64'(idx % WrapEntries);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cheap jobs
+  // --------------------------------------------------------------------------
+  // Each variant fails one descriptor check, chosen at random. Raw variants
+  // corrupt a zero field or a field the decoded descriptor cannot hold.
+  function automatic job_t wrap_bad_job(input int k);
+    job_t j;
+    int unsigned variant = $urandom_range(0, 12);
+    curve_e curve = curve_e'($urandom_range(0, 1));
+    j = new_job(k, MODE_REDUCE, curve);
+    unique case (variant)
+      0: j.desc.mode = mode_e'(8'($urandom_range(6, 255)));
+      1: begin
+        j.desc.mode = MODE_COMMIT2;
+        j.desc.num_bases = 4'($urandom_range(3, 15));
+      end
+      2: begin
+        j.desc.mode = MODE_COMMITN;
+        j.desc.num_bases = ($urandom_range(0, 1) == 0) ? 4'd0 : 4'($urandom_range(9, 15));
+      end
+      3: j.desc.key_sel[0] = '{en: 1'b1, slot: 3'($urandom()), scalar: 3'd0};
+      4: begin
+        j.desc.mode = MODE_VARMUL;
+        j.desc.key_sel[1] = '{en: 1'b1, slot: 3'($urandom()), scalar: 3'($urandom_range(1, 7))};
+      end
+      5: begin
+        j.desc.mode = MODE_COMMIT2;
+        j.desc.num_bases = 4'd2;
+        j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd0, scalar: 3'd1};
+        j.desc.key_sel[1] = '{en: 1'b1, slot: 3'd1, scalar: 3'd1};
+      end
+      6: begin
+        j.fixed_addr = 1'b1;
+        j.desc.opnd_addr = default_opnd_addr(k, prod[k]) + 64'($urandom_range(1, 7));
+        j.desc.result_addr = default_result_addr(k, prod[k]);
+        j.desc.status_addr = default_status_addr(k, prod[k]);
+      end
+      7: begin
+        j.fixed_addr = 1'b1;
+        j.desc.opnd_addr = default_opnd_addr(k, prod[k]);
+        j.desc.result_addr = default_result_addr(k, prod[k]) + 64'(8 * $urandom_range(1, 3));
+        j.desc.status_addr = default_status_addr(k, prod[k]);
+      end
+      8: j.raw_xor[48+:16] = 16'($urandom_range(1, 16'hffff));
+      9: j.raw_xor[160+:32] = 32'($urandom_range(1, 32'h7fff_ffff));
+      10: j.raw_xor[384+:64] = 64'(1) << $urandom_range(0, 63);
+      11: begin
+        j.desc.mode = MODE_VARMUL;
+        j.raw_xor[128+16*$urandom_range(0, 1)+3+:4] = 4'($urandom_range(1, 15));
+      end
+      default: j.raw_xor[8+:8] = 8'($urandom_range(1, 127)) << 1;
+    endcase
+    if (j.raw_xor != '0) begin
+      j.custom_expect = 1'b1;
+      j.exp = '{code: ST_BAD_DESC, has_result: 1'b0, result: '0};
+    end
+    return j;
+  endfunction
+
+  // REDUCE with junk in the fields that REDUCE ignores
+  function automatic job_t wrap_reduce_job(input int k);
+    job_t j = job_reduce(k, curve_e'($urandom_range(0, 1)), rand_wide());
+    j.desc.num_bases  = 4'($urandom());
+    j.desc.build_slot = 3'($urandom());
+    j.desc.slots      = slot_list($urandom(), $urandom(), $urandom(), $urandom());
+    return j;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Real jobs around the wrap
+  // --------------------------------------------------------------------------
+  // Context 0 owns the Jubjub slots 0 to 3, context 1 the Ed25519 slots 4 to
+  // 7, so that the model can order every slot change within one context.
+  function automatic job_t wrap_real_job(input int k, input int unsigned step);
+    job_t j;
+    fe_t [7:0] s;
+    curve_e curve = (k == 0) ? CURVE_JUBJUB : CURVE_ED25519;
+    int first = 4 * k;
+    int position = 2 * int'(step / 12) + k;
+    for (int i = 0; i < 8; i++) s[i] = rand_fe();
+    unique case (step % 12)
+      0: j = job_reduce(k, curve, rand_wide());
+      1: j = job_commit(k, curve, 2, slot_list(first, first + 1), s);
+      2: j = job_point(k, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+      3: j = job_point(k, MODE_VALIDATE, curve, compress(rand_point(curve)));
+      4: j = job_point(k, MODE_VALIDATE, curve, non_square_enc(curve));
+      5: begin
+        j = job_commitn(k, curve, 8, slot_list(first, first + 1, first + 2, first, first + 1,
+                                                first + 2, first, first + 1), s);
+        j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(position % 4), scalar: 3'(position)};
+        j.desc.key_sel[1] = '{en: 1'b1, slot: 3'((position + 1) % 4), scalar: 3'(position ^ 1)};
+      end
+      6: begin
+        j = job_commit(k, curve, 2, slot_list(first, first + 1), s);
+        j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(4 + k), scalar: 3'(step % 2)};
+      end
+      7: j = job_commit(k, curve, 2, slot_list(4 - first, first + 1), s);
+      8: j = job_build(k, curve, first + 3, compress(rand_point(curve)));
+      9: j = job_commitn(k, curve, 3, slot_list(first + 3, first, first + 3), s);
+      10: j = job_point(k, MODE_VARMUL, curve, compress(order8_point(curve)), rand_fe());
+      default: j = wrap_bad_job(k);
+    endcase
+    return j;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Staging and checking
+  // --------------------------------------------------------------------------
+  task automatic wrap_stage(inout job_t j);
+    int unsigned k = j.ctx;
+    desc_raw_t raw;
+    j.idx = prod[k];
+    if (!j.fixed_addr) begin
+      j.desc.opnd_addr   = default_opnd_addr(k, j.idx);
+      j.desc.result_addr = default_result_addr(k, j.idx);
+      j.desc.status_addr = default_status_addr(k, j.idx);
+    end
+    if (j.opnd != '0) begin
+      for (int b = 0; b < 32; b++) u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.opnd[64*b+:64]);
+    end
+    for (int b = 0; b < 4; b++) u_mem.write_word(j.desc.result_addr + 64'(8 * b), Poison);
+    u_mem.write_word(j.desc.status_addr, '0);
+    raw = encode_desc(j.desc) ^ j.raw_xor;
+    for (int b = 0; b < DESC_BEATS; b++)
+      u_mem.write_word(wrap_ring_addr(k, j.idx) + 64'(8 * b), raw[64*b+:64]);
+    prod[k] = prod[k] + 16'd1;
+  endtask
+
+  // CONS must reach the job and must never pass PROD
+  task automatic wrap_check_cons(input job_t j, input longint unsigned timeout);
+    longint unsigned start = cycle;
+    logic [31:0] cons;
+    do begin
+      reg_read(ctx_reg(j.ctx, CTX_CONS), cons);
+      if (16'(cons[15:0] - j.idx) > 16'(prod[j.ctx] - j.idx)) begin
+        fail($sformatf("context %0d CONS %h outside %h .. %h", j.ctx, cons[15:0], j.idx,
+                       prod[j.ctx]));
+      end
+      if (cycle - start > timeout) fail($sformatf("CONS of context %0d stuck at %h", j.ctx, cons));
+    end while (cons[15:0] == j.idx);
+  endtask
+
+  task automatic wrap_finish(inout job_t j, input bit check_cons);
+    longint unsigned start = cycle;
+    status_word_t sw;
+    int n;
+    do begin
+      @(posedge clk);
+      read_status(j, sw);
+      if (cycle - start > 400_000) begin
+        fail($sformatf("no status from context %0d index %h", j.ctx, j.idx));
+      end
+    end while (sw.code == ST_NONE);
+    j.sw = sw;
+    read_result(j.desc.result_addr, j.result);
+    check_job(j);
+
+    // Status cycles of a rejected descriptor are the same for every one
+    if (j.sw.code == ST_BAD_DESC) begin
+      if (!wrap_bad_desc_seen) begin
+        wrap_bad_desc_cycles = j.sw.cycles;
+        wrap_bad_desc_seen   = 1'b1;
+        measured("bad_desc_status_cycles", longint'(j.sw.cycles));
+      end else if (j.sw.cycles != wrap_bad_desc_cycles) begin
+        fail($sformatf("BAD_DESC at context %0d index %h reports %0d cycles, earlier %0d", j.ctx,
+                       j.idx, j.sw.cycles, wrap_bad_desc_cycles));
+      end
+    end
+
+    // Port transfers owed by the job
+    n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN}) ? int'(j.desc.num_bases) : 1;
+    wrap_desc_expect[j.ctx]++;
+    if (j.exp.code inside {ST_OK, ST_INVALID}) begin
+      wrap_opnd_expect[j.ctx] += longint'(opnd_beats(j.desc.mode, 4'(n)));
+    end
+    if (j.exp.has_result) wrap_result_expect[j.ctx] += 4;
+    wrap_codes[j.ctx][j.sw.code[3:0]]++;
+
+    if (check_cons) wrap_check_cons(j, 100_000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One context
+  // --------------------------------------------------------------------------
+  // Jobs stay at most one ring deep, and the ring is topped up by half a ring
+  // per doorbell to keep register traffic low.
+  task automatic wrap_context(input int k);
+    job_t pending[$];
+    job_t j;
+    int unsigned total;
+    int unsigned first_real;
+    int unsigned checked = 0;
+    int unsigned staged;
+    int unsigned first_status = status_writes[k];
+
+    total = int'(17'h10000 - 17'(prod[k])) + WrapRealAfter;
+    first_real = total - WrapRealAfter - WrapRealBefore;
+    while (checked < total) begin
+      if (pending.size() <= WrapEntries - WrapRefill) begin
+        staged = 0;
+        while (pending.size() < WrapEntries && checked + pending.size() < total) begin
+          if (checked + pending.size() >= first_real) begin
+            j = wrap_real_job(k, checked + pending.size() - first_real);
+          end else if (prod[k] % WrapReducePeriod == 0) begin
+            j = wrap_reduce_job(k);
+          end else begin
+            j = wrap_bad_job(k);
+          end
+          wrap_stage(j);
+          pending.push_back(j);
+          staged++;
+        end
+        if (staged != 0) ring_doorbell(k);
+      end
+      j = pending.pop_front();
+      wrap_finish(j, j.idx % WrapConsPeriod == 0 || j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN,
+                                                                        MODE_VARMUL, MODE_BUILD});
+      checked++;
+      if (checked % 16384 == 0) $display("INFO context %0d checked %0d jobs", k, checked);
+    end
+
+    // Ring empty, CONS equal to PROD, one status word per job
+    wrap_check_cons(j, 100_000);
+    reg_expect(ctx_reg(k, CTX_CONS), 32'(prod[k]), 32'h0000_ffff);
+    reg_expect(ctx_reg(k, CTX_STATUS), 32'd0, 32'h0000_0003);
+    if (status_writes[k] - first_status != total) begin
+      fail($sformatf("context %0d wrote %0d status words for %0d jobs", k,
+                     status_writes[k] - first_status, total));
+    end
+    $display("INFO context %0d ran %0d jobs, PROD and CONS at %h", k, total, prod[k]);
+  endtask
+
+  task automatic test_ring_wrap();
+    longint unsigned start;
+
+    // About 2.6 million cycles are used at a 5 percent stall rate
+    watchdog_limit = cycle + 5_000_000;
+
+    // Slots and keys for the real jobs, on the full ring
+    build_random(CURVE_JUBJUB, 0, 4);
+    build_random(CURVE_ED25519, 4, 4);
+    for (int i = 0; i < 4; i++) key_write(i, rand_wide());
+    u_mem.set_stalls(5, 5, 5, 5, 5);
+
+    // Small ring, with the indices carried over
+    for (int k = 0; k < 2; k++) begin
+      reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
+      reg_write(ctx_reg(k, CTX_RING_SIZE), WrapRingLog2);
+      reg_expect(ctx_reg(k, CTX_RING_SIZE), WrapRingLog2, 32'h0000_000f);
+      reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
+      wrap_opnd_beats[k] = 0;
+      wrap_result_beats[k] = 0;
+      wrap_desc_reads[k] = 0;
+      wrap_opnd_expect[k] = 0;
+      wrap_result_expect[k] = 0;
+      wrap_desc_expect[k] = 0;
+    end
+
+    start = cycle;
+    fork
+      wrap_context(0);
+      wrap_context(1);
+    join
+    measured("ring_wrap_cycles", longint'(cycle - start));
+
+    // Transfers at the port against the model's verdicts
+    for (int k = 0; k < 2; k++) begin
+      if (wrap_desc_reads[k] != wrap_desc_expect[k]) begin
+        fail($sformatf("context %0d: %0d descriptor reads for %0d jobs", k, wrap_desc_reads[k],
+                       wrap_desc_expect[k]));
+      end
+      if (wrap_opnd_beats[k] != wrap_opnd_expect[k]) begin
+        fail($sformatf("context %0d: %0d operand beats read, expected %0d", k, wrap_opnd_beats[k],
+                       wrap_opnd_expect[k]));
+      end
+      if (wrap_result_beats[k] != wrap_result_expect[k]) begin
+        fail($sformatf("context %0d: %0d result beats written, expected %0d", k,
+                       wrap_result_beats[k], wrap_result_expect[k]));
+      end
+      for (int code = 1; code < 16; code++) begin
+        if (wrap_codes[k][code] != 0) begin
+          $display("INFO context %0d status %02h: %0d jobs", k, code, wrap_codes[k][code]);
+        end
+      end
+    end
+  endtask
