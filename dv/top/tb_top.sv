@@ -1937,6 +1937,7 @@ module tb_top;
 
   `include "test_illegal_state.svh"
   `include "test_ring_wrap.svh"
+  `include "test_fairness.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1962,6 +1963,7 @@ module tb_top;
       "regs":             test_regs();
       "illegal_state":    test_illegal_state();
       "ring_wrap":        test_ring_wrap();
+      "fairness":         test_fairness();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
