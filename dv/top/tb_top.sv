@@ -1938,6 +1938,7 @@ module tb_top;
   `include "test_illegal_state.svh"
   `include "test_ring_wrap.svh"
   `include "test_fairness.svh"
+  `include "test_status_align.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1964,6 +1965,7 @@ module tb_top;
       "illegal_state":    test_illegal_state();
       "ring_wrap":        test_ring_wrap();
       "fairness":         test_fairness();
+      "status_align":     test_status_align();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
