@@ -96,6 +96,15 @@ module tb_top;
       .ready_i(entropy_ready)
   );
 
+  bdl_cover u_cover (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .axil_req_i(axil_req),
+      .axil_rsp_i(axil_rsp),
+      .axi_req_i (axi_req),
+      .axi_rsp_i (axi_rsp)
+  );
+
   // ==========================================================================
   // Run control
   // ==========================================================================

@@ -1,0 +1,497 @@
+// ============================================================================
+// bdl_cover.sv : functional cover points of the top level
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module bdl_cover
+  import bdl_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input bdl_axil_req_t axil_req_i,
+    input bdl_axil_rsp_t axil_rsp_i,
+    input bdl_axi_req_t  axi_req_i,
+    input bdl_axi_rsp_t  axi_rsp_i
+);
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    XFER_NONE,
+    XFER_DESC,
+    XFER_OPND,
+    XFER_RESULT,
+    XFER_STATUS
+  } xfer_e;
+
+  typedef enum logic [2:0] {
+    CTX_IDLE,
+    CTX_DESC_FETCH,
+    CTX_OPND_READ,
+    CTX_COMPUTE,
+    CTX_RESULT_WRITE,
+    CTX_STATUS_WRITE
+  } ctx_state_e;
+
+  typedef enum logic [1:0] {
+    OUTCOME_OK,
+    OUTCOME_SLOT,
+    OUTCOME_BUSY
+  } claim_outcome_e;
+
+  typedef struct packed {
+    xfer_e kind;
+    logic  ctx;
+  } tag_t;
+
+  // ==========================================================================
+  // Register snooping
+  // ==========================================================================
+  logic [63:0] ring_base    [2];
+  logic [ 3:0] ring_log2    [2];
+  logic        ring_run     [2];
+  logic        aw_taken;
+  logic [11:0] aw_offset;
+  logic        w_taken;
+  logic [31:0] w_data;
+  logic [ 3:0] w_strb;
+  logic [11:0] ar_offset;
+
+  // ==========================================================================
+  // Job tracking per context
+  // ==========================================================================
+  logic        job_active   [2];
+  logic        desc_pending [2];
+  logic        desc_dropped [2];
+  desc_raw_t   desc_raw     [2];
+  logic [63:0] last_desc    [2];
+  int unsigned opnd_expected[2];
+  int unsigned opnd_seen    [2];
+  logic        result_open  [2];
+  logic        status_open  [2];
+  logic [15:0] cons_count   [2];
+
+  tag_t        rd_tags      [16][$];
+  tag_t        wr_tags      [16][$];
+  tag_t        w_order      [$];
+  int unsigned rd_beat      [16];
+  logic [ 1:0] rd_error     [16];
+  logic [63:0] status_data  [2];
+
+  function automatic logic [63:0] desc_addr(input int k, input int unsigned dword);
+    return desc_raw[k][64*dword+:64];
+  endfunction
+
+  function automatic logic in_ring(input int k, input logic [63:0] addr);
+    logic [63:0] span = 64'(DESC_BYTES) << ring_log2[k];
+    return addr >= ring_base[k] && addr < ring_base[k] + span;
+  endfunction
+
+  function automatic tag_t classify_read(input logic [63:0] addr);
+    tag_t t;
+    t.kind = XFER_NONE;
+    t.ctx  = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (job_active[k] && addr >= desc_addr(k, 3) &&
+          addr < desc_addr(k, 3) + 64'(8 * opnd_expected[k])) begin
+        t.kind = XFER_OPND;
+        t.ctx  = 1'(k);
+      end else if (in_ring(k, addr)) begin
+        t.kind = XFER_DESC;
+        t.ctx  = 1'(k);
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic tag_t classify_write(input logic [63:0] addr);
+    tag_t t;
+    logic [63:0] status_addr;
+    t.kind = XFER_NONE;
+    t.ctx  = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      status_addr = desc_addr(k, 5);
+      if (job_active[k] && addr[63:3] == status_addr[63:3]) begin
+        t.kind = XFER_STATUS;
+        t.ctx  = 1'(k);
+      end else if (job_active[k] && addr >= desc_addr(k, 4) && addr < desc_addr(k, 4) + 64'd32) begin
+        t.kind = XFER_RESULT;
+        t.ctx  = 1'(k);
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic ctx_state_e ctx_state(input int k);
+    if (status_open[k]) return CTX_STATUS_WRITE;
+    if (result_open[k]) return CTX_RESULT_WRITE;
+    if (job_active[k]) return (opnd_seen[k] < opnd_expected[k]) ? CTX_OPND_READ : CTX_COMPUTE;
+    if (desc_pending[k]) return CTX_DESC_FETCH;
+    return CTX_IDLE;
+  endfunction
+
+  // ==========================================================================
+  // Sample values
+  // ==========================================================================
+  mode_e      cov_mode;
+  curve_e     cov_curve;
+  status_e    cov_code;
+  logic       cov_ctx;
+  ctx_state_e cov_state;
+  xfer_e      cov_xfer;
+  logic [1:0] cov_resp;
+  claim_outcome_e     cov_claim;
+  logic       cov_select;
+  logic [2:0] cov_position;
+  logic [1:0] cov_cause;
+  logic [1:0] cov_wrap;
+  logic [1:0] cov_busy;
+  logic [1:0] cov_compute;
+
+  // ==========================================================================
+  // Covergroups
+  // ==========================================================================
+  covergroup cg_mode_curve;
+    cp_mode: coverpoint cov_mode {
+      bins commit2 = {MODE_COMMIT2};
+      bins commitn = {MODE_COMMITN};
+      bins varmul = {MODE_VARMUL};
+      bins build = {MODE_BUILD};
+      bins reduce = {MODE_REDUCE};
+      bins validate = {MODE_VALIDATE};
+    }
+    cp_curve: coverpoint cov_curve {
+      bins ed25519 = {CURVE_ED25519};
+      bins jubjub = {CURVE_JUBJUB};
+    }
+    x_mode_curve: cross cp_mode, cp_curve;
+  endgroup
+
+  covergroup cg_status_code;
+    cp_code: coverpoint cov_code {
+      bins ok = {ST_OK};
+      bins invalid = {ST_INVALID};
+      bins bad_desc = {ST_BAD_DESC};
+      bins slot = {ST_SLOT};
+      bins busy = {ST_BUSY};
+      bins key = {ST_KEY};
+      bins bus_err = {ST_BUS_ERR};
+      bins fault = {ST_FAULT};
+      bins aborted = {ST_ABORTED};
+    }
+    cp_ctx: coverpoint cov_ctx {
+      bins ctx0 = {1'b0};
+      bins ctx1 = {1'b1};
+    }
+    x_ctx_code: cross cp_ctx, cp_code;
+  endgroup
+
+  covergroup cg_abort_state;
+    cp_state: coverpoint cov_state {
+      bins idle = {CTX_IDLE};
+      bins desc_fetch = {CTX_DESC_FETCH};
+      bins opnd_read = {CTX_OPND_READ};
+      bins compute = {CTX_COMPUTE};
+      bins result_write = {CTX_RESULT_WRITE};
+      bins status_write = {CTX_STATUS_WRITE};
+    }
+    cp_ctx: coverpoint cov_ctx {
+      bins ctx0 = {1'b0};
+      bins ctx1 = {1'b1};
+    }
+    x_ctx_state: cross cp_ctx, cp_state;
+  endgroup
+
+  covergroup cg_bus_error;
+    cp_resp: coverpoint cov_resp {
+      bins slverr = {AXI_RESP_SLVERR};
+      bins decerr = {AXI_RESP_DECERR};
+    }
+    cp_xfer: coverpoint cov_xfer {
+      bins desc = {XFER_DESC};
+      bins opnd = {XFER_OPND};
+      bins result = {XFER_RESULT};
+      bins status = {XFER_STATUS};
+    }
+    x_resp_xfer: cross cp_resp, cp_xfer;
+  endgroup
+
+  covergroup cg_slot_claim;
+    cp_claim: coverpoint cov_claim {
+      bins ok = {OUTCOME_OK};
+      bins slot = {OUTCOME_SLOT};
+      bins busy = {OUTCOME_BUSY};
+    }
+  endgroup
+
+  covergroup cg_key_select;
+    cp_select: coverpoint cov_select {
+      bins select0 = {1'b0};
+      bins select1 = {1'b1};
+    }
+    cp_position: coverpoint cov_position {
+      bins position[] = {[0 : 7]};
+    }
+    x_select_position: cross cp_select, cp_position;
+  endgroup
+
+  // Bit 0 of cov_wrap is the ring entry wrap, bit 1 the 16-bit index wrap
+  covergroup cg_ring_wrap;
+    cp_wrap: coverpoint cov_wrap {
+      bins entry_wrap = {2'b01};
+      bins index_wrap = {2'b10};
+    }
+    cp_ctx: coverpoint cov_ctx {
+      bins ctx0 = {1'b0};
+      bins ctx1 = {1'b1};
+    }
+    x_ctx_wrap: cross cp_ctx, cp_wrap;
+  endgroup
+
+  covergroup cg_both_busy;
+    cp_busy: coverpoint cov_busy {
+      bins both_busy = {2'b11};
+    }
+    cp_compute: coverpoint cov_compute {
+      bins both_computing = {2'b11};
+    }
+  endgroup
+
+  // Cause bits of the ALARM register, from bit 4 up. The causes of the ring,
+  // the AXI manager and the register port get their bins here when the
+  // register gains their bits.
+  covergroup cg_fault_cause;
+    cp_cause: coverpoint cov_cause {
+      bins ctx0 = {2'd0};
+      bins ctx1 = {2'd1};
+      bins table_ram = {2'd2};
+      bins other = {2'd3};
+    }
+  endgroup
+
+  cg_mode_curve  mode_curve_cov = new;
+  cg_status_code status_code_cov = new;
+  cg_abort_state abort_state_cov = new;
+  cg_bus_error   bus_error_cov = new;
+  cg_slot_claim  slot_claim_cov = new;
+  cg_key_select  key_select_cov = new;
+  cg_ring_wrap   ring_wrap_cov = new;
+  cg_both_busy   both_busy_cov = new;
+  cg_fault_cause fault_cause_cov = new;
+
+  // ==========================================================================
+  // Sampling
+  // ==========================================================================
+  task automatic job_done(input int k, input status_e code);
+    desc_raw_t raw = desc_raw[k];
+    mode_e mode = mode_e'(raw[7:0]);
+    int unsigned bases = (mode inside {MODE_COMMIT2, MODE_COMMITN}) ? int'(raw[23:16]) : 1;
+
+    cov_ctx  = 1'(k);
+    cov_code = code;
+    status_code_cov.sample();
+    if (code == ST_BAD_DESC || raw[15:8] > 8'd1) return;
+
+    cov_mode  = mode;
+    cov_curve = curve_e'(raw[8]);
+    if (code == ST_OK) mode_curve_cov.sample();
+
+    if (mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD} && code != ST_KEY) begin
+      cov_claim = (code == ST_SLOT) ? OUTCOME_SLOT : (code == ST_BUSY) ? OUTCOME_BUSY : OUTCOME_OK;
+      slot_claim_cov.sample();
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      if (raw[128+16*s+7] && int'(raw[136+16*s+:8]) < bases) begin
+        cov_select   = 1'(s);
+        cov_position = raw[136+16*s+:3];
+        key_select_cov.sample();
+      end
+    end
+  endtask
+
+  task automatic bus_error(input xfer_e kind, input logic [1:0] resp);
+    if (resp == AXI_RESP_SLVERR || resp == AXI_RESP_DECERR) begin
+      cov_xfer = kind;
+      cov_resp = resp;
+      bus_error_cov.sample();
+    end
+  endtask
+
+  task automatic register_write(input logic [11:0] offset, input logic [31:0] data,
+                                input logic [3:0] strb);
+    int k;
+    logic [11:0] reg_offset;
+    if (offset >= REG_CTX_BASE && offset < REG_CTX_BASE + 2 * REG_CTX_STRIDE) begin
+      k = int'(offset[6]);
+      reg_offset = offset & 12'h03f;
+      if (reg_offset == CTX_CTRL && strb == 4'hf) begin
+        if (data[1]) begin
+          cov_ctx   = 1'(k);
+          cov_state = ctx_state(k);
+          abort_state_cov.sample();
+          if (desc_pending[k]) desc_dropped[k] = 1'b1;
+        end
+        ring_run[k] = data[0];
+      end else if (!ring_run[k] && !job_active[k] && !desc_pending[k]) begin
+        if (reg_offset == CTX_RING_LO) ring_base[k][31:0] = {data[31:6], 6'd0};
+        if (reg_offset == CTX_RING_HI) ring_base[k][63:32] = data;
+        if (reg_offset == CTX_RING_SIZE) ring_log2[k] = (data[3:0] > 4'd12) ? 4'd12 : data[3:0];
+      end
+    end
+  endtask
+
+  task automatic clear_state();
+    for (int k = 0; k < 2; k++) begin
+      ring_base[k]     = '0;
+      ring_log2[k]     = '0;
+      ring_run[k]      = 1'b0;
+      job_active[k]    = 1'b0;
+      desc_pending[k]  = 1'b0;
+      desc_dropped[k]  = 1'b0;
+      desc_raw[k]      = '0;
+      last_desc[k]     = '1;
+      opnd_expected[k] = 0;
+      opnd_seen[k]     = 0;
+      result_open[k]   = 1'b0;
+      status_open[k]   = 1'b0;
+      cons_count[k]    = '0;
+    end
+    for (int id = 0; id < 16; id++) begin
+      rd_tags[id].delete();
+      wr_tags[id].delete();
+      rd_beat[id]  = 0;
+      rd_error[id] = AXI_RESP_OKAY;
+    end
+    w_order.delete();
+    aw_taken = 1'b0;
+    w_taken  = 1'b0;
+  endtask
+
+  initial clear_state();
+
+  always @(posedge clk_i) begin
+    tag_t t;
+    logic [63:0] entries;
+    if (!rst_ni) begin
+      clear_state();
+    end else begin
+      // Register port
+      if (axil_req_i.awvalid && axil_rsp_i.awready) begin
+        aw_taken  = 1'b1;
+        aw_offset = axil_req_i.awaddr[11:0];
+      end
+      if (axil_req_i.wvalid && axil_rsp_i.wready) begin
+        w_taken = 1'b1;
+        w_data  = axil_req_i.wdata;
+        w_strb  = axil_req_i.wstrb;
+      end
+      if (aw_taken && w_taken) begin
+        register_write(aw_offset, w_data, w_strb);
+        aw_taken = 1'b0;
+        w_taken  = 1'b0;
+      end
+      if (axil_req_i.arvalid && axil_rsp_i.arready) ar_offset = axil_req_i.araddr[11:0];
+      if (axil_rsp_i.rvalid && axil_req_i.rready && ar_offset == REG_ALARM) begin
+        for (int c = 0; c < 4; c++) begin
+          if (axil_rsp_i.rdata[4+c]) begin
+            cov_cause = 2'(c);
+            fault_cause_cov.sample();
+          end
+        end
+      end
+
+      // Offers, for the state of each context
+      if (axi_req_i.aw_valid) begin
+        t = classify_write(axi_req_i.aw.addr);
+        if (t.kind == XFER_STATUS) status_open[t.ctx] = 1'b1;
+        if (t.kind == XFER_RESULT) result_open[t.ctx] = 1'b1;
+      end
+      if (axi_req_i.ar_valid) begin
+        t = classify_read(axi_req_i.ar.addr);
+        if (t.kind == XFER_DESC && !job_active[t.ctx]) desc_pending[t.ctx] = 1'b1;
+      end
+
+      // Read requests and data
+      if (axi_req_i.ar_valid && axi_rsp_i.ar_ready) begin
+        t = classify_read(axi_req_i.ar.addr);
+        rd_tags[axi_req_i.ar.id].push_back(t);
+        if (t.kind == XFER_DESC) begin
+          entries = 64'(1) << ring_log2[t.ctx];
+          if (axi_req_i.ar.addr == ring_base[t.ctx] &&
+              last_desc[t.ctx] == ring_base[t.ctx] + 64'(DESC_BYTES) * (entries - 64'd1)) begin
+            cov_ctx  = t.ctx;
+            cov_wrap = 2'b01;
+            ring_wrap_cov.sample();
+          end
+          last_desc[t.ctx] = axi_req_i.ar.addr;
+        end
+      end
+      if (axi_rsp_i.r_valid && axi_req_i.r_ready && rd_tags[axi_rsp_i.r_id].size() != 0) begin
+        t = rd_tags[axi_rsp_i.r_id][0];
+        if (axi_rsp_i.r_resp != AXI_RESP_OKAY) rd_error[axi_rsp_i.r_id] = axi_rsp_i.r_resp;
+        if (t.kind == XFER_DESC && rd_beat[axi_rsp_i.r_id] < DESC_BEATS) begin
+          desc_raw[t.ctx][64*rd_beat[axi_rsp_i.r_id]+:64] = axi_rsp_i.r_data;
+        end
+        if (t.kind == XFER_OPND) opnd_seen[t.ctx]++;
+        rd_beat[axi_rsp_i.r_id]++;
+        if (axi_rsp_i.r_last) begin
+          bus_error(t.kind, rd_error[axi_rsp_i.r_id]);
+          if (t.kind == XFER_DESC) begin
+            desc_pending[t.ctx] = 1'b0;
+            if (rd_error[axi_rsp_i.r_id] == AXI_RESP_OKAY && !desc_dropped[t.ctx]) begin
+              job_active[t.ctx]    = 1'b1;
+              opnd_seen[t.ctx]     = 0;
+              opnd_expected[t.ctx] = int'(opnd_beats(mode_e'(desc_raw[t.ctx][7:0]),
+                                                     desc_raw[t.ctx][19:16]));
+            end
+          end
+          if (t.kind == XFER_DESC) desc_dropped[t.ctx] = 1'b0;
+          void'(rd_tags[axi_rsp_i.r_id].pop_front());
+          rd_beat[axi_rsp_i.r_id]  = 0;
+          rd_error[axi_rsp_i.r_id] = AXI_RESP_OKAY;
+        end
+      end
+
+      // Write requests, data and responses
+      if (axi_req_i.aw_valid && axi_rsp_i.aw_ready) begin
+        t = classify_write(axi_req_i.aw.addr);
+        wr_tags[axi_req_i.aw.id].push_back(t);
+        w_order.push_back(t);
+      end
+      if (axi_req_i.w_valid && axi_rsp_i.w_ready && w_order.size() != 0) begin
+        t = w_order[0];
+        if (t.kind == XFER_STATUS) status_data[t.ctx] = axi_req_i.w_data;
+        if (axi_req_i.w_last) void'(w_order.pop_front());
+      end
+      if (axi_rsp_i.b_valid && axi_req_i.b_ready && wr_tags[axi_rsp_i.b_id].size() != 0) begin
+        t = wr_tags[axi_rsp_i.b_id].pop_front();
+        bus_error(t.kind, axi_rsp_i.b_resp);
+        if (t.kind == XFER_RESULT) result_open[t.ctx] = 1'b0;
+        if (t.kind == XFER_STATUS) begin
+          status_open[t.ctx] = 1'b0;
+          job_active[t.ctx]  = 1'b0;
+          if (axi_rsp_i.b_resp == AXI_RESP_OKAY) begin
+            job_done(int'(t.ctx), status_e'(status_data[t.ctx][7:0]));
+            cons_count[t.ctx] = cons_count[t.ctx] + 16'd1;
+            if (cons_count[t.ctx] == 16'd0) begin
+              cov_ctx  = t.ctx;
+              cov_wrap = 2'b10;
+              ring_wrap_cov.sample();
+            end
+          end
+        end
+      end
+
+      // Both contexts at work
+      for (int k = 0; k < 2; k++) begin
+        cov_busy[k]    = job_active[k] || desc_pending[k];
+        cov_compute[k] = ctx_state(k) == CTX_COMPUTE;
+      end
+      if (cov_busy != 2'b00) both_busy_cov.sample();
+    end
+  end
+
+endmodule
