@@ -1948,6 +1948,7 @@ module tb_top;
   `include "test_ring_wrap.svh"
   `include "test_fairness.svh"
   `include "test_status_align.svh"
+  `include "test_abort_states.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1975,6 +1976,7 @@ module tb_top;
       "ring_wrap":        test_ring_wrap();
       "fairness":         test_fairness();
       "status_align":     test_status_align();
+      "abort_states":     test_abort_states();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
