@@ -1949,6 +1949,7 @@ module tb_top;
   `include "test_fairness.svh"
   `include "test_status_align.svh"
   `include "test_abort_states.svh"
+  `include "test_slot_busy.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1977,6 +1978,7 @@ module tb_top;
       "fairness":         test_fairness();
       "status_align":     test_status_align();
       "abort_states":     test_abort_states();
+      "slot_busy":        test_slot_busy();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
