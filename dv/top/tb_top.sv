@@ -1950,6 +1950,7 @@ module tb_top;
   `include "test_status_align.svh"
   `include "test_abort_states.svh"
   `include "test_slot_busy.svh"
+  `include "test_fault_ctx1.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1979,6 +1980,7 @@ module tb_top;
       "status_align":     test_status_align();
       "abort_states":     test_abort_states();
       "slot_busy":        test_slot_busy();
+      "fault_ctx1":       test_fault_ctx1();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
