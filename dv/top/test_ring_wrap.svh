@@ -11,7 +11,7 @@
   localparam int unsigned WrapRealBefore = 24;
   localparam int unsigned WrapRealAfter = 24;
   localparam int unsigned WrapReducePeriod = 512;
-  localparam int unsigned WrapConsPeriod = 8;
+  localparam int unsigned WrapConsPeriod = 1;
 
   // Transfers of each context seen at the port, counted in beats
   longint unsigned wrap_opnd_beats  [2];
@@ -22,6 +22,11 @@
   longint unsigned wrap_opnd_expect  [2];
   longint unsigned wrap_result_expect[2];
   longint unsigned wrap_desc_expect  [2];
+
+  // Status words acknowledged with OKAY, from the port
+  xfer_t wrap_wr_tags[16][$];
+  longint unsigned wrap_status_acks[2];
+  logic [15:0] wrap_cons_base[2];
 
   // Checked jobs, by status code
   int unsigned wrap_codes[2][16];
@@ -39,6 +44,11 @@
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         x = classify(axi_req.aw.addr, 1'b1);
         if (x.kind == XFER_RESULT) wrap_result_beats[x.ctx] += longint'(axi_req.aw.len) + 1;
+        wrap_wr_tags[axi_req.aw.id].push_back(x);
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready && wrap_wr_tags[axi_rsp.b_id].size() != 0) begin
+        x = wrap_wr_tags[axi_rsp.b_id].pop_front();
+        if (x.kind == XFER_STATUS && axi_rsp.b_resp == AXI_RESP_OKAY) wrap_status_acks[x.ctx]++;
       end
     end
   end
@@ -175,15 +185,21 @@
     prod[k] = prod[k] + 16'd1;
   endtask
 
-  // CONS must reach the job and must never pass PROD
+  // CONS equals the count of status words acknowledged, give or take the
+  // one acknowledged while the read was on its way, and it reaches the job
   task automatic wrap_check_cons(input job_t j, input longint unsigned timeout);
     longint unsigned start = cycle;
+    longint unsigned acks_before;
     logic [31:0] cons;
+    logic [15:0] low;
+    logic [15:0] high;
     do begin
+      acks_before = wrap_status_acks[j.ctx];
       reg_read(ctx_reg(j.ctx, CTX_CONS), cons);
-      if (16'(cons[15:0] - j.idx) > 16'(prod[j.ctx] - j.idx)) begin
-        fail($sformatf("context %0d CONS %h outside %h .. %h", j.ctx, cons[15:0], j.idx,
-                       prod[j.ctx]));
+      low  = wrap_cons_base[j.ctx] + 16'(acks_before) - 16'(acks_before != 0);
+      high = wrap_cons_base[j.ctx] + 16'(wrap_status_acks[j.ctx]);
+      if (16'(cons[15:0] - low) > 16'(high - low)) begin
+        fail($sformatf("context %0d CONS %h outside %h .. %h", j.ctx, cons[15:0], low, high));
       end
       if (cycle - start > timeout) fail($sformatf("CONS of context %0d stuck at %h", j.ctx, cons));
     end while (cons[15:0] == j.idx);
@@ -303,6 +319,8 @@
       wrap_opnd_expect[k] = 0;
       wrap_result_expect[k] = 0;
       wrap_desc_expect[k] = 0;
+      wrap_status_acks[k] = 0;
+      wrap_cons_base[k] = prod[k];
     end
 
     start = cycle;
