@@ -11,7 +11,6 @@
   localparam int unsigned WrapRealBefore = 24;
   localparam int unsigned WrapRealAfter = 24;
   localparam int unsigned WrapReducePeriod = 512;
-  localparam int unsigned WrapConsPeriod = 1;
 
   // Transfers of each context seen at the port, counted in beats
   longint unsigned wrap_opnd_beats  [2];
@@ -205,7 +204,7 @@
     end while (cons[15:0] == j.idx);
   endtask
 
-  task automatic wrap_finish(inout job_t j, input bit check_cons);
+  task automatic wrap_finish(inout job_t j);
     longint unsigned start = cycle;
     status_word_t sw;
     int n;
@@ -241,7 +240,7 @@
     if (j.exp.has_result) wrap_result_expect[j.ctx] += 4;
     wrap_codes[j.ctx][j.sw.code[3:0]]++;
 
-    if (check_cons) wrap_check_cons(j, 100_000);
+    wrap_check_cons(j, 100_000);
   endtask
 
   // --------------------------------------------------------------------------
@@ -278,8 +277,7 @@
         if (staged != 0) ring_doorbell(k);
       end
       j = pending.pop_front();
-      wrap_finish(j, j.idx % WrapConsPeriod == 0 || j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN,
-                                                                        MODE_VARMUL, MODE_BUILD});
+      wrap_finish(j);
       checked++;
       if (checked % 16384 == 0) $display("INFO context %0d checked %0d jobs", k, checked);
     end
