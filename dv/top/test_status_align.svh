@@ -56,6 +56,7 @@
     end
     expect_halted(k, ST_BAD_DESC, j.idx);
     reg_expect(REG_IRQ_STATUS, 32'(1 << (2 + k)), 32'(1 << (2 + k) | 1 << k));
+    if (irq_error !== 1'b1) fail("irq_error_o low with the error event enabled");
     if (align_reads(ring_addr(k, j.idx), ring_addr(k, j.idx) + 64, first_ar) != desc_reads) begin
       fail($sformatf("context %0d read the descriptor %0d times, expected %0d", k,
                      align_reads(ring_addr(k, j.idx), ring_addr(k, j.idx) + 64, first_ar),
@@ -122,10 +123,12 @@
   endtask
 
   task automatic test_status_align();
+    reg_write(REG_IRQ_ENABLE, 32'h0c);
     align_case(0, MODE_REDUCE, 4);
     align_case(1, MODE_VALIDATE, 1);
     align_case(1, MODE_VARMUL, 2);
     align_case(0, MODE_BUILD, 7);
     align_case(0, MODE_VALIDATE, 6);
     align_case(1, MODE_REDUCE, 3);
+    reg_write(REG_IRQ_ENABLE, 32'h00);
   endtask
