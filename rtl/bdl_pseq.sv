@@ -163,11 +163,12 @@ module bdl_pseq
   // --------------------------------------------------------------------------
   // Both stacks shift, so the top frame is always entry 0.
   seq_state_e state_q;
-  logic [PcW-1:0] pc_q;
+  logic [PcW-1:0] pc_next_q;
   uop_t word_q;
   bdl_sb_req_t sb_q;
   logic [RepW-1:0] rep_q;
   logic [NumCounters-1:0][CountW-1:0] count_q;
+  logic [NumCounters-1:0] count_zero_q;
   loop_frame_t [LoopDepth-1:0] loop_q;
   logic [LoopLevelW-1:0] loop_level_q;
   call_frame_t [CallDepth-1:0] call_q;
@@ -186,19 +187,22 @@ module bdl_pseq
 
   assign running = (state_q == SEQ_RUN);
   assign last_issue = running && issue_i && (rep_q == '0);
-  assign pc_next = pc_q + PcW'(1);
+  assign pc_next = pc_next_q;
   assign loop_top = loop_q[0];
   assign call_top = call_q[0];
   // A loop never opens on counter 3 (that word faults), so the select only
   // covers the counters that exist
   always_comb begin
     top_count = '0;
+    loop_exit = 1'b1;
     for (int unsigned k = 0; k < NumCounters; k++) begin
-      if (loop_top.counter == CounterIdxW'(k)) top_count = count_q[k];
+      if (loop_top.counter == CounterIdxW'(k)) begin
+        top_count = count_q[k];
+        loop_exit = count_zero_q[k];
+      end
     end
   end
 
-  assign loop_exit  = (top_count == '0);
   assign loop_count = word_q.ctl.nbase ? CountW'(num_bases_i) : word_q.ctl.target[CountW-1:0];
 
   // --------------------------------------------------------------------------
@@ -206,6 +210,8 @@ module bdl_pseq
   // --------------------------------------------------------------------------
   // The address assumes that the current word issues for the last time. The
   // ROM word is registered only then, so a stall just repeats the lookup.
+  // The lookup fills most of the cycle, so the address is chosen among
+  // registers alone (the next PC and a zero flag beside each counter).
   always_comb begin
     rom_addr_o = '0;
     unique case (state_q)
@@ -297,15 +303,15 @@ module bdl_pseq
   // Current word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pc_q   <= '0;
+      pc_next_q <= PcW'(1);
       word_q <= '0;
-      sb_q   <= '0;
-      rep_q  <= '0;
+      sb_q <= '0;
+      rep_q <= '0;
     end else if (load) begin
-      pc_q   <= rom_addr_o;
+      pc_next_q <= rom_addr_o + PcW'(1);
       word_q <= rom_word_i;
-      sb_q   <= sb_of(rom_word_i.mul, rom_word_i.alu);
-      rep_q  <= rom_word_i.ctl.rep;
+      sb_q <= sb_of(rom_word_i.mul, rom_word_i.alu);
+      rep_q <= rom_word_i.ctl.rep;
     end else if (running && issue_i && rep_q != '0) begin
       rep_q <= rep_q - RepW'(1);
     end
@@ -315,6 +321,7 @@ module bdl_pseq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q      <= '0;
+      count_zero_q <= '1;
       loop_q       <= '0;
       loop_level_q <= '0;
       call_q       <= '0;
@@ -322,6 +329,7 @@ module bdl_pseq
     end else if (state_q == SEQ_IDLE) begin
       if (start_i) begin
         count_q      <= '0;
+        count_zero_q <= '1;
         loop_level_q <= '0;
         call_level_q <= '0;
       end
@@ -329,6 +337,7 @@ module bdl_pseq
       unique case (word_q.ctl.op)
         C_LOOP: begin
           count_q[word_q.ctl.cnt[CounterIdxW-1:0]] <= loop_count - CountW'(1);
+          count_zero_q[word_q.ctl.cnt[CounterIdxW-1:0]] <= (loop_count == CountW'(1));
           loop_q <= {
             loop_q[LoopDepth-2:0], loop_frame_t'{word_q.ctl.cnt[CounterIdxW-1:0], pc_next}
           };
@@ -340,6 +349,7 @@ module bdl_pseq
             loop_level_q <= loop_level_q - LoopLevelW'(1);
           end else begin
             count_q[loop_top.counter] <= top_count - CountW'(1);
+            count_zero_q[loop_top.counter] <= (top_count == CountW'(1));
           end
         end
         C_CALL: begin
@@ -390,6 +400,12 @@ module bdl_pseq
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
       last_issue && word_q.ctl.op == C_END |-> ##L_MUL done_o)
   else $error("done not exactly L_MUL cycles after the last issue");
+
+  for (genvar k = 0; k < NumCounters; k++) begin : g_count_zero_a
+    count_zero_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_zero_q[k] == (count_q[k] == '0))
+    else $error("counter zero flag out of step");
+  end
 
   done_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o)
