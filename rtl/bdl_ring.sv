@@ -89,6 +89,10 @@ module bdl_ring
   localparam logic [7:0] ResultLen = 8'd3;
   localparam logic [7:0] StatusLen = 8'd0;
   localparam int unsigned LineBeats = 8;
+  localparam int unsigned PageW = 12;
+  localparam int unsigned DescShift = 6;
+  localparam int unsigned EntryW = 16;
+  localparam int unsigned DescSplit = DescShift + EntryW;
   localparam logic [7:0] FullStrb = 8'hff;
 
   function automatic logic writes_result(input mode_e mode);
@@ -284,15 +288,38 @@ module bdl_ring
   assign done_code = aborted_q ? ST_ABORTED : done_i.code;
 
   // ==========================================================================
+  // Descriptor address
+  // ==========================================================================
+  // The entry only reaches bit 21, so the base above takes a carry alone,
+  // from an increment that does not wait for the entry.
+  logic [    EntryW:0] desc_low;
+  logic [63:DescSplit] desc_high_inc;
+  logic [        63:0] desc_addr_next;
+
+  assign desc_low = {1'b0, cfg_i.ring_base[DescSplit-1:DescShift]} + {1'b0, entry};
+  assign desc_high_inc = cfg_i.ring_base[63:DescSplit] + 1'b1;
+  assign desc_addr_next = {
+    desc_low[EntryW] ? desc_high_inc : cfg_i.ring_base[63:DescSplit],
+    desc_low[EntryW-1:0],
+    cfg_i.ring_base[DescShift-1:0]
+  };
+
+  // ==========================================================================
   // Operand requests
   // ==========================================================================
   logic [3:0] opnd_line_left;
   logic [5:0] opnd_chunk;
+  logic [PageW-3:0] opnd_beat_next;
+  logic [63:PageW] next_page_q;
 
   // Bursts stop at 64-byte lines, so none crosses 4 KiB
   assign opnd_line_left = 4'(LineBeats) - {1'b0, opnd_addr_q[5:3]};
   assign opnd_chunk     = (opnd_req_left_q < {2'b0, opnd_line_left}) ? opnd_req_left_q :
       {2'b0, opnd_line_left};
+
+  // The beat address within the 4 KiB page steps by the chunk, and its carry
+  // takes the next page number, kept ready in a register.
+  assign opnd_beat_next = {1'b0, opnd_addr_q[PageW-1:3]} + (PageW - 2)'(opnd_chunk);
 
   always_comb begin
     rd_req_valid_o = 1'b0;
@@ -400,7 +427,7 @@ module bdl_ring
       case (state_q)
         RING_IDLE: begin
           if (fetch_start) begin
-            desc_addr_q <= cfg_i.ring_base + {42'd0, entry, 6'd0};
+            desc_addr_q <= desc_addr_next;
             desc_beat_q <= '0;
             desc_err_q  <= 1'b0;
             state_q     <= RING_DESC_REQ;
@@ -609,6 +636,7 @@ module bdl_ring
     if (!rst_ni) begin
       opnd_active_q   <= 1'b0;
       opnd_addr_q     <= '0;
+      next_page_q     <= (64 - PageW)'(1);
       opnd_req_left_q <= '0;
       opnd_rx_left_q  <= '0;
       opnd_idx_q      <= '0;
@@ -627,13 +655,18 @@ module bdl_ring
       end else if ((state_q == RING_JOB) && fetch_i && !opnd_active_q && !aborted_q && !abort) begin
         opnd_active_q   <= 1'b1;
         opnd_addr_q     <= desc_q.opnd_addr;
+        next_page_q     <= desc_q.opnd_addr[63:PageW] + 1'b1;
         opnd_req_left_q <= opnd_beats(desc_q.mode, desc_q.num_bases);
         opnd_rx_left_q  <= opnd_beats(desc_q.mode, desc_q.num_bases);
         opnd_idx_q      <= '0;
         opnd_err_q      <= 1'b0;
       end else begin
         if (rd_req_ready_i && (state_q == RING_JOB)) begin
-          opnd_addr_q     <= opnd_addr_q + {55'd0, opnd_chunk, 3'd0};
+          opnd_addr_q[PageW-1:3] <= opnd_beat_next[PageW-4:0];
+          if (opnd_beat_next[PageW-3]) begin
+            opnd_addr_q[63:PageW] <= next_page_q;
+            next_page_q           <= next_page_q + 1'b1;
+          end
           opnd_req_left_q <= opnd_req_left_q - opnd_chunk;
         end
         if (opnd_beat) begin
@@ -773,6 +806,9 @@ module bdl_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |=> !commit_o);
   a_commit_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> (state_q == RING_STAT_RSP));
+  a_next_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_page_q == opnd_addr_q[63:PageW] + 1'b1);
   a_opnd_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) opnd_o.valid |-> !aborted_q);
 
