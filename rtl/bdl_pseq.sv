@@ -49,6 +49,13 @@ module bdl_pseq
     SEQ_DRAIN = 2'd2
   } seq_state_e;
 
+  typedef enum logic [1:0] {
+    FETCH_NEXT   = 2'd0,
+    FETCH_LOOP   = 2'd1,
+    FETCH_TARGET = 2'd2,
+    FETCH_RET    = 2'd3
+  } fetch_e;
+
   typedef struct packed {
     logic [CounterIdxW-1:0] counter;
     logic [PcW-1:0]         body;
@@ -158,6 +165,16 @@ module bdl_pseq
     return sb;
   endfunction
 
+  // Source of the fetch address after a word
+  function automatic fetch_e fetch_of(input ctl_op_e op);
+    unique case (op)
+      C_ENDL:         return FETCH_LOOP;
+      C_CALL, C_JUMP: return FETCH_TARGET;
+      C_RET:          return FETCH_RET;
+      default:        return FETCH_NEXT;
+    endcase
+  endfunction
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
@@ -165,6 +182,7 @@ module bdl_pseq
   seq_state_e state_q;
   logic [PcW-1:0] pc_next_q;
   uop_t word_q;
+  fetch_e fetch_q;
   bdl_sb_req_t sb_q;
   logic [RepW-1:0] rep_q;
   logic [NumCounters-1:0][CountW-1:0] count_q;
@@ -211,17 +229,18 @@ module bdl_pseq
   // The address assumes that the current word issues for the last time. The
   // ROM word is registered only then, so a stall just repeats the lookup.
   // The lookup fills most of the cycle, so the address is chosen among
-  // registers alone (the next PC and a zero flag beside each counter).
+  // registers alone: the next PC, a zero flag beside each counter and the
+  // source of the address, decoded as the word is loaded.
   always_comb begin
     rom_addr_o = '0;
     unique case (state_q)
       SEQ_IDLE: rom_addr_o = entry_i;
       SEQ_RUN: begin
-        unique case (word_q.ctl.op)
-          C_ENDL:         rom_addr_o = loop_exit ? pc_next : loop_top.body;
-          C_CALL, C_JUMP: rom_addr_o = word_q.ctl.target;
-          C_RET:          rom_addr_o = call_top.ret;
-          default:        rom_addr_o = pc_next;
+        unique case (fetch_q)
+          FETCH_LOOP:   rom_addr_o = loop_exit ? pc_next : loop_top.body;
+          FETCH_TARGET: rom_addr_o = word_q.ctl.target;
+          FETCH_RET:    rom_addr_o = call_top.ret;
+          default:      rom_addr_o = pc_next;
         endcase
       end
       default:  ;
@@ -305,11 +324,13 @@ module bdl_pseq
     if (!rst_ni) begin
       pc_next_q <= PcW'(1);
       word_q <= '0;
+      fetch_q <= FETCH_NEXT;
       sb_q <= '0;
       rep_q <= '0;
     end else if (load) begin
       pc_next_q <= rom_addr_o + PcW'(1);
       word_q <= rom_word_i;
+      fetch_q <= fetch_of(rom_word_i.ctl.op);
       sb_q <= sb_of(rom_word_i.mul, rom_word_i.alu);
       rep_q <= rom_word_i.ctl.rep;
     end else if (running && issue_i && rep_q != '0) begin
@@ -400,6 +421,10 @@ module bdl_pseq
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
       last_issue && word_q.ctl.op == C_END |-> ##L_MUL done_o)
   else $error("done not exactly L_MUL cycles after the last issue");
+
+  fetch_source_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q == fetch_of(word_q.ctl.op))
+  else $error("fetch source out of step with the word");
 
   for (genvar k = 0; k < NumCounters; k++) begin : g_count_zero_a
     count_zero_a :
