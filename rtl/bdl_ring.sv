@@ -95,6 +95,19 @@ module bdl_ring
   localparam int unsigned DescSplit = DescShift + EntryW;
   localparam logic [7:0] FullStrb = 8'hff;
 
+  // Wide increments are built from 16-bit blocks, each of which takes its
+  // carry from the blocks below being all ones, so no carry ripples through.
+  function automatic logic [63:0] increment(input logic [63:0] value);
+    logic [63:0] sum;
+    logic        carry;
+    carry = 1'b1;
+    for (int unsigned block = 0; block < 4; block++) begin
+      sum[block*16+:16] = value[block*16+:16] + 16'(carry);
+      carry             = carry && (&value[block*16+:16]);
+    end
+    return sum;
+  endfunction
+
   function automatic logic writes_result(input mode_e mode);
     return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
         (mode == MODE_REDUCE);
@@ -297,7 +310,7 @@ module bdl_ring
   logic [        63:0] desc_addr_next;
 
   assign desc_low = {1'b0, cfg_i.ring_base[DescSplit-1:DescShift]} + {1'b0, entry};
-  assign desc_high_inc = cfg_i.ring_base[63:DescSplit] + 1'b1;
+  assign desc_high_inc = (64 - DescSplit)'(increment(64'(cfg_i.ring_base[63:DescSplit])));
   assign desc_addr_next = {
     desc_low[EntryW] ? desc_high_inc : cfg_i.ring_base[63:DescSplit],
     desc_low[EntryW-1:0],
@@ -655,7 +668,7 @@ module bdl_ring
       end else if ((state_q == RING_JOB) && fetch_i && !opnd_active_q && !aborted_q && !abort) begin
         opnd_active_q   <= 1'b1;
         opnd_addr_q     <= desc_q.opnd_addr;
-        next_page_q     <= desc_q.opnd_addr[63:PageW] + 1'b1;
+        next_page_q     <= (64 - PageW)'(increment(64'(desc_q.opnd_addr[63:PageW])));
         opnd_req_left_q <= opnd_beats(desc_q.mode, desc_q.num_bases);
         opnd_rx_left_q  <= opnd_beats(desc_q.mode, desc_q.num_bases);
         opnd_idx_q      <= '0;
@@ -665,7 +678,7 @@ module bdl_ring
           opnd_addr_q[PageW-1:3] <= opnd_beat_next[PageW-4:0];
           if (opnd_beat_next[PageW-3]) begin
             opnd_addr_q[63:PageW] <= next_page_q;
-            next_page_q           <= next_page_q + 1'b1;
+            next_page_q           <= (64 - PageW)'(increment(64'(next_page_q)));
           end
           opnd_req_left_q <= opnd_req_left_q - opnd_chunk;
         end
