@@ -70,33 +70,43 @@ module bdl_comb
       .rdata_o(ram_rdata)
   );
 
-  // Read pipeline: RAM in the request cycle, check and register in the next
-  logic         read_q;
-  logic         read_ctx_q;
-  bdl_ram_rsp_t rsp_q;
-  logic         rsp_ctx_q;
-  fe_t          read_data;
-  logic         read_perr;
+  // Read pipeline: RAM in the request cycle, register in the next. The
+  // stored parity is registered beside the data and checked after the
+  // register, because the RAM's access time leaves no room for the check.
+  logic                            read_q;
+  logic                            read_ctx_q;
+  bdl_ram_rsp_t                    rsp_q;
+  logic         [RAM_PARITY_W-1:0] rsp_parity_q;
+  bdl_ram_rsp_t                    rsp_checked;
+  logic                            rsp_ctx_q;
+  fe_t                             read_data;
 
   assign read_data = ram_rdata[FE_W-1:0];
-  assign read_perr = parity(read_data) != ram_rdata[RamW-1-:RAM_PARITY_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q     <= 1'b0;
-      read_ctx_q <= 1'b0;
-      rsp_q      <= '0;
-      rsp_ctx_q  <= 1'b0;
+      read_q       <= 1'b0;
+      read_ctx_q   <= 1'b0;
+      rsp_q        <= '0;
+      rsp_parity_q <= '0;
+      rsp_ctx_q    <= 1'b0;
     end else begin
-      read_q     <= ram_req && !ram_we;
-      read_ctx_q <= ram_req && !ram_we && owner;
-      rsp_q      <= read_q ? '{valid: 1'b1, rdata: read_data, perr: read_perr} : '0;
-      rsp_ctx_q  <= read_q && read_ctx_q;
+      read_q       <= ram_req && !ram_we;
+      read_ctx_q   <= ram_req && !ram_we && owner;
+      rsp_q        <= read_q ? '{valid: 1'b1, rdata: read_data, perr: 1'b0} : '0;
+      rsp_parity_q <= read_q ? ram_rdata[RamW-1-:RAM_PARITY_W] : '0;
+      rsp_ctx_q    <= read_q && read_ctx_q;
     end
   end
 
+  // An idle response holds zero data and zero parity, which agree
+  always_comb begin
+    rsp_checked      = rsp_q;
+    rsp_checked.perr = parity(rsp_q.rdata) != rsp_parity_q;
+  end
+
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_rsp
-    assign rsp_o[ctx] = (rsp_ctx_q == 1'(ctx)) ? rsp_q : '0;
+    assign rsp_o[ctx] = (rsp_ctx_q == 1'(ctx)) ? rsp_checked : '0;
   end
 
   // ==========================================================================
