@@ -43,7 +43,10 @@ tools-check:
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# The log must hold the timing report, and the constraints must run without a
+# warning: a command that the tool cannot run is dropped with a warning only.
 synth-run:
 	@mkdir -p $(SYN_OUT)
-	SYN_THREADS=$(JOBS) $(GATESYN) tools/synth.tcl $(CURDIR) $(SYN_TOP) $(SYN_F) $(SYN_SDC) $(SYN_OUT) 2>&1 | tee $(SYN_OUT)/synth.log
-	@grep -q "^worst slack\|wns\|WNS" $(SYN_OUT)/synth.log || { echo "synth: no timing report in the log"; exit 1; }
+	set -o pipefail; SYN_THREADS=$(JOBS) $(if $(SYN_MARGIN),SYN_MARGIN=$(SYN_MARGIN)) $(GATESYN) tools/synth.tcl $(CURDIR) $(SYN_TOP) $(SYN_F) $(SYN_SDC) $(SYN_OUT) "$(SYN_KEEP)" 2>&1 | tee $(SYN_OUT)/synth.log
+	@grep -q "^worst slack" $(SYN_OUT)/synth.log || { echo "synth: no timing report in the log"; exit 1; }
+	@! grep "^Warning: \[SDC-\|^Note: \[SDC-006\]" $(SYN_OUT)/synth.log || { echo "synth: the constraints gave warnings"; exit 1; }

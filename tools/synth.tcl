@@ -1,10 +1,11 @@
 # ============================================================================
 # synth.tcl : synthesis of one top on the SG13G2 slow corner
 # ============================================================================
-# Arguments: repository, top, file list, SDC, output folder. The file list
-# holds one source per line, relative to the repository.
+# Arguments: repository, top, file list, SDC, output folder and, optionally,
+# the modules whose hierarchy is kept. The file list holds one source per
+# line, relative to the repository.
 
-lassign $argv repo top flist sdc out
+lassign $argv repo top flist sdc out keep
 set cells $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 set srams $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 file mkdir $out
@@ -39,8 +40,17 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 
 read_rtl -top $top -define SYNTHESIS {*}$sources
+if {$keep ne ""} {
+  set_keep_hierarchy {*}$keep
+}
 link_design $top
 read_sdc $sdc
+
+# Synthesis spends the estimated slack on area, and its estimate runs ahead
+# of the netlist timing, so a setup margin may be set for the build alone.
+if {[info exists ::env(SYN_MARGIN)]} {
+  set_clock_uncertainty -setup $::env(SYN_MARGIN) [all_clocks]
+}
 
 synthesize
 
@@ -53,3 +63,5 @@ report_tns
 report_checks -path_count 3
 report_design_area
 report_cell_usage
+report_checks -path_count 200 -format end
+report_estimate -path_count 4
