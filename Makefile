@@ -45,6 +45,18 @@ elab: elab-run
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# Units whose hierarchy stays, so each is reported with its own cells
+SYN_UNITS  := bdl_mont_mul bdl_frf bdl_alu bdl_pseq bdl_scalar bdl_tbuild \
+              bdl_memop bdl_slot_sched bdl_comb bdl_ring bdl_axi_mgr bdl_csr \
+              bdl_keyslot bdl_ucode_rom bdl_ctx
+SYN_JOBS   ?= $(if $(filter-out 1 2 3 4 5 6,$(JOBS)),6,$(JOBS))
+
+# The setup margin holds for the build alone and is removed in the reports
+synth:
+	$(MAKE) -s synth-run SYN_TOP=$(TOP) SYN_F=$(RTL_F) SYN_SDC=syn/bdl_ecp_top.sdc \
+	  SYN_OUT=$(BUILD)/synth/$(TOP) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=2.0 JOBS=$(SYN_JOBS)
+	python3 tools/syn_report.py --require-met $(BUILD)/synth/$(TOP)/synth.log
+
 synth-mul:
 	$(MAKE) -s synth-run SYN_TOP=bdl_mont_mul SYN_F=syn/bdl_mont_mul.f \
 	  SYN_SDC=syn/bdl_mont_mul.sdc SYN_OUT=$(BUILD)/synth/bdl_mont_mul
@@ -71,7 +83,7 @@ mutants:
 # ----------------------------------------------------------------------------
 # Targets not yet provided fail rather than pass
 # ----------------------------------------------------------------------------
-coverage synth pnr:
+coverage pnr:
 	@echo "make $@: not provided in this release (see the known issues in README.md)"
 	@exit 1
 
