@@ -54,7 +54,7 @@ SYN_JOBS   ?= $(if $(filter-out 1 2 3 4 5 6,$(JOBS)),6,$(JOBS))
 # The setup margin holds for the build alone and is removed in the reports
 synth:
 	$(MAKE) -s synth-run SYN_TOP=$(TOP) SYN_F=$(RTL_F) SYN_SDC=syn/bdl_ecp_top.sdc \
-	  SYN_OUT=$(BUILD)/synth/$(TOP) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=2.0 JOBS=$(SYN_JOBS)
+	  SYN_OUT=$(BUILD)/synth/$(TOP) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=3.0 JOBS=$(SYN_JOBS)
 	python3 tools/syn_report.py --require-met $(BUILD)/synth/$(TOP)/synth.log
 
 synth-mul:

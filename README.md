@@ -148,48 +148,51 @@ cells and 2.0 mm2 of cell area.
 The whole design with all eight table slots was synthesized by `make synth`
 on the same corner, with the SRAM macros' own slow-corner timing, one
 12.5 ns clock and 5.0 ns maximum and 0.5 ns minimum delays on every data
-port (`syn/bdl_ecp_top.sdc`). The reset port is not timed before placement.
-The figures below are the worst setup slack and total negative slack of the
-netlist with ideal clocks, as `make synth` prints them.
+port (`syn/bdl_ecp_top.sdc`). The reset input has no delay, since it enters
+through the reset synchronizer. The slacks below are those of the netlist
+with ideal clocks, as `make synth` prints them.
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack | -1.487 ns | at least 0 |
-| Total negative slack | -101.8 ns | 0 |
-| Cells | 725,023 | |
+| Worst setup slack | -0.486 ns | at least 0 |
+| Total negative slack | -7.161 ns | 0 |
+| Cells | 723,722 | |
 | Registers | 44,925 | |
-| Area, cells and macros | 12.17 mm2 | |
+| Area, cells and macros | 12.15 mm2 | |
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
 
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
-| multiplier (`bdl_mont_mul`) | 2 | 387,900 | 11,352 | 4,195,861 |
-| table RAM with macros and slot claims (`bdl_comb`) | 1 | 3,693 | 315 | 3,588,173 |
-| register bank (`bdl_frf`) | 2 | 139,584 | 12,290 | 1,820,208 |
-| context controller with its engine glue (`bdl_ctx`) | 2 | 42,192 | 6,482 | 628,532 |
-| modular ALU (`bdl_alu`) | 2 | 59,412 | 1,158 | 581,808 |
-| key slots (`bdl_keyslot`) | 1 | 28,561 | 4,224 | 438,682 |
-| scalar unit (`bdl_scalar`) | 2 | 24,107 | 4,824 | 409,716 |
-| descriptor ring (`bdl_ring`) | 2 | 10,752 | 2,206 | 182,224 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 11,624 | 0 | 102,089 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,310 | 346 | 58,707 |
-| memory-op unit (`bdl_memop`) | 2 | 3,509 | 580 | 54,172 |
-| sequencer (`bdl_pseq`) | 2 | 3,020 | 570 | 49,137 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,262 | 311 | 23,603 |
-| register port (`bdl_csr`) | 1 | 1,363 | 256 | 22,432 |
-| top level glue, bus and fault unit | 1 | 2,386 | 7 | 14,334 |
-| table builder (`bdl_tbuild`) | 2 | 348 | 4 | 3,439 |
+| multiplier (`bdl_mont_mul`) | 2 | 388,758 | 11,352 | 4,181,436 |
+| table RAM with macros and slot claims (`bdl_comb`) | 1 | 3,729 | 315 | 3,588,654 |
+| register bank (`bdl_frf`) | 2 | 138,442 | 12,290 | 1,806,696 |
+| context controller with its engine glue (`bdl_ctx`) | 2 | 41,608 | 6,482 | 629,220 |
+| modular ALU (`bdl_alu`) | 2 | 58,182 | 1,158 | 570,064 |
+| key slots (`bdl_keyslot`) | 1 | 28,696 | 4,224 | 440,886 |
+| scalar unit (`bdl_scalar`) | 2 | 24,451 | 4,824 | 415,226 |
+| descriptor ring (`bdl_ring`) | 2 | 10,731 | 2,206 | 182,049 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 11,724 | 0 | 102,999 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,834 | 346 | 62,209 |
+| memory-op unit (`bdl_memop`) | 2 | 3,535 | 580 | 54,698 |
+| sequencer (`bdl_pseq`) | 2 | 3,036 | 570 | 49,415 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,257 | 311 | 23,617 |
+| register port (`bdl_csr`) | 1 | 1,348 | 256 | 22,436 |
+| top level glue, bus and fault unit | 1 | 2,034 | 7 | 12,590 |
+| table builder (`bdl_tbuild`) | 2 | 357 | 4 | 3,458 |
 
-The failing endpoints fall in three groups, listed below with the worst
-slack of each.
+Every failing endpoint is a bit of the scoreboard mask (`sb_q`) of the
+second context's sequencer, reached from its state register through the
+microcode ROM. The worst path of each group among the 200 worst endpoints
+is listed below.
 
 | Path | Worst slack |
 |---|---|
-| sequencer state and loop registers, microcode ROM, scoreboard mask (`sb_q`) | -1.487 ns |
-| context job register, ROM entry address, scoreboard mask | -1.053 ns |
-| multiplier, reduced word to settled word | -0.659 ns |
+| sequencer 1 state register, microcode ROM, scoreboard mask | -0.486 ns |
+| multiplier, reduced word to settled word | +0.078 ns |
+| sequencer 0 loop registers, microcode ROM, scoreboard mask | +0.597 ns |
+| sequencer 0 word, memory-op row register | +0.865 ns |
 
 ## Tests
 
@@ -207,16 +210,13 @@ public keys derived by Python's cryptography package
 
 ## Known issues
 
-- `make synth` misses the 12.5 ns clock by 1.487 ns (see the measured
-  results), so it fails. The worst path runs from the sequencer's state
-  and loop registers through the microcode ROM and the scoreboard-mask
-  decode into `sb_q`. Two changes (fetch address chosen among registers,
-  next-address source decoded at load) took it from -4.3 ns to -1.5 ns,
-  and it was then left. Because this path is out of reach, synthesis aims
-  at a longer period for the whole design, so the multiplier's reduction
-  step (-0.659 ns here, +1.475 ns when synthesized alone) may pass once the
-  sequencer path does. A fix that keeps every latency is to store the
-  scoreboard mask of each word in the ROM beside the word.
+- `make synth` misses the 12.5 ns clock by 0.486 ns (see the measured
+  results), so it fails. The failing path runs from the second context's
+  sequencer state through the microcode ROM and the scoreboard-mask decode
+  into `sb_q`. Two changes (fetch address chosen among registers, next
+  address source decoded at load) took this path from -4.3 ns to its best
+  of -0.486 ns, and it was then left. A fix that keeps every latency is to
+  store the scoreboard mask of each word in the ROM beside the word.
 - `make pnr` (layout, equivalence of the routed netlist, gate-level test)
   is not provided.
 - `make coverage` is not provided, so no line or branch figure exists. The
