@@ -62,6 +62,20 @@ synth-mul:
 	  SYN_SDC=syn/bdl_mont_mul.sdc SYN_OUT=$(BUILD)/synth/bdl_mont_mul
 
 # ----------------------------------------------------------------------------
+# Gate-level tests of the two-slot build, outside CI
+# ----------------------------------------------------------------------------
+.PHONY: gate gate-sim synth-pnr
+
+PNR_SDC    := syn/bdl_ecp_pnr_gate.sdc
+GATE_F     := dv/gate/files.f
+GATE_TOP   := tb_gate
+GATE_TESTS := reset commit2_ed25519
+
+gate:
+	@$(MAKE) -s --no-print-directory synth-pnr
+	@$(MAKE) -s --no-print-directory gate-sim
+
+# ----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys); each property also runs as SVA in make test
 # ----------------------------------------------------------------------------
 FORMAL_JOBS := slot_iso

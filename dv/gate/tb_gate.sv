@@ -1,0 +1,607 @@
+// ============================================================================
+// tb_gate.sv : two-slot build checks for the gate netlist
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_gate;
+
+  import bdl_pkg::*;
+  import bdl_ref_pkg::*;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  localparam bdl_cfg_t TbCfg = BDL_CFG_PNR;
+  localparam int unsigned NumSlots = int'(TbCfg.num_slots);
+  localparam int unsigned RingLog2 = 4;
+  localparam int unsigned RingEntries = 1 << RingLog2;
+  localparam int unsigned SyncStages = 2;
+
+  localparam logic [63:0] RingArea = 64'h0001_0000;
+  localparam logic [63:0] OpndArea = 64'h0002_0000;
+  localparam logic [63:0] ResultArea = 64'h0003_0000;
+  localparam logic [63:0] StatusArea = 64'h0003_8000;
+  localparam logic [63:0] ContextStride = 64'h0000_4000;
+
+  localparam logic [63:0] Poison = 64'hdead_beef_0bad_f00d;
+
+  // ==========================================================================
+  // Clock, reset and the block
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #6.25 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  bdl_axil_req_t        axil_req;
+  bdl_axil_req_t        host_req;
+  bdl_axil_req_t        held_req;
+  bdl_axil_rsp_t        axil_rsp;
+  bdl_axil_rsp_t        host_rsp;
+  bdl_axi_req_t         axi_req;
+  bdl_axi_rsp_t         axi_rsp;
+  logic                 entropy_valid;
+  logic                 source_valid;
+  logic          [31:0] entropy;
+  logic                 entropy_ready;
+  logic                 source_ready;
+  logic                 irq_done;
+  logic                 irq_error;
+  logic                 alarm;
+
+  // The bus models stay in reset until the block has seen its first reset
+  logic                 reset_seen = 1'b0;
+  logic                 model_rst_n;
+
+  always @(negedge rst_n) reset_seen = 1'b1;
+  assign model_rst_n = rst_n && reset_seen;
+
+  // The reset test holds its own requests on the register and entropy ports
+  logic hold_ports = 1'b0;
+
+  assign axil_req      = hold_ports ? held_req : host_req;
+  assign host_rsp      = (hold_ports || !reset_seen) ? '0 : axil_rsp;
+  assign source_ready  = reset_seen && entropy_ready;
+  assign entropy_valid = hold_ports ? 1'b1 : source_valid;
+
+  bdl_ecp_pnr dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axil_req_i     (axil_req),
+      .axil_rsp_o     (axil_rsp),
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .entropy_valid_i(entropy_valid),
+      .entropy_i      (entropy),
+      .entropy_ready_o(entropy_ready),
+      .irq_done_o     (irq_done),
+      .irq_error_o    (irq_error),
+      .alarm_o        (alarm)
+  );
+
+  bdl_axil_host u_host (
+      .clk_i     (clk),
+      .rst_ni    (model_rst_n),
+      .axil_req_o(host_req),
+      .axil_rsp_i(host_rsp)
+  );
+
+  bdl_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (model_rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  bdl_entropy_src u_entropy (
+      .clk_i  (clk),
+      .rst_ni (model_rst_n),
+      .valid_o(source_valid),
+      .data_o (entropy),
+      .ready_i(source_ready)
+  );
+
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
+  string test_name = "none";
+  int unsigned seed = 1;
+  longint unsigned watchdog_limit = 200_000;
+  int unsigned unknown_cycles = 4;
+
+  task automatic fail(input string msg);
+    $fatal(1, "FAIL tb_gate %s: %s (cycle %0d)", test_name, msg, cycle);
+  endtask
+
+  task automatic measured(input string name, input longint value);
+    $display("MEASURED %s %0d", name, value);
+  endtask
+
+  initial begin
+    longint unsigned limit;
+    if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
+    wait (cycle >= watchdog_limit);
+    fail($sformatf("watchdog expired after %0d cycles", watchdog_limit));
+  end
+
+  // ==========================================================================
+  // Control outputs
+  // ==========================================================================
+  // Every output is sampled mid-cycle, after the netlist has settled
+  logic   [13:0] control;
+  logic   [ 8:0] accepting;
+  bit            released = 1'b0;
+  longint        release_cycle = 0;
+
+  assign control = {
+    axil_rsp.awready,
+    axil_rsp.wready,
+    axil_rsp.bvalid,
+    axil_rsp.arready,
+    axil_rsp.rvalid,
+    axi_req.aw_valid,
+    axi_req.w_valid,
+    axi_req.b_ready,
+    axi_req.ar_valid,
+    axi_req.r_ready,
+    entropy_ready,
+    irq_done,
+    irq_error,
+    alarm
+  };
+
+  // Ready or request signals that section 3 of the datasheet keeps low in reset
+  assign accepting = {
+    axil_rsp.awready,
+    axil_rsp.wready,
+    axil_rsp.bvalid,
+    axil_rsp.arready,
+    axil_rsp.rvalid,
+    axi_req.aw_valid,
+    axi_req.w_valid,
+    axi_req.ar_valid,
+    entropy_ready
+  };
+
+  always @(negedge clk) begin
+    if (released && $isunknown(control)) begin
+      fail($sformatf(
+           "control outputs %b unknown %0d cycles after reset release",
+           control,
+           cycle - release_cycle
+           ));
+    end
+  end
+
+  // Responses to the held requests, taken at the following edge
+  int unsigned held_responses = 0;
+
+  always @(negedge clk) begin
+    if (hold_ports && rst_n) begin
+      if (axil_rsp.rvalid && held_req.rready) begin
+        if (axil_rsp.rdata !== BDL_ID_VALUE || axil_rsp.rresp !== AXI_RESP_OKAY) begin
+          fail($sformatf("ID read after reset: %h, response %0d", axil_rsp.rdata, axil_rsp.rresp));
+        end
+        held_responses++;
+      end
+      if (axil_rsp.bvalid && held_req.bready) begin
+        if (axil_rsp.bresp !== AXI_RESP_OKAY) fail("IRQ_ENABLE write after reset refused");
+        held_responses++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    bit ok;
+    u_host.write({20'd0, addr}, data, 4'hf, resp, ok);
+    if (!ok || resp != AXI_RESP_OKAY) begin
+      fail($sformatf("register write %h got response %0d", addr, resp));
+    end
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    bit ok;
+    u_host.read({20'd0, addr}, data, resp, ok);
+    if (!ok || resp != AXI_RESP_OKAY) begin
+      fail($sformatf("register read %h got response %0d", addr, resp));
+    end
+  endtask
+
+  function automatic logic [11:0] ctx_reg(input int k, input logic [11:0] offset);
+    return REG_CTX_BASE + REG_CTX_STRIDE * 12'(k) + offset;
+  endfunction
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+  typedef struct {
+    int unsigned  ctx;
+    bdl_desc_t    desc;
+    opnd_t        opnd;
+    logic [15:0]  idx;
+    status_word_t sw;
+    fe_t          result;
+  } job_t;
+
+  logic        [15:0] prod [        2];
+  slot_model_t        slots[MAX_SLOTS];
+
+  function automatic slot_model_t [7:0] slot_array();
+    slot_model_t [7:0] a;
+    for (int i = 0; i < MAX_SLOTS; i++) a[i] = slots[i];
+    return a;
+  endfunction
+
+  function automatic desc_raw_t encode_desc(input bdl_desc_t d);
+    desc_raw_t r = '0;
+    r[7:0]   = d.mode;
+    r[15:8]  = 8'(d.curve);
+    r[23:16] = 8'(d.num_bases);
+    r[31:24] = 8'(d.build_slot);
+    r[47:32] = d.tag;
+    for (int k = 0; k < MAX_BASES; k++) r[64+8*k+:8] = 8'(d.slots[k]);
+    r[192+:64] = d.opnd_addr;
+    r[256+:64] = d.result_addr;
+    r[320+:64] = d.status_addr;
+    return r;
+  endfunction
+
+  function automatic job_t new_job(input int k, input mode_e mode);
+    job_t j;
+    j.ctx        = k;
+    j.desc       = '0;
+    j.desc.mode  = mode;
+    j.desc.curve = CURVE_ED25519;
+    j.desc.tag   = 16'($urandom());
+    j.opnd       = '0;
+    j.idx        = '0;
+    j.sw         = '0;
+    j.result     = '0;
+    return j;
+  endfunction
+
+  function automatic job_t job_build(input int k, input int slot, input fe_t enc);
+    job_t j = new_job(k, MODE_BUILD);
+    j.desc.build_slot = 3'(slot);
+    j.opnd[255:0] = enc;
+    return j;
+  endfunction
+
+  function automatic job_t job_commit2(input int k, input fe_t first, input fe_t second);
+    job_t j = new_job(k, MODE_COMMIT2);
+    j.desc.num_bases = 4'd2;
+    j.desc.slots[0] = 3'd0;
+    j.desc.slots[1] = 3'd1;
+    j.opnd[255:0] = first;
+    j.opnd[511:256] = second;
+    return j;
+  endfunction
+
+  task automatic ring_setup(input int k);
+    logic [63:0] base = RingArea + ContextStride * k;
+    reg_write(ctx_reg(k, CTX_RING_LO), base[31:0]);
+    reg_write(ctx_reg(k, CTX_RING_HI), base[63:32]);
+    reg_write(ctx_reg(k, CTX_RING_SIZE), RingLog2);
+    reg_write(ctx_reg(k, CTX_PROD), 32'(prod[k]));
+    reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
+  endtask
+
+  // Operands, a poisoned result, a cleared status word and the descriptor
+  task automatic submit(inout job_t j);
+    int unsigned k = j.ctx;
+    logic [63:0] slot_offset;
+    desc_raw_t raw;
+    j.idx = prod[k];
+    slot_offset = 64'(j.idx % RingEntries);
+    j.desc.opnd_addr = OpndArea + ContextStride * k + 64'd256 * slot_offset;
+    j.desc.result_addr = ResultArea + ContextStride * k + 64'd32 * slot_offset;
+    j.desc.status_addr = StatusArea + ContextStride * k + 64'd8 * slot_offset;
+    for (int b = 0; b < 32; b++) begin
+      u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.opnd[64*b+:64]);
+    end
+    for (int b = 0; b < 4; b++) u_mem.write_word(j.desc.result_addr + 64'(8 * b), Poison);
+    u_mem.write_word(j.desc.status_addr, '0);
+    raw = encode_desc(j.desc);
+    for (int b = 0; b < DESC_BEATS; b++) begin
+      u_mem.write_word(RingArea + ContextStride * k + 64'(DESC_BYTES) * slot_offset + 64'(8 * b),
+                       raw[64*b+:64]);
+    end
+    prod[k] = prod[k] + 16'd1;
+    reg_write(ctx_reg(k, CTX_PROD), 32'(prod[k]));
+  endtask
+
+  task automatic wait_status(inout job_t j, input longint unsigned timeout);
+    longint unsigned start = cycle;
+    logic [63:0] word;
+    do begin
+      @(posedge clk);
+      u_mem.read_word(j.desc.status_addr, word);
+      j.sw = status_word_t'(word);
+      if (cycle - start > timeout) begin
+        fail($sformatf(
+             "no status from context %0d %s after %0d cycles", j.ctx, j.desc.mode.name(), timeout));
+      end
+    end while (j.sw.code == ST_NONE);
+    for (int b = 0; b < 4; b++) begin
+      u_mem.read_word(j.desc.result_addr + 64'(8 * b), word);
+      j.result[64*b+:64] = word;
+    end
+  endtask
+
+  // Status, tag and result against the reference model
+  task automatic check_job(input job_t j);
+    job_expect_t exp;
+    exp = expect_job(j.desc, j.opnd, '0, '0, slot_array(), NumSlots);
+    if (j.sw.code != exp.code) begin
+      fail($sformatf(
+           "context %0d %s: status %s, expected %s",
+           j.ctx,
+           j.desc.mode.name(),
+           j.sw.code.name(),
+           exp.code.name()
+           ));
+    end
+    if (j.sw.tag != j.desc.tag) fail($sformatf("status tag %h, expected %h", j.sw.tag, j.desc.tag));
+    if (exp.has_result && j.result != exp.result) begin
+      fail($sformatf(
+           "context %0d %s: result %h, expected %h", j.ctx, j.desc.mode.name(), j.result, exp.result
+           ));
+    end
+    if (!exp.has_result && j.result != {4{Poison}}) begin
+      fail($sformatf("context %0d %s wrote a result", j.ctx, j.desc.mode.name()));
+    end
+    if (j.desc.mode == MODE_BUILD && j.sw.code == ST_OK) begin
+      slots[j.desc.build_slot].ready = 1'b1;
+      slots[j.desc.build_slot].curve = j.desc.curve;
+      slots[j.desc.build_slot].base  = decompress(j.desc.curve, j.opnd[255:0]).pt;
+    end
+  endtask
+
+  task automatic run_pair(inout job_t first, inout job_t second, input longint unsigned timeout);
+    submit(first);
+    submit(second);
+    fork
+      wait_status(first, timeout);
+      wait_status(second, timeout);
+    join
+    check_job(first);
+    check_job(second);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  // --------------------------------------------------------------------------
+  // reset: control outputs from an unknown start, and no transfer in reset
+  // --------------------------------------------------------------------------
+  task automatic check_no_transfer(input string phase);
+    if (accepting !== '0) begin
+      fail($sformatf("%s: ready or request outputs %b, expected all low", phase, accepting));
+    end
+    if ($isunknown(control)) fail($sformatf("%s: control outputs %b unknown", phase, control));
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] data;
+    longint unsigned start;
+    logic [2:0] taken;
+    longint first_taken = -1;
+
+    // A read of ID and a write of IRQ_ENABLE are offered from the start, so
+    // the first cycle out of reset can take them
+    held_req         = '0;
+    held_req.araddr  = 32'(REG_ID);
+    held_req.arvalid = 1'b1;
+    held_req.rready  = 1'b1;
+    held_req.awaddr  = 32'(REG_IRQ_ENABLE);
+    held_req.awvalid = 1'b1;
+    held_req.wdata   = 32'h0000_0015;
+    held_req.wstrb   = 4'hf;
+    held_req.wvalid  = 1'b1;
+    held_req.bready  = 1'b1;
+    hold_ports       = 1'b1;
+
+    // Unknown state with the clock running, then reset between edges. A
+    // start with no unknown output would make the checks below hollow.
+    repeat (unknown_cycles) @(posedge clk);
+    #3;
+    $display("INFO control outputs before reset: %b", control);
+    if (unknown_cycles != 0 && !$isunknown(control)) fail("the run did not start unknown");
+    rst_n = 1'b0;
+    @(negedge clk);
+    for (int i = 0; i < 8; i++) begin
+      check_no_transfer($sformatf("reset cycle %0d", i));
+      @(negedge clk);
+    end
+
+    // Release after an edge; the synchronizer holds reset for two more edges
+    @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    released = 1'b1;
+    release_cycle = cycle;
+    for (int i = 0; i < SyncStages; i++) begin
+      @(negedge clk);
+      check_no_transfer($sformatf("synchronizer cycle %0d", i));
+    end
+
+    // The held requests are served normally
+    start = cycle;
+    while (held_req.arvalid || held_req.awvalid || held_req.wvalid) begin
+      @(negedge clk);
+      if (cycle - start > 8) fail("held register requests not taken after reset");
+      taken = {
+        held_req.arvalid && axil_rsp.arready,
+        held_req.awvalid && axil_rsp.awready,
+        held_req.wvalid && axil_rsp.wready
+      };
+      if (taken != '0 && first_taken < 0) first_taken = cycle - release_cycle;
+      @(posedge clk);
+      #1;
+      if (taken[2]) held_req.arvalid = 1'b0;
+      if (taken[1]) held_req.awvalid = 1'b0;
+      if (taken[0]) held_req.wvalid = 1'b0;
+    end
+    measured("reset_release_to_first_transfer", first_taken);
+    start = cycle;
+    while (held_responses < 2) begin
+      @(negedge clk);
+      if (cycle - start > 16) fail("no register responses after reset");
+    end
+    @(posedge clk);
+    #1;
+    held_req.rready = 1'b0;
+    held_req.bready = 1'b0;
+    hold_ports = 1'b0;
+
+    reg_read(REG_IRQ_ENABLE, data);
+    if (data != 32'h0000_0015) fail($sformatf("IRQ_ENABLE reads %h after reset", data));
+    reg_read(REG_SLOT_STATE, data);
+    if (data != 32'd0) fail($sformatf("SLOT_STATE reads %h after reset", data));
+
+    // A second reset in mid-run, asynchronously, with requests offered
+    held_req.arvalid = 1'b1;
+    held_req.awvalid = 1'b1;
+    held_req.wvalid  = 1'b1;
+    hold_ports       = 1'b1;
+    #4;
+    rst_n = 1'b0;
+    @(negedge clk);
+    for (int i = 0; i < 4; i++) begin
+      check_no_transfer($sformatf("second reset cycle %0d", i));
+      @(negedge clk);
+    end
+    hold_ports = 1'b0;
+    #1;
+    rst_n = 1'b1;
+    release_cycle = cycle;
+    repeat (64) @(negedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // commit2_ed25519: two BUILDs, then COMMIT2 against vectors and model
+  // --------------------------------------------------------------------------
+  function automatic fe_t le_bytes(input logic [255:0] text_order);
+    fe_t value;
+    for (int i = 0; i < 32; i++) value[8*i+:8] = text_order[8*(31-i)+:8];
+    return value;
+  endfunction
+
+  task automatic test_commit2();
+    string path = "dv/tests/cases/ed25519_vectors.txt";
+    string line;
+    int fd;
+    int count = 0;
+    logic [255:0] seed_bytes;
+    logic [255:0] key_bytes;
+    fe_t scalars[2];
+    fe_t keys[2];
+    point_t public_key;
+    job_t build0, build1, vector_job, random_job;
+    longint unsigned start;
+
+    // First two vectors, checked against the model first
+    void'($value$plusargs("vectors=%s", path));
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    while (count < 2 && $fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %h %h", seed_bytes, scalars[count], key_bytes) != 3) begin
+        fail($sformatf("bad vector line: %s", line));
+      end
+      keys[count] = le_bytes(key_bytes);
+      public_key = pt_mul(CURVE_ED25519, reduce_scalar(CURVE_ED25519, scalars[count]),
+                          generator(CURVE_ED25519));
+      if (compress(public_key) != keys[count]) begin
+        fail($sformatf("model disagrees with vector %0d", count));
+      end
+      count++;
+    end
+    $fclose(fd);
+    if (count != 2) fail("vector file holds fewer than two vectors");
+
+    // Slot 0 from the base point, slot 1 from the second vector's public key
+    start  = cycle;
+    build0 = job_build(0, 0, compress(generator(CURVE_ED25519)));
+    build1 = job_build(1, 1, keys[1]);
+    run_pair(build0, build1, 150_000);
+    measured("build_pair_cycles", cycle - start);
+    measured("build_compute_cycles", build0.sw.cycles);
+
+    // Context 0: a*B + 0*A1 must be the first public key. Context 1: random
+    // scalars, checked by the model alone.
+    start = cycle;
+    vector_job = job_commit2(0, scalars[0], '0);
+    random_job = job_commit2(1, rand_fe(), rand_fe());
+    run_pair(vector_job, random_job, 40_000);
+    if (vector_job.result != keys[0]) begin
+      fail($sformatf("COMMIT2 gave %h, the vector's public key is %h", vector_job.result, keys[0]));
+    end
+    if (decompress(CURVE_ED25519, random_job.result).verdict != DEC_OK) begin
+      fail($sformatf("commitment %h is not a valid point", random_job.result));
+    end
+    if (vector_job.sw.cycles != random_job.sw.cycles) begin
+      fail($sformatf(
+           "COMMIT2 counts differ: %0d and %0d", vector_job.sw.cycles, random_job.sw.cycles));
+    end
+    measured("commit2_pair_cycles", cycle - start);
+    measured("commit2_compute_cycles", vector_job.sw.cycles);
+    if (alarm !== 1'b0) fail("alarm raised");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    int unsigned reads;
+    int unsigned peak;
+    int unsigned violations;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "none";
+    void'($value$plusargs("unknown_cycles=%d", unknown_cycles));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    u_mem.set_seed(seed + 1);
+    u_host.set_max_delay(0);
+    prod[0] = '0;
+    prod[1] = '0;
+    for (int i = 0; i < MAX_SLOTS; i++) slots[i] = '0;
+    check_constants();
+
+    if (test_name == "reset") begin
+      test_reset();
+    end else begin
+      repeat (unknown_cycles) @(posedge clk);
+      #3;
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      released = 1'b1;
+      release_cycle = cycle;
+      repeat (4) @(posedge clk);
+      ring_setup(0);
+      ring_setup(1);
+      unique case (test_name)
+        "commit2_ed25519": test_commit2();
+        default:           fail($sformatf("unknown test %s", test_name));
+      endcase
+    end
+
+    u_mem.get_stats(reads, peak, violations);
+    if (violations != 0) fail($sformatf("memory model saw %0d protocol violations", violations));
+    measured("cycles", cycle);
+    $display("PASS tb_gate %s", test_name);
+    $finish;
+  end
+
+endmodule
