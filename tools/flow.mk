@@ -50,3 +50,68 @@ synth-run:
 	set -o pipefail; SYN_THREADS=$(JOBS) $(if $(SYN_MARGIN),SYN_MARGIN=$(SYN_MARGIN)) $(GATESYN) tools/synth.tcl $(CURDIR) $(SYN_TOP) $(SYN_F) $(SYN_SDC) $(SYN_OUT) "$(SYN_KEEP)" 2>&1 | tee $(SYN_OUT)/synth.log
 	@grep -q "^worst slack" $(SYN_OUT)/synth.log || { echo "synth: no timing report in the log"; exit 1; }
 	@! grep "^Warning: \[SDC-\|^Note: \[SDC-006\]" $(SYN_OUT)/synth.log || { echo "synth: the constraints gave warnings"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Two-slot netlist for the gate-level tests
+# ----------------------------------------------------------------------------
+# Rebuilt from the current RTL on every call. The old netlist is removed first
+# and the exit code of the tool is kept through the log pipe, so a failed run
+# never leaves a stale netlist for the tests.
+GATE_SYN_JOBS ?= 4
+GATE_SYN_OUT  := $(BUILD)/synth/$(PNR_TOP)
+GATE_NETLIST  := $(GATE_SYN_OUT)/$(PNR_TOP).v
+
+synth-pnr:
+	@rm -rf $(GATE_SYN_OUT)
+	@mkdir -p $(GATE_SYN_OUT)
+	@cat $(RTL_F) > $(GATE_SYN_OUT)/files.f
+	@echo $(PNR_SRC) >> $(GATE_SYN_OUT)/files.f
+	@test -f $(PNR_SDC) || { echo "synth-pnr: no SDC $(PNR_SDC)"; exit 1; }
+	@echo "synth-pnr: $(PNR_TOP) with $(GATE_SYN_JOBS) threads, log in $(GATE_SYN_OUT)/synth.log"
+	@set -o pipefail; start=$$(date +%s); \
+	  TMPDIR=/tmp SYN_THREADS=$(GATE_SYN_JOBS) $(GATESYN) tools/synth.tcl $(CURDIR) $(PNR_TOP) \
+	    $(GATE_SYN_OUT)/files.f $(PNR_SDC) $(GATE_SYN_OUT) > $(GATE_SYN_OUT)/synth.log 2>&1 \
+	    || { tail -20 $(GATE_SYN_OUT)/synth.log; echo "synth-pnr: synthesis failed"; exit 1; }; \
+	  echo "synth-pnr: $$(( $$(date +%s) - start )) s"
+	@test -s $(GATE_NETLIST) || { echo "synth-pnr: no netlist written"; exit 1; }
+	@grep -q "^worst slack" $(GATE_SYN_OUT)/synth.log || { echo "synth-pnr: no timing report in the log"; exit 1; }
+	@grep "FLOW-040\|^worst slack\|^tns" $(GATE_SYN_OUT)/synth.log
+
+# ----------------------------------------------------------------------------
+# Gate-level tests
+# ----------------------------------------------------------------------------
+# The netlist runs from unknown values with the PDK's cell models, timing
+# paths and checks off, and the SRAM macros' functional models.
+GATE_CELLS   := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GATE_SRAMS   := $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_*.v)
+GATE_OBJ     := $(BUILD)/gate
+GATE_THREADS ?= 2
+GATE_SOURCES  = -f $(GATE_F) $(GATE_NETLIST) -v $(GATE_CELLS)/sg13g2_stdcell.v \
+                -v $(GATE_CELLS)/sg13g2_udp.v $(addprefix -v ,$(GATE_SRAMS)) \
+                -nospecify -DFUNCTIONAL --top $(GATE_TOP)
+
+gate-sim:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth-pnr"; exit 1; }
+	@test -n "$(GATE_SRAMS)" || { echo "gate: no SRAM macro models under PDK_ROOT"; exit 1; }
+	@test -f $(GATE_CELLS)/sg13g2_stdcell.v || { echo "gate: no cell models under PDK_ROOT"; exit 1; }
+	@rm -rf $(GATE_OBJ)
+	@mkdir -p $(GATE_OBJ)
+	@start=$$(date +%s); \
+	  $(POPPY) sim --lint-only $(GATE_SOURCES) --cache $(GATE_OBJ)/obj > $(GATE_OBJ)/build.log 2>&1 \
+	    || { tail -20 $(GATE_OBJ)/build.log; echo "gate: netlist image did not build"; exit 1; }; \
+	  echo "gate: image built in $$(( $$(date +%s) - start )) s"
+	@failed=0; \
+	for test in $(GATE_TESTS); do \
+	  start=$$(date +%s); \
+	  $(POPPY) sim $(GATE_SOURCES) --seed $(SEED) --threads $(GATE_THREADS) --cache $(GATE_OBJ)/obj \
+	    +seed=$(SEED) +test=$$test > $(GATE_OBJ)/$$test.log 2>&1; \
+	  code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$code -eq 0 ] && grep -q "^PASS $(GATE_TOP) $$test$$" $(GATE_OBJ)/$$test.log; then \
+	    echo "gate: $$test passed in $$seconds s"; \
+	    grep "^MEASURED" $(GATE_OBJ)/$$test.log | sed 's/^/gate:   /'; \
+	  else \
+	    grep -v warning $(GATE_OBJ)/$$test.log | tail -20; \
+	    echo "gate: $$test FAILED (exit $$code) after $$seconds s"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
