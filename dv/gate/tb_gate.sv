@@ -153,7 +153,7 @@ module tb_gate;
     alarm
   };
 
-  // Ready or request signals that section 3 of the datasheet keeps low in reset
+  // Ready and request outputs held low in reset (interface datasheet, section 3)
   assign accepting = {
     axil_rsp.awready,
     axil_rsp.wready,
