@@ -443,14 +443,14 @@ module tb_gate;
         held_req.awvalid && axil_rsp.awready,
         held_req.wvalid && axil_rsp.wready
       };
-      if (taken != '0 && first_taken < 0) first_taken = cycle - release_cycle;
+      if (taken != '0 && first_taken < 0) first_taken = cycle - release_cycle + 1;
       @(posedge clk);
       #1;
       if (taken[2]) held_req.arvalid = 1'b0;
       if (taken[1]) held_req.awvalid = 1'b0;
       if (taken[0]) held_req.wvalid = 1'b0;
     end
-    measured("reset_release_to_first_transfer", first_taken);
+    measured("release_to_first_register_transfer_edges", first_taken);
     start = cycle;
     while (held_responses < 2) begin
       @(negedge clk);
