@@ -82,6 +82,7 @@ make lint elab test formal
 | `make formal` | SymbiYosys proof of slot isolation (unbounded, abc pdr) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
+| `make gate` | synthesis of the two-slot top from the current RTL, then its gate-level tests (not in CI) |
 | `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv` against their tests |
 | `make coverage`, `make pnr` | not provided, see the known issues |
 
@@ -193,6 +194,24 @@ is listed below.
 | multiplier, reduced word to settled word | +0.078 ns |
 | sequencer 0 loop registers, microcode ROM, scoreboard mask | +0.597 ns |
 | sequencer 0 word, memory-op row register | +0.865 ns |
+The gate-level figures below were measured by one run of `make gate` on 8
+cores shared with other work (load average about 20), with synthesis on 4
+threads and the simulator on 2. The netlist carries only the 12.5 ns clock
+of `syn/bdl_ecp_pnr_gate.sdc`, so its slack is a synthesis report, not a
+timing sign-off.
+
+| Quantity | Value |
+|---|---|
+| two-slot netlist, cells (registers) | 717,811 (44,766) |
+| worst setup slack reported by synthesis, slow corner | -3.290 ns, in the multipliers |
+| synthesis run time | 141 s |
+| simulation image build | 11 s |
+| test `reset`, run time | 5 s |
+| test `commit2_ed25519`, run time (73,812 cycles) | 31 s |
+| `make gate`, whole run | 3 min 9 s |
+| BUILD compute cycles, Ed25519, on the netlist | 64,457 |
+| COMMIT2 compute cycles, Ed25519, on the netlist | 9,163 |
+| rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
 
 ## Tests
 
@@ -208,6 +227,24 @@ public keys derived by Python's cryptography package
 (`dv/scripts/gen_ed25519_vectors.py`, vectors in
 `dv/tests/cases/ed25519_vectors.txt`).
 
+`make gate` synthesizes the two-slot top (`syn/bdl_ecp_pnr.sv`,
+configuration `BDL_CFG_PNR`) from the current RTL and runs the netlist in the
+simulator from unknown values, with the PDK's cell models, timing checks off
+and the SRAM macros' functional models. It runs outside CI, and no netlist
+is committed. The testbench `dv/gate/tb_gate.sv` drives the block at its
+ports with the bus models of the top-level testbench and holds two tests,
+listed below.
+
+| Test | Checks |
+|---|---|
+| `reset` | Some control output is unknown before reset. From the first cycle of reset on, every control output is known: the register port's ready and valid signals, every AXI4 valid and ready, `entropy_ready_o`, `irq_done_o`, `irq_error_o` and `alarm_o`. In reset and for the two synchronizer cycles after it, no register ready or response, AXI4 request or entropy ready is high while requests are offered. The held ID read and IRQ_ENABLE write are then served, and a second reset is applied in mid-run. |
+| `commit2_ed25519` | Slot 0 is built from the base point and slot 1 from a public key of the vector file, both contexts at once. Two COMMIT2 jobs then run at once. Scalars (a, 0) must give the vector's public key aB, and two random scalars must give the reference model's result. Both take the same count, and the control outputs stay known throughout. |
+
+The tables are built by real BUILD jobs, not loaded through the RAM models,
+so the test spends 64,500 of its 73,800 cycles on the two builds. A stuck
+register in a multiplier and an alarm register without reset, each planted
+by hand in a copy of the netlist, made `commit2_ed25519` and `reset` fail.
+
 ## Known issues
 
 - `make synth` misses the 12.5 ns clock by 0.486 ns (see the measured
@@ -219,6 +256,11 @@ public keys derived by Python's cryptography package
   store the scoreboard mask of each word in the ROM beside the word.
 - `make pnr` (layout, equivalence of the routed netlist, gate-level test)
   is not provided.
+- `make synth` (the whole design with eight slots) and `make pnr` (layout,
+  equivalence of the routed netlist, gate-level test) are not provided.
+  Only the multiplier is synthesized for timing. `make gate` synthesizes
+  the two-slot top for its gate-level tests, which run that netlist before
+  layout and without timing.
 - `make coverage` is not provided, so no line or branch figure exists. The
   top-level testbench has been run only in the simulator, not under
   Verilator, whose C++ build of it needed more memory than was free.
