@@ -530,7 +530,9 @@ module tb_gate;
     $fclose(fd);
     if (count != 2) fail("vector file holds fewer than two vectors");
 
-    // Slot 0 from the base point, slot 1 from the second vector's public key
+    // Slot 0 from the base point, slot 1 from the second vector's public key,
+    // with random stalls on every AXI4 channel
+    u_mem.set_stalls(20, 20, 20, 20, 20);
     start  = cycle;
     build0 = job_build(0, 0, compress(generator(CURVE_ED25519)));
     build1 = job_build(1, 1, keys[1]);
