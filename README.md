@@ -199,16 +199,22 @@ cores shared with other work (load average about 20), with synthesis on 4
 threads and the simulator on 2. The netlist carries only the 12.5 ns clock
 of `syn/bdl_ecp_pnr_gate.sdc`, so its slack is a synthesis report, not a
 timing sign-off.
+The gate-level figures below were measured by two runs of `make gate` on 8
+cores shared with other work (load average 9 to 16), with synthesis on 4
+threads and the simulator on 2. The run times varied with the load, so both
+are given. The netlist carries only the 12.5 ns clock of
+`syn/bdl_ecp_pnr_gate.sdc`, so its slack is a synthesis report, not a timing
+sign-off.
 
 | Quantity | Value |
 |---|---|
 | two-slot netlist, cells (registers) | 717,811 (44,766) |
 | worst setup slack reported by synthesis, slow corner | -3.290 ns, in the multipliers |
-| synthesis run time | 141 s |
-| simulation image build | 11 s |
-| test `reset`, run time | 5 s |
-| test `commit2_ed25519`, run time (73,812 cycles) | 31 s |
-| `make gate`, whole run | 3 min 9 s |
+| synthesis run time | 72 s and 152 s |
+| simulation image build | 3 s and 5 s |
+| test `reset`, run time | 2 s in both |
+| test `commit2_ed25519`, run time (73,827 cycles) | 14 s and 19 s |
+| `make gate`, whole run | 1 min 31 s and 3 min 0 s |
 | BUILD compute cycles, Ed25519, on the netlist | 64,457 |
 | COMMIT2 compute cycles, Ed25519, on the netlist | 9,163 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
@@ -238,7 +244,7 @@ listed below.
 | Test | Checks |
 |---|---|
 | `reset` | Some control output is unknown before reset. From the first cycle of reset on, every control output is known: the register port's ready and valid signals, every AXI4 valid and ready, `entropy_ready_o`, `irq_done_o`, `irq_error_o` and `alarm_o`. In reset and for the two synchronizer cycles after it, no register ready or response, AXI4 request or entropy ready is high while requests are offered. The held ID read and IRQ_ENABLE write are then served, and a second reset is applied in mid-run. |
-| `commit2_ed25519` | Slot 0 is built from the base point and slot 1 from a public key of the vector file, both contexts at once. Two COMMIT2 jobs then run at once. Scalars (a, 0) must give the vector's public key aB, and two random scalars must give the reference model's result. Both take the same count, and the control outputs stay known throughout. |
+| `commit2_ed25519` | Slot 0 is built from the base point and slot 1 from a public key of the vector file, both contexts at once, with 20 % random stalls on every AXI4 channel. Two COMMIT2 jobs then run at once. Scalars (a, 0) must give the vector's public key aB, and two random scalars must give the reference model's result. Both take the same count, and the control outputs stay known throughout. |
 
 The tables are built by real BUILD jobs, not loaded through the RAM models,
 so the test spends 64,500 of its 73,800 cycles on the two builds. A stuck
