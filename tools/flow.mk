@@ -55,8 +55,7 @@ synth-run:
 # Two-slot netlist for the gate-level tests
 # ----------------------------------------------------------------------------
 # Rebuilt from the current RTL on every call. The old netlist is removed first
-# and the exit code of the tool is kept through the log pipe, so a failed run
-# never leaves a stale netlist for the tests.
+# and a failed run stops the target, so the tests never see a stale netlist.
 GATE_SYN_JOBS ?= 4
 GATE_SYN_OUT  := $(BUILD)/synth/$(PNR_TOP)
 GATE_NETLIST  := $(GATE_SYN_OUT)/$(PNR_TOP).v
@@ -68,7 +67,7 @@ synth-pnr:
 	@echo $(PNR_SRC) >> $(GATE_SYN_OUT)/files.f
 	@test -f $(PNR_SDC) || { echo "synth-pnr: no SDC $(PNR_SDC)"; exit 1; }
 	@echo "synth-pnr: $(PNR_TOP) with $(GATE_SYN_JOBS) threads, log in $(GATE_SYN_OUT)/synth.log"
-	@set -o pipefail; start=$$(date +%s); \
+	@start=$$(date +%s); \
 	  TMPDIR=/tmp SYN_THREADS=$(GATE_SYN_JOBS) $(GATESYN) tools/synth.tcl $(CURDIR) $(PNR_TOP) \
 	    $(GATE_SYN_OUT)/files.f $(PNR_SDC) $(GATE_SYN_OUT) > $(GATE_SYN_OUT)/synth.log 2>&1 \
 	    || { tail -20 $(GATE_SYN_OUT)/synth.log; echo "synth-pnr: synthesis failed"; exit 1; }; \
