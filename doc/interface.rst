@@ -284,7 +284,8 @@ Code   Name        Meaning
 =====  ==========  ==========================================================
 
 KEY is checked before the slots, and neither check reads operands or
-computes. Statuses KEY, SLOT and BUSY report a compute-cycle count of 0.
+computes. Statuses BAD_DESC, KEY, SLOT and BUSY report a compute-cycle count
+of 0.
 
 6.5 Status word
 ---------------

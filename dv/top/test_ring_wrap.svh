@@ -29,8 +29,6 @@
 
   // Checked jobs, by status code
   int unsigned wrap_codes[2][16];
-  logic [31:0] wrap_bad_desc_cycles;
-  bit wrap_bad_desc_seen = 1'b0;
 
   always @(posedge clk) begin
     xfer_t x;
@@ -219,16 +217,10 @@
     read_result(j.desc.result_addr, j.result);
     check_job(j);
 
-    // Status cycles of a rejected descriptor are the same for every one
-    if (j.sw.code == ST_BAD_DESC) begin
-      if (!wrap_bad_desc_seen) begin
-        wrap_bad_desc_cycles = j.sw.cycles;
-        wrap_bad_desc_seen   = 1'b1;
-        measured("bad_desc_status_cycles", longint'(j.sw.cycles));
-      end else if (j.sw.cycles != wrap_bad_desc_cycles) begin
-        fail($sformatf("BAD_DESC at context %0d index %h reports %0d cycles, earlier %0d", j.ctx,
-                       j.idx, j.sw.cycles, wrap_bad_desc_cycles));
-      end
+    // A rejected descriptor reports no compute cycles (interface section 6.4)
+    if (j.sw.code == ST_BAD_DESC && j.sw.cycles != 32'd0) begin
+      fail($sformatf("BAD_DESC at context %0d index %h reports %0d cycles, expected 0", j.ctx,
+                     j.idx, j.sw.cycles));
     end
 
     // Port transfers owed by the job
