@@ -145,7 +145,7 @@ module bdl_cover
   claim_outcome_e     cov_claim;
   logic       cov_select;
   logic [2:0] cov_position;
-  logic [1:0] cov_cause;
+  logic [2:0] cov_cause;
   logic [1:0] cov_wrap;
   logic [1:0] cov_busy;
   logic [1:0] cov_compute;
@@ -259,15 +259,17 @@ module bdl_cover
     }
   endgroup
 
-  // Cause bits of the ALARM register, from bit 4 up. The causes of the ring,
-  // the AXI manager and the register port get their bins here when the
-  // register gains their bits.
+  // Cause bits of the ALARM register, from bit 4 up
   covergroup cg_fault_cause;
     cp_cause: coverpoint cov_cause {
-      bins ctx0 = {2'd0};
-      bins ctx1 = {2'd1};
-      bins table_ram = {2'd2};
-      bins other = {2'd3};
+      bins ctx0 = {3'd0};
+      bins ctx1 = {3'd1};
+      bins table_ram = {3'd2};
+      bins other = {3'd3};
+      bins ring0 = {3'd4};
+      bins ring1 = {3'd5};
+      bins axi_manager = {3'd6};
+      bins register_port = {3'd7};
     }
   endgroup
 
@@ -395,9 +397,9 @@ module bdl_cover
       end
       if (axil_req_i.arvalid && axil_rsp_i.arready) ar_offset = axil_req_i.araddr[11:0];
       if (axil_rsp_i.rvalid && axil_req_i.rready && ar_offset == REG_ALARM) begin
-        for (int c = 0; c < 4; c++) begin
+        for (int c = 0; c < 8; c++) begin
           if (axil_rsp_i.rdata[4+c]) begin
-            cov_cause = 2'(c);
+            cov_cause = 3'(c);
             fault_cause_cov.sample();
           end
         end
