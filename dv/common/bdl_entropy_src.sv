@@ -17,8 +17,16 @@ module bdl_entropy_src (
   int unsigned words_taken = 0;
   int unsigned gap_count;
 
+  // Words still to be offered, negative for no limit
+  int          words_left = -1;
+
   task automatic set_max_gap(input int unsigned cycles);
     max_gap = cycles;
+  endtask
+
+  // A word already offered stays offered until it is taken
+  task automatic set_word_limit(input int words);
+    words_left = words;
   endtask
 
   function automatic int unsigned draw_gap();
@@ -32,12 +40,13 @@ module bdl_entropy_src (
       gap_count = 0;
     end else if (valid_o && ready_i) begin
       words_taken++;
+      if (words_left > 0) words_left--;
       gap_count = draw_gap();
-      valid_o <= (gap_count == 0);
+      valid_o <= (gap_count == 0) && (words_left != 0);
       data_o  <= $urandom();
     end else if (!valid_o) begin
       if (gap_count == 0) begin
-        valid_o <= 1'b1;
+        valid_o <= (words_left != 0);
         data_o  <= $urandom();
       end else begin
         gap_count--;
