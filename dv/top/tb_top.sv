@@ -1951,6 +1951,7 @@ module tb_top;
   `include "test_abort_states.svh"
   `include "test_slot_busy.svh"
   `include "test_fault_ctx1.svh"
+  `include "test_illegal_table.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1981,6 +1982,8 @@ module tb_top;
       "abort_states":     test_abort_states();
       "slot_busy":        test_slot_busy();
       "fault_ctx1":       test_fault_ctx1();
+      "illegal_table":    test_illegal_table();
+      "illegal_rebuild":  test_illegal_rebuild();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
