@@ -1952,6 +1952,7 @@ module tb_top;
   `include "test_slot_busy.svh"
   `include "test_fault_ctx1.svh"
   `include "test_illegal_table.svh"
+  `include "test_illegal_handoff.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1984,6 +1985,7 @@ module tb_top;
       "fault_ctx1":       test_fault_ctx1();
       "illegal_table":    test_illegal_table();
       "illegal_rebuild":  test_illegal_rebuild();
+      "illegal_handoff":  test_illegal_handoff();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
