@@ -363,9 +363,14 @@ Bit    Cause           Outcome
 4      context 0       parity error, failed result check or illegal state of
                        context 0: the job ends with FAULT and no result
 5      context 1       the same for context 1
-6      table RAM       illegal state of a table slot: the slot becomes EMPTY
+6      table RAM       illegal state of a table slot: the slot becomes EMPTY,
+                       and a job that holds it keeps its claim and ends
+                       normally on the unchanged table, so a BUILD of the
+                       slot ends with BUSY until that job ends
 7      other           a descriptor reached a context with a mode or base
-                       count that the ring refuses
+                       count that the ring refuses: the job ends at its start
+                       with FAULT, and nothing is claimed, read or written
+                       but the status word
 8      ring 0          illegal state of ring 0, see below
 9      ring 1          illegal state of ring 1, see below
 10     AXI4 manager    illegal state of the write-burst control, see below

@@ -178,11 +178,15 @@ module bdl_comb
       end
     end
 
-    // Illegal encodings fall back to EMPTY and raise a fault
+    // Illegal encodings fall back to EMPTY and raise a fault. A claim on the
+    // slot stays until its job releases it, so that no BUILD can rewrite the
+    // table under a running job.
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
       illegal[slot] = !(slot_q[slot].state inside {SLOT_EMPTY, SLOT_BUILDING, SLOT_READY});
       if (illegal[slot] || !SlotExists[slot]) begin
         slot_d[slot] = '0;
+      end
+      if (!SlotExists[slot]) begin
         for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
           held_d[ctx][slot] = 1'b0;
         end
@@ -231,10 +235,11 @@ module bdl_comb
       !(claim_i[ctx].valid && release_i[ctx].valid)
     );
 
-    a_held_slots_ready :
+    // A held slot is READY, or EMPTY after an illegal state, never BUILDING
+    a_held_slots_not_building :
     assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      illegal == '0 |-> (held_q[ctx] & ~slot_states_ready()) == '0
+      (held_q[ctx] & slot_states_building()) == '0
     );
 
     a_rsp_latency :
@@ -248,12 +253,12 @@ module bdl_comb
     assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_o[ctx].valid |-> rsp_o[ctx] == '0);
   end
 
-  function automatic slot_mask_t slot_states_ready();
-    slot_mask_t ready;
+  function automatic slot_mask_t slot_states_building();
+    slot_mask_t building;
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
-      ready[slot] = slot_q[slot].state == SLOT_READY;
+      building[slot] = slot_q[slot].state == SLOT_BUILDING;
     end
-    return ready;
+    return building;
   endfunction
 
   a_absent_slots_empty :

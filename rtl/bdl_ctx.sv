@@ -272,20 +272,26 @@ module bdl_ctx
   // Atomic start
   // --------------------------------------------------------------------------
   logic in_start;
+  logic shape_bad;
   logic start_ok;
 
   assign in_start = (state_q == CTX_START);
 
+  // A refused shape raises the handoff fault in the top level, and the job
+  // ends at its start so that nothing is claimed, read or computed
+  assign shape_bad = ~job_shape_ok(job_q.mode, job_q.num_bases);
+
   always_comb begin
     claim_o            = '0;
-    claim_o.valid      = in_start & mode_claims & ~key_bad & ~abort_i;
+    claim_o.valid      = in_start & mode_claims & ~shape_bad & ~key_bad & ~abort_i;
     claim_o.build      = (job_q.mode == MODE_BUILD);
     claim_o.curve      = job_q.curve;
     claim_o.use_mask   = (job_q.mode == MODE_BUILD) ? '0 : use_mask;
     claim_o.build_slot = job_q.build_slot;
   end
 
-  assign start_ok = in_start & ~abort_i & ~key_bad & (~claim_o.valid | (claim_i == CLAIM_OK));
+  assign start_ok = in_start & ~abort_i & ~shape_bad & ~key_bad
+                  & (~claim_o.valid | (claim_i == CLAIM_OK));
 
   // --------------------------------------------------------------------------
   // Operand beats
@@ -365,6 +371,8 @@ module bdl_ctx
         state_d = CTX_ZERO;
         if (abort_i) begin
           code_d = ST_ABORTED;
+        end else if (shape_bad) begin
+          code_d = ST_FAULT;
         end else if (key_bad) begin
           code_d = ST_KEY;
         end else if (!start_ok) begin

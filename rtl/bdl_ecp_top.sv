@@ -156,15 +156,8 @@ module bdl_ecp_top
   always_comb begin
     handoff_fault = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (desc_valid[c] && desc_ready[c]) begin
-        if (!(desc[c].mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD,
-                                   MODE_REDUCE, MODE_VALIDATE})) begin
-          handoff_fault = 1'b1;
-        end
-        if ((desc[c].mode == MODE_COMMITN)
-            && ((desc[c].num_bases == '0) || (desc[c].num_bases > 4'(MAX_BASES)))) begin
-          handoff_fault = 1'b1;
-        end
+      if (desc_valid[c] && desc_ready[c] && !job_shape_ok(desc[c].mode, desc[c].num_bases)) begin
+        handoff_fault = 1'b1;
       end
     end
   end

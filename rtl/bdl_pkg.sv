@@ -329,6 +329,15 @@ package bdl_pkg;
     endcase
   endfunction
 
+  // Mode and base count that the ring passes to a context
+  function automatic logic job_shape_ok(input mode_e mode, input logic [3:0] num_bases);
+    unique case (mode)
+      MODE_COMMIT2, MODE_VARMUL, MODE_BUILD, MODE_REDUCE, MODE_VALIDATE: return 1'b1;
+      MODE_COMMITN: return (num_bases != 4'd0) && (num_bases <= 4'(MAX_BASES));
+      default:      return 1'b0;
+    endcase
+  endfunction
+
   // --------------------------------------------------------------------------
   // Register map (byte offsets in the 4 KiB window)
   // --------------------------------------------------------------------------

@@ -129,10 +129,10 @@
   // illegal_rebuild
   // --------------------------------------------------------------------------
   // A job of context 1 holds slot 1 and waits for entropy when the slot state
-  // is lost. The alarm is cleared at once, and context 0 rebuilds the slot
-  // from a new point. The entropy source then offers one word, which context
-  // 0 takes by priority, and no more until the BUILD has ended. The held job
-  // must end with the result of the table it claimed, or with no result.
+  // is lost. The alarm is cleared at once. The claim outlives the lost state,
+  // so a BUILD of the slot by context 0 ends with BUSY while the job runs, the
+  // job ends with the result of the table it claimed, and only then can the
+  // slot be built again.
   task automatic test_illegal_rebuild();
     job_t running, build, soak;
     fe_t [7:0] s;
@@ -163,16 +163,19 @@
     expect_alarm(1'b0);
     reg_write(REG_IRQ_STATUS, 32'h1f);
 
-    last_accept = desc_accept[0];
+    // Refused while the slot is claimed (interface sections 7.3 and 10)
     build = job_build(0, CURVE_ED25519, 1, compress(rand_point(CURVE_ED25519)));
-    submit(build);
-    wait_accept(0, last_accept);
-    repeat (200) @(posedge clk);
-    u_entropy.set_word_limit(1);
-    wait_status(build);
-    check_job(build);
-    u_entropy.set_word_limit(-1);
+    build.exp = '{code: ST_BUSY, has_result: 1'b0, result: '0};
+    build.custom_expect = 1'b1;
+    run_job(build);
 
+    u_entropy.set_word_limit(-1);
     wait_status(running);
     check_job(running);
+
+    // Released, the slot builds again
+    check_slot_state(1, SLOT_EMPTY);
+    build = job_build(0, CURVE_ED25519, 1, compress(rand_point(CURVE_ED25519)));
+    run_job(build);
+    check_slot_state(1, SLOT_READY);
   endtask
