@@ -59,6 +59,7 @@ module bdl_ctx
     // Microcode ROM
     output logic           [RomAddrW-1:0]      rom_addr_o,
     input  uop_t                               rom_word_i,
+    input  bdl_sb_req_t                        rom_sb_i,
     input  logic                               rom_illegal_i,
     // Alarm
     output logic                               fault_o
@@ -184,6 +185,7 @@ module bdl_ctx
       .cycles_o     (eng_cycles),
       .rom_addr_o   (rom_addr_o),
       .rom_word_i   (rom_word_i),
+      .rom_sb_i     (rom_sb_i),
       .rom_illegal_i(rom_illegal_i)
   );
 

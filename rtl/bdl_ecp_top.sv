@@ -103,6 +103,7 @@ module bdl_ecp_top
   bdl_ram_rsp_t [NUM_CTX-1:0] ram_rsp;
   logic [NUM_CTX-1:0][RomAddrW-1:0] rom_addr;
   uop_t [NUM_CTX-1:0] rom_word;
+  bdl_sb_req_t [NUM_CTX-1:0] rom_sb;
   logic [NUM_CTX-1:0] rom_illegal;
 
   // Faults
@@ -275,6 +276,7 @@ module bdl_ecp_top
       .ram_rsp_i      (ram_rsp[0]),
       .rom_addr_o     (rom_addr[0]),
       .rom_word_i     (rom_word[0]),
+      .rom_sb_i       (rom_sb[0]),
       .rom_illegal_i  (rom_illegal[0]),
       .fault_o        (ctx_fault[0])
   );
@@ -321,6 +323,7 @@ module bdl_ecp_top
       .ram_rsp_i      (ram_rsp[1]),
       .rom_addr_o     (rom_addr[1]),
       .rom_word_i     (rom_word[1]),
+      .rom_sb_i       (rom_sb[1]),
       .rom_illegal_i  (rom_illegal[1]),
       .fault_o        (ctx_fault[1])
   );
@@ -328,6 +331,7 @@ module bdl_ecp_top
   bdl_ucode_rom u_rom (
       .addr_i   (rom_addr),
       .word_o   (rom_word),
+      .sb_o     (rom_sb),
       .illegal_o(rom_illegal)
   );
 

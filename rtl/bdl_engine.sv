@@ -44,6 +44,7 @@ module bdl_engine
     output logic         [         31:0]      cycles_o,
     output logic         [      PcW-1:0]      rom_addr_o,
     input  uop_t                              rom_word_i,
+    input  bdl_sb_req_t                       rom_sb_i,
     input  logic                              rom_illegal_i
 );
 
@@ -84,6 +85,7 @@ module bdl_engine
       .issue_i      (issue_i),
       .rom_addr_o   (rom_addr_o),
       .rom_word_i   (rom_word_i),
+      .rom_sb_i     (rom_sb_i),
       .rom_illegal_i(rom_illegal_i),
       .mul_o        (mul),
       .alu_o        (alu),

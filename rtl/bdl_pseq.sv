@@ -20,6 +20,7 @@ module bdl_pseq
     input  logic                                      issue_i,
     output logic        [        PcW-1:0]             rom_addr_o,
     input  uop_t                                      rom_word_i,
+    input  bdl_sb_req_t                               rom_sb_i,
     input  logic                                      rom_illegal_i,
     output uop_mul_t                                  mul_o,
     output uop_alu_t                                  alu_o,
@@ -319,7 +320,9 @@ module bdl_pseq
     end
   end
 
-  // Current word
+  // Current word. The scoreboard mask is stored in the ROM beside the word,
+  // since its decode after the lookup does not fit the cycle; sb_of only
+  // checks it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pc_next_q <= PcW'(1);
@@ -331,7 +334,7 @@ module bdl_pseq
       pc_next_q <= rom_addr_o + PcW'(1);
       word_q <= rom_word_i;
       fetch_q <= fetch_of(rom_word_i.ctl.op);
-      sb_q <= sb_of(rom_word_i.mul, rom_word_i.alu);
+      sb_q <= rom_sb_i;
       rep_q <= rom_word_i.ctl.rep;
     end else if (running && issue_i && rep_q != '0) begin
       rep_q <= rep_q - RepW'(1);
@@ -425,6 +428,10 @@ module bdl_pseq
   fetch_source_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q == fetch_of(word_q.ctl.op))
   else $error("fetch source out of step with the word");
+
+  stored_mask_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_q == sb_of(word_q.mul, word_q.alu))
+  else $error("stored scoreboard mask differs from the decode of the word");
 
   for (genvar k = 0; k < NumCounters; k++) begin : g_count_zero_a
     count_zero_a :

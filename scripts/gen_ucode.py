@@ -1081,6 +1081,96 @@ def write_pkg(program, path):
     path.write_text("\n".join(lines) + "\n")
 
 
+# =============================================================================
+# Scoreboard mask
+# =============================================================================
+SB_LAYOUT = {name: (lsb, width) for name, lsb, width in sim.PK.layout("bdl_sb_req_t")}
+SB_W = sum(width for _, width in SB_LAYOUT.values())
+SB_FLAG = sim.PK.consts["BANK_DEPTH"]
+SB_DIGIT = SB_FLAG + sim.PK.consts["NUM_FLAGS"]
+
+
+def sb_fields(word):
+    """Scoreboard request of a word as the sequencer decodes it, valid clear."""
+    mul, alu = word["mul"], word["alu"]
+    name = sim.OP_NAME[alu["op"]]
+    imm = alu["imm"]
+    flag = SB_FLAG + alu["flag"]
+    sdig = (imm >> 8) == AM["AM_SDIG"]
+    rd, alu_wr = set(), set()
+    eb_rd = False
+
+    # Multiply field
+    if mul["en"]:
+        for src in (mul["a"], mul["b"]):
+            if sim.bank_src(src):
+                rd.add(src)
+            eb_rd |= sim.eb_src(src)
+
+    # ALU sources
+    used = []
+    if name in sim.READS_A:
+        used.append(alu["a"])
+    if name in sim.READS_B:
+        used.append(alu["b"])
+    for src in used:
+        if sim.bank_src(src):
+            rd.add(src)
+        eb_rd |= sim.eb_src(src)
+
+    # Flags and digits read
+    if name in ("A_CNEG", "A_CSEL", "S_RES", "S_VERD"):
+        rd.add(flag)
+    elif name == "A_FLOP":
+        rd |= {SB_FLAG + (imm & 7), SB_FLAG + ((imm >> 3) & 7)}
+    elif name == "A_LUT":
+        rd.add(SB_DIGIT + (imm & 7))
+    elif name in ("M_RD", "M_WR") and sdig:
+        rd.add(SB_DIGIT)
+    elif name == "S_TB" and imm & 3:
+        rd.add(flag)
+
+    # ALU destinations
+    if name in sim.WRITES_BANK:
+        alu_wr.add(alu["dst"])
+    if name in ("A_EQ", "A_LTM", "A_BIT", "A_FLOP", "A_FSET"):
+        alu_wr.add(flag)
+    elif name == "A_ROOT16":
+        alu_wr |= {flag, SB_DIGIT + (imm & 7)}
+    elif name == "S_DIG":
+        alu_wr |= {flag, SB_DIGIT}
+    elif name == "S_TB" and not imm & 3:
+        alu_wr.add(flag)
+
+    return {
+        "valid": 0,
+        "rd": sum(1 << res for res in rd),
+        "mul_en": mul["en"],
+        "mul_dst": mul["dst"] if mul["en"] else 0,
+        "alu_wr": sum(1 << res for res in alu_wr),
+        "eb_rd": int(eb_rd),
+        "ram": int(name in ("M_RD", "M_WR")),
+    }
+
+
+def sb_mask(word):
+    """Packed scoreboard mask of a word, checked against the model's view."""
+    fields = sb_fields(word)
+    reads, writes, eb_rd, ram = sim.sb_view(word)
+    rd = {res for res in range(32) if fields["rd"] >> res & 1}
+    alu_wr = {res for res in range(32) if fields["alu_wr"] >> res & 1}
+    mul_wr = {fields["mul_dst"]} if fields["mul_en"] else set()
+    agree = (rd == set(reads) and alu_wr | mul_wr == set(writes) and
+             all(writes[res] == sim.L_ALU for res in alu_wr) and
+             bool(fields["eb_rd"]) == bool(eb_rd) and bool(fields["ram"]) == bool(ram))
+    assert agree, "scoreboard mask differs from the model's view: %s" % word
+    value = 0
+    for name, (lsb, width) in SB_LAYOUT.items():
+        assert 0 <= fields[name] < (1 << width), (name, fields[name])
+        value |= fields[name] << lsb
+    return value
+
+
 def comment(word):
     parts = []
     ctl, mul, alu = word["ctl"], word["mul"], word["alu"]
@@ -1105,9 +1195,13 @@ def write_rom(program, path):
              "  import bdl_pkg::*;",
              "(",
              "    input  logic [1:0][bdl_ucode_pkg::UCODE_AW-1:0] addr_i,",
-             "    output uop_t [1:0]                              word_o,",
-             "    output logic [1:0]                              illegal_o",
+             "    output uop_t        [1:0]                       word_o,",
+             "    output bdl_sb_req_t [1:0]                       sb_o,",
+             "    output logic        [1:0]                       illegal_o",
              ");", "",
+             "  // " + "-" * 74,
+             "  // Words",
+             "  // " + "-" * 74,
              "  function automatic uop_t rom_word(input logic [bdl_ucode_pkg::UCODE_AW-1:0] addr);",
              "    uop_t word;",
              "    unique case (addr)"]
@@ -1120,8 +1214,30 @@ def write_rom(program, path):
               "    endcase",
               "    return word;",
               "  endfunction", "",
+              "  // " + "-" * 74,
+              "  // Scoreboard masks",
+              "  // " + "-" * 74,
+              "  // The sequencer loads the mask of a word from here rather than decoding",
+              "  // the word, since the decode after the ROM lookup does not fit the cycle.",
+              "  // Words without a mask are left to the default.",
+              "  function automatic bdl_sb_req_t rom_sb(input logic [bdl_ucode_pkg::UCODE_AW-1:0] addr);",
+              "    bdl_sb_req_t sb;",
+              "    unique case (addr)"]
+    digits = (SB_W + 3) // 4
+    for index, word in enumerate(program.words):
+        value = sb_mask(word)
+        if value:
+            lines.append("      12'd%-4d: sb = %d'h%0*x;  // %s" % (index, SB_W, digits, value, comment(word)))
+    lines += ["      default: sb = '0;",
+              "    endcase",
+              "    return sb;",
+              "  endfunction", "",
+              "  // " + "-" * 74,
+              "  // Read ports",
+              "  // " + "-" * 74,
               "  for (genvar port = 0; port < 2; port++) begin : g_port",
               "    assign word_o[port]    = rom_word(addr_i[port]);",
+              "    assign sb_o[port]      = rom_sb(addr_i[port]);",
               "    assign illegal_o[port] = 32'(addr_i[port]) >= bdl_ucode_pkg::UCODE_DEPTH;",
               "  end", "",
               "endmodule"]

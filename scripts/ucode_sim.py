@@ -73,6 +73,9 @@ class Package:
         match = re.fullmatch(r"logic \[(\d+):0\]", kind)
         if match:
             return int(match.group(1)) + 1
+        match = re.fullmatch(r"logic \[(\w+)-1:0\]", kind)
+        if match and match.group(1) in self.consts:
+            return self.consts[match.group(1)]
         if kind in self.widths:
             return self.widths[kind]
         if kind in self.structs:

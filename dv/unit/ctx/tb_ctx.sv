@@ -119,6 +119,7 @@ module tb_ctx;
       .ram_rsp_i      ('0),
       .rom_addr_o     (rom_addr),
       .rom_word_i     ('0),
+      .rom_sb_i       ('0),
       .rom_illegal_i  (1'b0),
       .fault_o        (fault)
   );

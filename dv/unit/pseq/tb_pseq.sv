@@ -37,6 +37,7 @@ module tb_pseq;
   logic issue_i;
   logic [11:0] rom_addr_o;
   uop_t rom_word_i;
+  bdl_sb_req_t rom_sb_i;
   logic rom_illegal_i;
   uop_mul_t mul_o;
   uop_alu_t alu_o;
@@ -56,6 +57,7 @@ module tb_pseq;
       .issue_i      (issue_i),
       .rom_addr_o   (rom_addr_o),
       .rom_word_i   (rom_word_i),
+      .rom_sb_i     (rom_sb_i),
       .rom_illegal_i(rom_illegal_i),
       .mul_o        (mul_o),
       .alu_o        (alu_o),
@@ -76,6 +78,12 @@ module tb_pseq;
 
   assign rom_illegal_i = (32'(rom_addr_o) >= RomDepth);
   assign rom_word_i    = rom_illegal_i ? '0 : image[rom_addr_o];
+
+  // Stored masks as the ROM holds them, valid clear
+  always_comb begin
+    rom_sb_i       = rom_illegal_i ? '0 : mask_expect[rom_addr_o];
+    rom_sb_i.valid = 1'b0;
+  end
 
   // Each placed word carries its address in the unused multiply field.
   function automatic uop_t blank_word(input int unsigned addr);
