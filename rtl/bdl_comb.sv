@@ -51,8 +51,10 @@ module bdl_comb
 
   assign owner     = phase_i[0];
   assign port_req  = req_i[owner];
-  // Requests are dropped while in reset, so the RAM takes no write then
-  assign ram_req   = port_req.valid && rst_ni;
+  // No request is gated with the reset, which would put the reset net into
+  // the enable path. Every request comes from reset registers of the
+  // memory-op units instead, so the RAM takes no access in reset.
+  assign ram_req   = port_req.valid;
   assign ram_we    = port_req.we;
   assign ram_addr  = port_req.row[RamAddrW-1:0];
   assign ram_wdata = {parity(port_req.wdata), port_req.wdata};
@@ -251,6 +253,9 @@ module bdl_comb
 
     a_rsp_zero_when_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_o[ctx].valid |-> rsp_o[ctx] == '0);
+
+    a_no_request_in_reset :
+    assert property (@(posedge clk_i) !rst_ni |-> !req_i[ctx].valid);
   end
 
   function automatic slot_mask_t slot_states_building();

@@ -54,6 +54,13 @@ module tb_comb;
   bdl_release_t   [  NUM_CTX-1:0] release_req[Insts];
   slot_info_t     [MAX_SLOTS-1:0] info       [Insts];
   logic                           fault      [Insts];
+  bdl_ram_req_t   [  NUM_CTX-1:0] req_in     [Insts];
+
+  // The request sources of the design are reset registers, so a request
+  // offered by the stimulus while the reset is low never reaches the port.
+  for (genvar inst = 0; inst < Insts; inst++) begin : g_req_in
+    assign req_in[inst] = rst_n ? req[inst] : '0;
+  end
 
   bdl_comb #(
       .Cfg(CfgWide)
@@ -61,7 +68,7 @@ module tb_comb;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .phase_i    (phase),
-      .req_i      (req[0]),
+      .req_i      (req_in[0]),
       .rsp_o      (rsp[0]),
       .claim_i    (claim[0]),
       .claim_o    (verdict[0]),
@@ -76,7 +83,7 @@ module tb_comb;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .phase_i    (phase),
-      .req_i      (req[1]),
+      .req_i      (req_in[1]),
       .rsp_o      (rsp[1]),
       .claim_i    (claim[1]),
       .claim_o    (verdict[1]),
