@@ -63,12 +63,24 @@ Port                   Dir    Description
 
 ``rst_ni`` is asserted asynchronously and released through a two-flop
 synchronizer. The whole block is one reset domain. While the synchronized reset
-is asserted, no port accepts a transfer: AWREADY, WREADY and ARREADY of the
-register port are low, no AXI4 request is valid, and ``entropy_ready_o`` is
-low. Reset returns every register to the value in section 4, makes every table
-slot EMPTY, clears every key slot and its valid bit, and clears the alarm.
-Table RAM contents are not cleared. A register access or a doorbell in the
-first cycle after the synchronized reset ends is served normally.
+is asserted, no port accepts or offers a transfer. The handshake signals that
+are low in reset are listed below.
+
+=====================  =====================================================
+Port                   Signals low in reset
+=====================  =====================================================
+``axil_rsp_o``         AWREADY, WREADY, ARREADY, BVALID, RVALID
+``axi_req_o``          AWVALID, WVALID, ARVALID, RREADY, BREADY
+``entropy_ready_o``    the port itself
+=====================  =====================================================
+
+RREADY and BREADY stay low for one more cycle after the synchronized reset
+ends and are high from then on. A beat offered while they are low is not
+taken. Reset returns every register to the value in section 4, makes every
+table slot EMPTY, clears every key slot and its valid bit, and clears the
+alarm. Table RAM contents are not cleared, and the RAM takes no access in
+reset. A register access or a doorbell in the first cycle after the
+synchronized reset ends is served normally.
 
 4. Registers
 ============

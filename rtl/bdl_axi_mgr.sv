@@ -97,6 +97,22 @@ module bdl_axi_mgr
   endfunction
 
   // ==========================================================================
+  // Response acceptance
+  // ==========================================================================
+  // RREADY and BREADY come from this flop, so they are low in reset and in
+  // the first cycle after it, and high from then on. Beats offered while they
+  // are low are not taken and count nowhere.
+  logic accept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Read address
   // ==========================================================================
   logic                                  ar_valid_q;
@@ -135,9 +151,10 @@ module bdl_axi_mgr
   // ==========================================================================
   // Read data
   // ==========================================================================
-  // RREADY stays high because the rings take a beat in every cycle. A beat of
-  // a dropping context never enters the data register.
+  // RREADY stays high out of reset because the rings take a beat in every
+  // cycle. A beat of a dropping context never enters the data register.
   logic        r_ctx;
+  logic        r_fire;
   logic        r_keep;
   logic        rd_valid_q;
   logic        rd_ctx_q;
@@ -146,7 +163,8 @@ module bdl_axi_mgr
   logic        rd_last_q;
 
   assign r_ctx  = axi_rsp_i.r_id[0];
-  assign r_keep = axi_rsp_i.r_valid && !rd_drop_i[r_ctx];
+  assign r_fire = axi_rsp_i.r_valid && accept_q;
+  assign r_keep = r_fire && !rd_drop_i[r_ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,7 +205,7 @@ module bdl_axi_mgr
     rd_inc = '0;
     rd_inc[ar_ctx] = ar_grant;
     rd_dec = '0;
-    rd_dec[r_ctx] = axi_rsp_i.r_valid && axi_rsp_i.r_last;
+    rd_dec[r_ctx] = r_fire && axi_rsp_i.r_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,7 +252,7 @@ module bdl_axi_mgr
   logic                                  b_take;
 
   assign b_ctx  = axi_rsp_i.b_id[0];
-  assign b_take = axi_rsp_i.b_valid;
+  assign b_take = axi_rsp_i.b_valid && accept_q;
 
   // One burst at a time, and a context never exceeds its write counter
   always_comb begin
@@ -403,7 +421,7 @@ module bdl_axi_mgr
     wr_inc = '0;
     wr_inc[aw_ctx] = aw_grant;
     wr_dec = '0;
-    wr_dec[b_ctx] = axi_rsp_i.b_valid;
+    wr_dec[b_ctx] = b_take;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,14 +447,14 @@ module bdl_axi_mgr
     axi_req_o          = '0;
     axi_req_o.ar       = ar_q;
     axi_req_o.ar_valid = ar_valid_q;
-    axi_req_o.r_ready  = 1'b1;
+    axi_req_o.r_ready  = accept_q;
     axi_req_o.aw       = aw_q;
     axi_req_o.aw_valid = aw_valid_q;
     axi_req_o.w_data   = w_data_q;
     axi_req_o.w_strb   = w_strb_q;
     axi_req_o.w_last   = w_last_q;
     axi_req_o.w_valid  = w_valid_q;
-    axi_req_o.b_ready  = 1'b1;
+    axi_req_o.b_ready  = accept_q;
   end
 
   // ==========================================================================
@@ -458,7 +476,7 @@ module bdl_axi_mgr
     end else begin
       axi_reads_q <= axi_reads_q
           + (CountW + 1)'(axi_req_o.ar_valid && axi_rsp_i.ar_ready)
-          - (CountW + 1)'(axi_rsp_i.r_valid && axi_rsp_i.r_last);
+          - (CountW + 1)'(axi_rsp_i.r_valid && axi_req_o.r_ready && axi_rsp_i.r_last);
       if (aw_grant) begin
         burst_len_q <= wr_req_len_i[aw_ctx];
       end
@@ -467,6 +485,13 @@ module bdl_axi_mgr
       end
     end
   end
+
+  // Readies low in reset and high out of it
+  a_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.r_ready && !axi_req_o.b_ready);
+  a_ready_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni) |-> axi_req_o.r_ready && axi_req_o.b_ready);
 
   // Handshake stability
   a_ar_stable :
@@ -498,10 +523,10 @@ module bdl_axi_mgr
       (axi_reads_q <= (CountW + 1)'(MaxReads)) && (rd_total <= (CountW + 1)'(MaxReads)));
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_rsp_i.r_valid |-> (axi_rsp_i.r_id[AXI_ID_W-1:1] == '0) && (rd_count_q[r_ctx] != '0));
+      r_fire |-> (axi_rsp_i.r_id[AXI_ID_W-1:1] == '0) && (rd_count_q[r_ctx] != '0));
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_rsp_i.b_valid |-> (axi_rsp_i.b_id[AXI_ID_W-1:1] == '0) && (wr_count_q[b_ctx] != '0));
+      b_take |-> (axi_rsp_i.b_id[AXI_ID_W-1:1] == '0) && (wr_count_q[b_ctx] != '0));
 
   // Burst shape and 4 KiB boundary
   a_ar_shape :

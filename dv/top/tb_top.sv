@@ -296,6 +296,9 @@ module tb_top;
   assert property (@(posedge clk) !rst_n |-> !axi_req.ar_valid && !axi_req.aw_valid &&
                    !axi_req.w_valid);
 
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !axi_req.r_ready && !axi_req.b_ready);
+
   a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_n) axi_req.ar_valid |->
                    axi_req.ar.burst == AXI_BURST_INCR && axi_req.ar.size == 3'd3);

@@ -86,7 +86,7 @@ module tb_bus;
   // Clock, reset and frame phase
   // --------------------------------------------------------------------------
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   phase_t phase;
   longint cycle = 0;
 
@@ -1883,6 +1883,8 @@ module tb_bus;
       commit_count[c]    = 0;
       abort_on_accept[c] = 1'b0;
     end
+    // A falling edge at power-up, so that the asynchronous resets act at once
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
