@@ -155,45 +155,52 @@ with ideal clocks, as `make synth` prints them.
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack | -0.486 ns | at least 0 |
-| Total negative slack | -7.161 ns | 0 |
-| Cells | 723,722 | |
-| Registers | 44,925 | |
-| Area, cells and macros | 12.15 mm2 | |
+| Worst setup slack | +0.251 ns | at least 0 |
+| Total negative slack | 0.000 ns | 0 |
+| Cells | 728,377 | |
+| Registers | 44,951 | |
+| Area, cells and macros | 12.21 mm2 | |
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
 
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
-| multiplier (`bdl_mont_mul`) | 2 | 388,758 | 11,352 | 4,181,436 |
-| table RAM with macros and slot claims (`bdl_comb`) | 1 | 3,729 | 315 | 3,588,654 |
-| register bank (`bdl_frf`) | 2 | 138,442 | 12,290 | 1,806,696 |
-| context controller with its engine glue (`bdl_ctx`) | 2 | 41,608 | 6,482 | 629,220 |
-| modular ALU (`bdl_alu`) | 2 | 58,182 | 1,158 | 570,064 |
-| key slots (`bdl_keyslot`) | 1 | 28,696 | 4,224 | 440,886 |
-| scalar unit (`bdl_scalar`) | 2 | 24,451 | 4,824 | 415,226 |
-| descriptor ring (`bdl_ring`) | 2 | 10,731 | 2,206 | 182,049 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 11,724 | 0 | 102,999 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,834 | 346 | 62,209 |
-| memory-op unit (`bdl_memop`) | 2 | 3,535 | 580 | 54,698 |
-| sequencer (`bdl_pseq`) | 2 | 3,036 | 570 | 49,415 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,257 | 311 | 23,617 |
-| register port (`bdl_csr`) | 1 | 1,348 | 256 | 22,436 |
-| top level glue, bus and fault unit | 1 | 2,034 | 7 | 12,590 |
-| table builder (`bdl_tbuild`) | 2 | 357 | 4 | 3,458 |
+| multiplier (`bdl_mont_mul`) | 2 | 388,402 | 11,352 | 4,183,113 |
+| table RAM with macros and slot claims (`bdl_comb`) | 1 | 3,669 | 315 | 3,588,612 |
+| register bank (`bdl_frf`) | 2 | 138,118 | 12,290 | 1,812,184 |
+| context controller with its engine glue (`bdl_ctx`) | 2 | 40,851 | 6,482 | 628,973 |
+| modular ALU (`bdl_alu`) | 2 | 57,324 | 1,158 | 563,945 |
+| key slots (`bdl_keyslot`) | 1 | 28,429 | 4,224 | 439,136 |
+| scalar unit (`bdl_scalar`) | 2 | 24,066 | 4,824 | 411,749 |
+| descriptor ring (`bdl_ring`) | 2 | 10,878 | 2,224 | 184,064 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 19,892 | 0 | 174,576 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,286 | 346 | 58,463 |
+| memory-op unit (`bdl_memop`) | 2 | 3,542 | 580 | 54,441 |
+| sequencer (`bdl_pseq`) | 2 | 2,540 | 566 | 45,030 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,300 | 317 | 24,143 |
+| register port (`bdl_csr`) | 1 | 1,382 | 258 | 22,722 |
+| top level glue, bus and fault unit | 1 | 2,329 | 11 | 14,009 |
+| table builder (`bdl_tbuild`) | 2 | 369 | 4 | 3,596 |
 
-Every failing endpoint is a bit of the scoreboard mask (`sb_q`) of the
-second context's sequencer, reached from its state register through the
-microcode ROM. The worst path of each group among the 200 worst endpoints
-is listed below.
+The microcode ROM holds the scoreboard mask of every word beside the word,
+so the sequencer loads the mask without decoding it after the lookup. The
+worst path of each group among the 200 worst endpoints is listed below.
 
 | Path | Worst slack |
 |---|---|
-| sequencer 1 state register, microcode ROM, scoreboard mask | -0.486 ns |
-| multiplier, reduced word to settled word | +0.078 ns |
-| sequencer 0 loop registers, microcode ROM, scoreboard mask | +0.597 ns |
-| sequencer 0 word, memory-op row register | +0.865 ns |
+| multiplier, reduced word to settled word | +0.251 ns |
+| sequencer 1 word, memory-op row register | +0.823 ns |
+| sequencer 0 word, memory-op row register | +0.936 ns |
+| multiplier, partial product to quotient | +0.963 ns |
+| sequencer 1 loop registers, microcode ROM, scoreboard mask | +1.121 ns |
+| multiplier, quotient to reduced word | +1.164 ns |
+
+Synthesis also prints an estimate of the delays that layout adds (wires,
+clock tree, port buffers). By that estimate the multiplier's path from the
+reduced to the settled word misses the clock by 2.75 ns. No layout has been
+run, so neither figure is a timing sign-off.
+
 The gate-level figures below were measured by one run of `make gate` on 8
 cores shared with other work (load average about 20), with synthesis on 4
 threads and the simulator on 2. The netlist carries only the 12.5 ns clock
@@ -253,20 +260,11 @@ by hand in a copy of the netlist, made `commit2_ed25519` and `reset` fail.
 
 ## Known issues
 
-- `make synth` misses the 12.5 ns clock by 0.486 ns (see the measured
-  results), so it fails. The failing path runs from the second context's
-  sequencer state through the microcode ROM and the scoreboard-mask decode
-  into `sb_q`. Two changes (fetch address chosen among registers, next
-  address source decoded at load) took this path from -4.3 ns to its best
-  of -0.486 ns, and it was then left. A fix that keeps every latency is to
-  store the scoreboard mask of each word in the ROM beside the word.
+- `make synth` meets the clock with ideal clocks, but by the layout
+  estimate of synthesis the multiplier's reduced-to-settled path misses it
+  by 2.75 ns (see the measured results).
 - `make pnr` (layout, equivalence of the routed netlist, gate-level test)
   is not provided.
-- `make synth` (the whole design with eight slots) and `make pnr` (layout,
-  equivalence of the routed netlist, gate-level test) are not provided.
-  Only the multiplier is synthesized for timing. `make gate` synthesizes
-  the two-slot top for its gate-level tests, which run that netlist before
-  layout and without timing.
 - `make coverage` is not provided, so no line or branch figure exists. The
   top-level testbench has been run only in the simulator, not under
   Verilator, whose C++ build of it needed more memory than was free.
