@@ -1194,10 +1194,10 @@ def write_rom(program, path):
              "module bdl_ucode_rom",
              "  import bdl_pkg::*;",
              "(",
-             "    input  logic [1:0][bdl_ucode_pkg::UCODE_AW-1:0] addr_i,",
-             "    output uop_t        [1:0]                       word_o,",
-             "    output bdl_sb_req_t [1:0]                       sb_o,",
-             "    output logic        [1:0]                       illegal_o",
+             "    input  logic        [1:0][bdl_ucode_pkg::UCODE_AW-1:0] addr_i,",
+             "    output uop_t        [1:0]                              word_o,",
+             "    output bdl_sb_req_t [1:0]                              sb_o,",
+             "    output logic        [1:0]                              illegal_o",
              ");", "",
              "  // " + "-" * 74,
              "  // Words",
@@ -1227,8 +1227,9 @@ def write_rom(program, path):
     for index, word in enumerate(program.words):
         value = sb_mask(word)
         if value:
-            lines.append("      12'd%-4d: sb = %d'h%0*x;  // %s" % (index, SB_W, digits, value, comment(word)))
-    lines += ["      default: sb = '0;",
+            lines.append("      %-9s sb = %d'h%0*x;  // %s" % (
+                "12'd%d:" % index, SB_W, digits, value, comment(word)))
+    lines += ["      default:  sb = '0;",
               "    endcase",
               "    return sb;",
               "  endfunction", "",
