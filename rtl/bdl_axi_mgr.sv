@@ -490,8 +490,9 @@ module bdl_axi_mgr
   a_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.r_ready && !axi_req_o.b_ready);
   a_ready_after_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(rst_ni) |-> axi_req_o.r_ready && axi_req_o.b_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> axi_req_o.r_ready && axi_req_o.b_ready);
 
   // Handshake stability
   a_ar_stable :
