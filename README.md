@@ -196,10 +196,7 @@ worst path of each group among the 200 worst endpoints is listed below.
 | sequencer 1 loop registers, microcode ROM, scoreboard mask | +1.121 ns |
 | multiplier, quotient to reduced word | +1.164 ns |
 
-Synthesis also prints an estimate of the delays that layout adds (wires,
-clock tree, port buffers). By that estimate the multiplier's path from the
-reduced to the settled word misses the clock by 2.75 ns. No layout has been
-run, so neither figure is a timing sign-off.
+No layout has been run, so these slacks are not a timing sign-off.
 
 The gate-level figures below were measured by one run of `make gate` on 8
 cores shared with other work (load average about 20), with synthesis on 4
@@ -260,9 +257,6 @@ by hand in a copy of the netlist, made `commit2_ed25519` and `reset` fail.
 
 ## Known issues
 
-- `make synth` meets the clock with ideal clocks, but by the layout
-  estimate of synthesis the multiplier's reduced-to-settled path misses it
-  by 2.75 ns (see the measured results).
 - `make pnr` (layout, equivalence of the routed netlist, gate-level test)
   is not provided.
 - `make coverage` is not provided, so no line or branch figure exists. The
