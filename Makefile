@@ -78,7 +78,7 @@ gate:
 # ----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys); each property also runs as SVA in make test
 # ----------------------------------------------------------------------------
-FORMAL_JOBS := slot_iso
+FORMAL_JOBS := slot_iso zero_ctx zero_eng
 
 formal:
 	@for job in $(FORMAL_JOBS); do \

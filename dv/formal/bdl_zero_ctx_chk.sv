@@ -1,0 +1,142 @@
+// ============================================================================
+// bdl_zero_ctx_chk.sv : zeroization bound of one context
+// ============================================================================
+
+// A job end or an abort must reach, within ZEROIZE_MAX cycles, a cycle in
+// which the operand buffer, the key copies and the entropy word are zero and
+// the engine has been cleared since its last start. The result buffer must be
+// zero too, except after a clean end with a result, which the buffer holds
+// until the ring has written it. The engine proof shows that a cleared engine
+// holds only zeros.
+module bdl_zero_ctx_chk
+  import bdl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Events
+    input logic completion_i,
+    input logic abort_i,
+    input logic job_active_i,
+    input logic done_take_i,
+    input logic eng_clear_i,
+    input logic eng_start_i,
+
+    // Secret registers
+    input fe_t  [MAX_BASES-1:0] opl_i,
+    input fe_t                  pt_i,
+    input fe_t  [          1:0] key_hi_i,
+    input logic [         31:0] z_i,
+    input fe_t                  result_i,
+    input logic                 has_result_i,
+
+    // Trigger watched by the proof
+    input logic pick_i
+);
+
+  localparam int unsigned CountW = $clog2(ZEROIZE_MAX + 1);
+
+  // --------------------------------------------------------------------------
+  // Engine cleared since its last start
+  // --------------------------------------------------------------------------
+  logic eng_clean_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_clean_q <= 1'b1;
+    end else if (eng_start_i) begin
+      eng_clean_q <= 1'b0;
+    end else if (eng_clear_i) begin
+      eng_clean_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Zero points
+  // --------------------------------------------------------------------------
+  logic abort_event;
+  logic operands_zero;
+  logic zero_strict;
+  logic zero_held;
+
+  logic result_zero;
+
+  assign abort_event = abort_i && job_active_i && !done_take_i;
+
+`ifdef FORMAL
+  // The proof reads bit 0 of every 64-bit word, and bits 1:0 of the entropy
+  // word, whose bit 0 is forced high. Each such bit stands for its word, whose
+  // bits share one write enable, one clear and a free data source.
+  always_comb begin
+    operands_zero = (z_i[1:0] == '0);
+    result_zero   = 1'b1;
+    for (int word = 0; word < FE_W / WORD_W; word++) begin
+      for (int base = 0; base < MAX_BASES; base++) begin
+        operands_zero &= !opl_i[base][word*WORD_W];
+      end
+      for (int sel = 0; sel < 2; sel++) begin
+        operands_zero &= !key_hi_i[sel][word*WORD_W];
+      end
+      operands_zero &= !pt_i[word*WORD_W];
+      result_zero &= !result_i[word*WORD_W];
+    end
+  end
+`else
+  assign operands_zero = (opl_i == '0) && (pt_i == '0) && (key_hi_i == '0) && (z_i == '0);
+  assign result_zero   = (result_i == '0);
+`endif
+
+  assign zero_strict = eng_clean_q && operands_zero && result_zero;
+  assign zero_held   = eng_clean_q && operands_zero && (result_zero || has_result_i);
+
+`ifdef FORMAL
+  // --------------------------------------------------------------------------
+  // One trigger, chosen freely, and the cycles since it
+  // --------------------------------------------------------------------------
+  logic              watch_q;
+  logic              strict_q;
+  logic              seen_q;
+  logic [CountW-1:0] count_q;
+  logic              zero_now;
+
+  assign zero_now = strict_q ? zero_strict : zero_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q  <= 1'b0;
+      strict_q <= 1'b0;
+      seen_q   <= 1'b0;
+      count_q  <= '0;
+    end else if (!watch_q) begin
+      if (pick_i && (completion_i || abort_event)) begin
+        watch_q  <= 1'b1;
+        strict_q <= abort_event;
+        count_q  <= CountW'(1);
+      end
+    end else begin
+      if (zero_now) begin
+        seen_q <= 1'b1;
+      end
+      if (count_q != CountW'(ZEROIZE_MAX)) begin
+        count_q <= count_q + CountW'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && watch_q && (count_q == CountW'(ZEROIZE_MAX))) begin
+      assert (seen_q || zero_now);
+    end
+  end
+`else
+  /* verilator lint_off SYNCASYNCNET */
+  completion_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      completion_i |-> ##[1:ZEROIZE_MAX] zero_held);
+  abort_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_event |-> ##[1:ZEROIZE_MAX] zero_strict);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

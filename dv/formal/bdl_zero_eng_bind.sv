@@ -1,0 +1,21 @@
+// ============================================================================
+// bdl_zero_eng_bind.sv : engine zeroization checker binding
+// ============================================================================
+
+bind bdl_engine bdl_zero_eng_chk u_zero_eng_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .clear_i(clear_i),
+    .start_i(start_i),
+    .bank_zero_i(u_frf.bank_q == '0),
+    .eb_zero_i((u_frf.eb_q == '0) && !u_frf.eb_cur_q),
+    .alu_zero_i   ((u_frf.u_alu.stage_q == '0) && (u_frf.u_alu.flags_q == '0) &&
+                   (u_frf.u_alu.digits_q == '0)),
+    .scalar_zero_i((u_scalar.scalar_q == '0) && (u_scalar.digits_q == '0) &&
+                   (u_scalar.group_gen_q == '0) && (u_scalar.group_prop_q == '0) &&
+                   (u_scalar.group_carry_q == '0)),
+    .tbuild_zero_i(!u_tbuild.failed_q && !u_tbuild.fault_q),
+    .memop_zero_i ((u_memop.data_q == '0) && (u_memop.row_q == '0) && (u_memop.left_q == '0) &&
+                   (u_memop.flight_q == '0) && !u_memop.zero_wr_q),
+    .result_zero_i((result_q == '0) && !verdict_q)
+);

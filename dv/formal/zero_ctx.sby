@@ -1,0 +1,27 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL bdl_pkg.sv bdl_engine_free.sv bdl_ctx.sv bdl_zero_ctx_chk.sv bdl_zero_ctx_bind.sv bdl_zero_ctx_env.sv --top bdl_zero_ctx_env
+prep -top bdl_zero_ctx_env
+async2sync
+chformal -assume -early
+flatten
+setundef -undriven -anyseq
+setundef -anyseq
+opt -keepdc -fast
+techmap
+opt -keepdc -fast
+setundef -anyseq
+opt_clean
+
+[files]
+../../rtl/bdl_pkg.sv
+../../rtl/bdl_ctx.sv
+bdl_engine_free.sv
+bdl_zero_ctx_chk.sv
+bdl_zero_ctx_bind.sv
+bdl_zero_ctx_env.sv
