@@ -78,15 +78,17 @@ gate:
 # ----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys); each property also runs as SVA in make test
 # ----------------------------------------------------------------------------
-FORMAL_JOBS := slot_iso zero_ctx zero_eng
+FORMAL_JOBS := slot_iso ring_order ring_status zero_ctx zero_eng zero_mgr
+FORMAL_PAR  ?= 2
 
 formal:
-	@for job in $(FORMAL_JOBS); do \
-	  rm -rf $(BUILD)/formal/$$job; mkdir -p $(BUILD)/formal; \
-	  (cd dv/formal && sby -f $$job.sby -d $(CURDIR)/$(BUILD)/formal/$$job) > $(BUILD)/formal/$$job.log 2>&1; \
-	  grep -q "DONE (PASS" $(BUILD)/formal/$$job.log || { tail -20 $(BUILD)/formal/$$job.log; echo "formal: $$job not proved"; exit 1; }; \
-	  echo "formal: $$job proved"; \
-	done
+	@$(MAKE) -s --no-print-directory -j$(FORMAL_PAR) $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-%:
+	@rm -rf $(BUILD)/formal/$*; mkdir -p $(BUILD)/formal
+	@(cd dv/formal && sby -f $*.sby -d $(CURDIR)/$(BUILD)/formal/$*) > $(BUILD)/formal/$*.log 2>&1; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$*.log || { tail -20 $(BUILD)/formal/$*.log; echo "formal: $* not proved"; exit 1; }
+	@echo "formal: $* proved"
 
 # ----------------------------------------------------------------------------
 # Mutants: the table of dv/mutants/table.tsv against its tests

@@ -6,3 +6,11 @@ dv/common/bdl_axi_mem.sv
 dv/common/bdl_entropy_src.sv
 dv/top/bdl_cover.sv
 dv/top/tb_top.sv
+dv/formal/bdl_ring_order_chk.sv
+dv/formal/bdl_ring_order_bind.sv
+dv/formal/bdl_zero_ctx_chk.sv
+dv/formal/bdl_zero_ctx_bind.sv
+dv/formal/bdl_zero_eng_chk.sv
+dv/formal/bdl_zero_eng_bind.sv
+dv/formal/bdl_zero_mgr_chk.sv
+dv/formal/bdl_zero_mgr_bind.sv

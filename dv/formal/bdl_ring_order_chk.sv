@@ -1,0 +1,265 @@
+// ============================================================================
+// bdl_ring_order_chk.sv : ring order checker of both contexts
+// ============================================================================
+
+// Watches the AXI4 port, the job interfaces and the ring-to-manager nets of
+// bdl_bus. The same checker is proved by SymbiYosys and bound into the bus
+// and top-level testbenches.
+module bdl_ring_order_chk
+  import bdl_pkg::*;
+#(
+    parameter int unsigned       TagW        = 16,
+    parameter int unsigned       EntryAddrW  = 64,
+    parameter int unsigned       StatusAddrW = 64,
+    parameter logic        [6:0] Checks      = '1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Bus ports
+    input bdl_axi_req_t                axi_req_i,
+    input bdl_axi_rsp_t                axi_rsp_i,
+    input bdl_ring_cfg_t [NUM_CTX-1:0] ring_cfg_i,
+    input bdl_ring_sts_t [NUM_CTX-1:0] ring_sts_i,
+    input logic          [NUM_CTX-1:0] desc_valid_i,
+    input bdl_desc_t     [NUM_CTX-1:0] desc_i,
+    input logic          [NUM_CTX-1:0] desc_ready_i,
+    input logic          [NUM_CTX-1:0] done_valid_i,
+    input bdl_job_done_t [NUM_CTX-1:0] done_i,
+    input logic          [NUM_CTX-1:0] done_ready_i,
+
+    // Ring to manager
+    input logic  [NUM_CTX-1:0]       rd_req_valid_i,
+    input logic  [NUM_CTX-1:0][63:0] rd_req_addr_i,
+    input logic  [NUM_CTX-1:0][ 7:0] rd_req_len_i,
+    input logic  [NUM_CTX-1:0]       rd_req_ready_i,
+    input logic  [NUM_CTX-1:0]       rd_valid_i,
+    input word_t                     rd_data_i,
+    input logic                      rd_last_i,
+    input logic  [NUM_CTX-1:0]       rd_drop_i,
+    input logic  [NUM_CTX-1:0]       wr_req_valid_i,
+    input logic  [NUM_CTX-1:0][63:0] wr_req_addr_i,
+    input logic  [NUM_CTX-1:0][ 7:0] wr_req_len_i,
+    input logic  [NUM_CTX-1:0]       wr_req_ready_i
+);
+
+  localparam int unsigned TagBeat = 0;
+  localparam int unsigned StatusBeat = 5;
+  localparam logic [7:0] DescLen = 8'(DESC_BEATS - 1);
+  localparam logic [7:0] StatusLen = 8'd0;
+  localparam logic [7:0] ResultLen = 8'd3;
+
+  // --------------------------------------------------------------------------
+  // Write burst on the W channel
+  // --------------------------------------------------------------------------
+  // The manager runs one write burst at a time, so the W beats between a
+  // grant and the next WLAST belong to the granted ring.
+  logic w_ctx_q;
+  logic w_status_q;
+  logic w_fire;
+  logic b_ok;
+
+  assign w_fire = axi_req_i.w_valid && axi_rsp_i.w_ready;
+  assign b_ok   = (axi_rsp_i.b_resp == AXI_RESP_OKAY) || (axi_rsp_i.b_resp == AXI_RESP_EXOKAY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_ctx_q    <= 1'b0;
+      w_status_q <= 1'b0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (wr_req_valid_i[ctx] && wr_req_ready_i[ctx]) begin
+          w_ctx_q    <= 1'(ctx);
+          w_status_q <= (wr_req_len_i[ctx] == StatusLen);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-context observers
+  // --------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] ok_fetch_entry;
+  logic [NUM_CTX-1:0] ok_offer;
+  logic [NUM_CTX-1:0] ok_result_req;
+  logic [NUM_CTX-1:0] ok_status_req;
+  logic [NUM_CTX-1:0] ok_status_beat;
+  logic [NUM_CTX-1:0] ok_cons;
+  logic [NUM_CTX-1:0] ok_one_write;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    logic                      job_q;
+    logic                      capture_q;
+    logic    [            2:0] beat_q;
+    logic                      fetched_q;
+    logic                      offered_q;
+    logic                      ended_q;
+    logic                      status_sent_q;
+    logic                      status_out_q;
+    logic                      write_out_q;
+    logic    [       TagW-1:0] tag_q;
+    logic    [StatusAddrW-1:0] status_addr_q;
+    status_e                   done_code_q;
+    logic                      ack_q;
+    logic    [           15:0] acked_q;
+
+    logic                      desc_req;
+    logic                      desc_beat;
+    logic                      offer_take;
+    logic                      done_take;
+    logic                      wr_grant;
+    logic                      b_mine;
+    logic    [           15:0] ring_mask;
+    logic    [           63:0] entry_addr;
+    status_e                   beat_code;
+
+    assign desc_req = rd_req_valid_i[ctx] && !job_q;
+    assign desc_beat = capture_q && rd_valid_i[ctx] && !rd_drop_i[ctx];
+    assign offer_take = desc_valid_i[ctx] && desc_ready_i[ctx];
+    assign done_take = done_valid_i[ctx] && done_ready_i[ctx];
+    assign wr_grant = wr_req_valid_i[ctx] && wr_req_ready_i[ctx];
+    assign b_mine = axi_rsp_i.b_valid && (axi_rsp_i.b_id == axi_id_t'(ctx));
+    assign ring_mask = ~(16'hffff << ring_cfg_i[ctx].ring_log2);
+    assign entry_addr = ring_cfg_i[ctx].ring_base
+        + {42'd0, ring_sts_i[ctx].cons_idx & ring_mask, 6'd0};
+    assign beat_code = status_e'(axi_req_i.w_data[7:0]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_q         <= 1'b0;
+        capture_q     <= 1'b0;
+        beat_q        <= '0;
+        fetched_q     <= 1'b0;
+        offered_q     <= 1'b0;
+        ended_q       <= 1'b0;
+        status_sent_q <= 1'b0;
+        status_out_q  <= 1'b0;
+        write_out_q   <= 1'b0;
+        tag_q         <= '0;
+        status_addr_q <= '0;
+        done_code_q   <= ST_NONE;
+        ack_q         <= 1'b0;
+        acked_q       <= '0;
+      end else begin
+        // Job on the context, from the offer taken to the done taken
+        if (offer_take) begin
+          job_q     <= 1'b1;
+          offered_q <= 1'b1;
+        end
+        if (done_take) begin
+          job_q       <= 1'b0;
+          ended_q     <= 1'b1;
+          done_code_q <= done_i[ctx].code;
+        end
+
+        // Descriptor beats after a granted descriptor read
+        if (desc_req && rd_req_ready_i[ctx]) begin
+          capture_q     <= 1'b1;
+          beat_q        <= '0;
+          fetched_q     <= 1'b0;
+          offered_q     <= 1'b0;
+          ended_q       <= 1'b0;
+          status_sent_q <= 1'b0;
+        end else if (desc_beat) begin
+          beat_q <= beat_q + 3'd1;
+          if (beat_q == 3'(TagBeat)) begin
+            tag_q <= rd_data_i[32+:TagW];
+          end
+          if (beat_q == 3'(StatusBeat)) begin
+            status_addr_q <= rd_data_i[StatusAddrW-1:0];
+          end
+          if (rd_last_i) begin
+            capture_q <= 1'b0;
+            fetched_q <= 1'b1;
+          end
+        end
+
+        // Writes in flight and acknowledged status words
+        if (wr_grant) begin
+          write_out_q <= 1'b1;
+          if (wr_req_len_i[ctx] == StatusLen) begin
+            status_sent_q <= 1'b1;
+            status_out_q  <= 1'b1;
+          end
+        end
+        // The manager and the ring each register the response once
+        ack_q <= b_mine && status_out_q && b_ok;
+        if (ack_q) begin
+          acked_q <= acked_q + 16'd1;
+        end
+        if (b_mine) begin
+          write_out_q  <= 1'b0;
+          status_out_q <= 1'b0;
+        end
+      end
+    end
+
+    // Every descriptor read names the entry at CONS
+    assign ok_fetch_entry[ctx] = !desc_req ||
+        ((rd_req_addr_i[ctx][EntryAddrW-1:0] == entry_addr[EntryAddrW-1:0]) &&
+         (rd_req_len_i[ctx] == DescLen));
+
+    // The offer carries the descriptor just fetched, once
+    assign ok_offer[ctx] = !desc_valid_i[ctx] ||
+        (fetched_q && !offered_q && (desc_i[ctx].tag[TagW-1:0] == tag_q));
+
+    // A result follows the job of the descriptor just fetched
+    assign ok_result_req[ctx] = !(wr_grant && (wr_req_len_i[ctx] == ResultLen)) ||
+        (fetched_q && ended_q && !status_sent_q);
+
+    // One status word per fetched descriptor, to its status address
+    assign ok_status_req[ctx] = !(wr_grant && (wr_req_len_i[ctx] == StatusLen)) ||
+        (fetched_q && !status_sent_q && (offered_q == ended_q) &&
+         (wr_req_addr_i[ctx][StatusAddrW-1:0] == {status_addr_q[StatusAddrW-1:3], 3'd0}));
+
+    // The status beat carries the tag and a code of this job
+    assign ok_status_beat[ctx] = !(w_fire && w_status_q && (w_ctx_q == 1'(ctx))) ||
+        ((axi_req_i.w_data[16+:TagW] == tag_q) && (axi_req_i.w_strb == 8'hff) &&
+         (offered_q ? ((beat_code == done_code_q) || (beat_code == ST_ABORTED) ||
+                       (beat_code == ST_BUS_ERR))
+                    : (beat_code == ST_BAD_DESC)));
+
+    // CONS counts the acknowledged status words, nothing else
+    assign ok_cons[ctx] = (ring_sts_i[ctx].cons_idx == acked_q);
+
+    // A ring has one write in flight at most
+    assign ok_one_write[ctx] = !(wr_grant && write_out_q);
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifdef FORMAL
+  // The proof may split the checks over several runs
+  always_comb begin
+    if (rst_ni) begin
+      if (Checks[0]) assert (&ok_fetch_entry);
+      if (Checks[1]) assert (&ok_offer);
+      if (Checks[2]) assert (&ok_result_req);
+      if (Checks[3]) assert (&ok_status_req);
+      if (Checks[4]) assert (&ok_status_beat);
+      if (Checks[5]) assert (&ok_cons);
+      if (Checks[6]) assert (&ok_one_write);
+    end
+  end
+`else
+  // The assertions sample the reset that the flops use asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+  fetch_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_fetch_entry);
+  offer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_offer);
+  result_req_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_result_req);
+  status_req_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_status_req);
+  status_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_status_beat);
+  cons_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_cons);
+  one_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_one_write);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
