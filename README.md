@@ -81,6 +81,7 @@ make lint elab test formal
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proof of slot isolation (unbounded, abc pdr) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
+| `make formal` | SymbiYosys proofs of slot isolation, ring order and the zeroization bound, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make gate` | synthesis of the two-slot top from the current RTL, then its gate-level tests (not in CI) |
 | `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv` against their tests |
@@ -262,10 +263,15 @@ by hand in a copy of the netlist, made `commit2_ed25519` and `reset` fail.
 - `make coverage` is not provided, so no line or branch figure exists. The
   top-level testbench has been run only in the simulator, not under
   Verilator, whose C++ build of it needed more memory than was free.
-- `make formal` proves only slot isolation (a miter of two schedulers in
-  `dv/formal/`, unbounded by abc pdr; the same property runs as concurrent
-  SVA in the test `slot_iso`). Ring ordering and the zeroization bound have
-  no proof yet. The zeroization bound is asserted in simulation only.
+- The formal proofs leave out the following (`dv/formal/README.rst`, section
+  2.4 and 3.4). Ring order is proved as safety only, so that every
+  descriptor is eventually fetched and answered rests on the tests. The ring
+  proof runs with at most 8 entries and compares 2 tag bits, status address
+  bits 4 and 3 and read address bits 9 to 0 (the simulation checker compares
+  all bits). The zeroization bound does not cover a result held after a
+  clean end until the ring has written it, nor a W beat offered before an
+  abort and not yet taken by the bus, and the multiplier pipeline and table
+  RAM are outside it. Reset is applied only at the start of each proof.
 - `make mutants` does not run in CI, because it does not pass yet. Of the 30
   faults of `dv/mutants/table.tsv`, 24 were killed and 6 survived. Three
   survivors change functions that only assertions call (frf lines 73, 79
@@ -277,6 +283,15 @@ by hand in a copy of the netlist, made `commit2_ed25519` and `reset` fail.
   cycles, because the wait in cycles follows the subordinate.
 - An illegal state of the register port's write channel drops a write that
   the host may still wait for, so the host must then reset the block.
+- A descriptor whose status address is not 8-byte aligned ends with
+  BAD_DESC written to that address rounded down to 8 bytes, which the
+  datasheet does not state. The ring should halt instead.
+- The ring and the register port have no fault output, so an illegal state
+  there returns the unit to idle without an alarm. Fault cause 3 is driven
+  by a descriptor check in the top level.
+- The 16-bit index wrap of the rings is not reached by any test (the
+  ring-order proof covers it), and the round-robin fairness of the AXI4
+  manager is not checked.
 - Each multiplier takes about 2 mm2 of cell area because the partial
   products are not Booth-recoded.
 - There is no separate codec unit. Compression, decompression and the
