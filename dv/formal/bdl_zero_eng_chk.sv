@@ -4,12 +4,13 @@
 
 // From the cycle after a clear until the next start, the register bank, the
 // entry buffer, the ALU, the scalar unit, the table builder, the memory-op
-// latches and the engine result hold zero.
+// latches and the engine result hold zero, and the sequencer is idle.
 module bdl_zero_eng_chk (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
     input logic start_i,
+    input logic busy_i,
     input logic bank_zero_i,
     input logic eb_zero_i,
     input logic alu_zero_i,
@@ -39,12 +40,15 @@ module bdl_zero_eng_chk (
   always_comb begin
     if (rst_ni && clean_q) begin
       assert (all_zero);
+      assert (!busy_i);
     end
   end
 `else
   /* verilator lint_off SYNCASYNCNET */
   cleared_zero_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clean_q |-> all_zero);
+  cleared_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clean_q |-> !busy_i);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -30,7 +30,6 @@ module bdl_zero_eng_env
     input logic                              rom_illegal_i
 );
 
-  logic         busy;
   bdl_sb_req_t  sb;
   bdl_mul_req_t mul;
 
@@ -49,7 +48,7 @@ module bdl_zero_eng_env
       .z_i          (z_i),
       .clear_i      (clear_i),
       .abort_i      (abort_i),
-      .busy_o       (busy),
+      .busy_o       (),
       .done_o       (),
       .invalid_o    (),
       .fault_o      (),
@@ -123,12 +122,9 @@ module bdl_zero_eng_env
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Induction helpers
-  // --------------------------------------------------------------------------
+  // Induction helper: a cleared engine has no product in flight
   always_comb begin
     if (rst_ni && u_eng.u_zero_eng_chk.clean_q) begin
-      assert (!busy);
       assert (!live_q);
     end
   end
