@@ -18,6 +18,7 @@ bind bdl_ctx bdl_zero_ctx_chk u_zero_ctx_chk (
     .done_take_i (done_take),
     .eng_clear_i (eng_clear),
     .eng_start_i (eng_start),
+    .idle_i      (done_valid_o || desc_ready_o),
     .opl_i       (opl_q),
     .pt_i        (pt_q),
     .key_hi_i    (key_hi_q),

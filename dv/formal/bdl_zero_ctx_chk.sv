@@ -3,8 +3,9 @@
 // ============================================================================
 
 // A job end or an abort must reach, within ZEROIZE_MAX cycles, a cycle in
-// which the operand buffer, the key copies and the entropy word are zero and
-// the engine has been cleared since its last start. The result buffer must be
+// which the context is idle or offers its done, the operand buffer, the key
+// copies and the entropy word are zero and the engine has been cleared since
+// its last start. The result buffer must be
 // zero too, except after a clean end with a result, which the buffer holds
 // until the ring has written it. The engine proof shows that a cleared engine
 // holds only zeros.
@@ -21,6 +22,7 @@ module bdl_zero_ctx_chk
     input logic done_take_i,
     input logic eng_clear_i,
     input logic eng_start_i,
+    input logic idle_i,
 
     // Secret registers
     input fe_t  [MAX_BASES-1:0] opl_i,
@@ -86,8 +88,8 @@ module bdl_zero_ctx_chk
   assign result_zero   = (result_i == '0);
 `endif
 
-  assign zero_strict = eng_clean_q && operands_zero && result_zero;
-  assign zero_held   = eng_clean_q && operands_zero && (result_zero || has_result_i);
+  assign zero_strict = idle_i && eng_clean_q && operands_zero && result_zero;
+  assign zero_held   = idle_i && eng_clean_q && operands_zero && (result_zero || has_result_i);
 
 `ifdef FORMAL
   // --------------------------------------------------------------------------
