@@ -259,6 +259,36 @@ module bdl_ring_order_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_cons);
   one_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_one_write);
+
+  // The commit point decides between ABORTED and the job's own code. This
+  // check runs in simulation only and is not part of the proof.
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_abort
+    logic abort_seen_q;
+    logic status_grant;
+    logic status_beat;
+
+    assign status_grant = wr_req_valid_i[ctx] && wr_req_ready_i[ctx] &&
+        (wr_req_len_i[ctx] == StatusLen);
+    assign status_beat = w_fire && w_status_q && (w_ctx_q == 1'(ctx));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        abort_seen_q <= 1'b0;
+      end else if (g_ctx[ctx].desc_req && rd_req_ready_i[ctx]) begin
+        abort_seen_q <= 1'b0;
+      end else if (ring_cfg_i[ctx].abort_req && !status_grant && !g_ctx[ctx].status_sent_q &&
+                   (g_ctx[ctx].offer_take || g_ctx[ctx].offered_q)) begin
+        abort_seen_q <= 1'b1;
+      end
+    end
+
+    abort_code_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        status_beat && g_ctx[ctx].offered_q |->
+        (abort_seen_q ? (g_ctx[ctx].beat_code == ST_ABORTED) :
+                        ((g_ctx[ctx].beat_code == g_ctx[ctx].done_code_q) ||
+                         (g_ctx[ctx].beat_code == ST_BUS_ERR))));
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
