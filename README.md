@@ -265,7 +265,9 @@ by hand in a copy of the netlist, made `commit2_ed25519` and `reset` fail.
   Verilator, whose C++ build of it needed more memory than was free.
 - The formal proofs leave out the following (`dv/formal/README.rst`, section
   2.4 and 3.4). Ring order is proved as safety only, so that every
-  descriptor is eventually fetched and answered rests on the tests. The ring
+  descriptor is eventually fetched and answered rests on the tests. The
+  check that the commit point decides between ABORTED and the job's code
+  runs in simulation only, because its proof did not finish. The ring
   proof runs with at most 8 entries and compares 2 tag bits, status address
   bits 4 and 3 and read address bits 9 to 0 (the simulation checker compares
   all bits). The zeroization bound does not cover a result held after a
