@@ -48,6 +48,7 @@ module bdl_engine
     output logic         [         31:0]      cycles_o,
     output logic         [      PcW-1:0]      rom_addr_o,
     input  uop_t                              rom_word_i,
+    input  bdl_sb_req_t                       rom_sb_i,
     input  logic                              rom_illegal_i
 );
 
