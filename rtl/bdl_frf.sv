@@ -65,22 +65,6 @@ module bdl_frf
     return (src == SRC_PT) || (src == SRC_Z) || (src == SRC_OPLI) || (src == SRC_OPHI);
   endfunction
 
-  function automatic logic alu_reads_a(input alu_op_e op);
-    unique case (op)
-      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL,
-          S_RES:
-      return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  function automatic logic alu_reads_b(input alu_op_e op);
-    unique case (op)
-      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   function automatic logic op_defined(input alu_op_e op);
     unique case (op)
       A_NOP, A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_FLOP, A_FSET,

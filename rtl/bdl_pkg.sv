@@ -590,6 +590,23 @@ package bdl_pkg;
     logic [9:0] imm;
   } uop_alu_t;
 
+  // Operand fields each ALU op reads
+  function automatic logic alu_reads_a(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL,
+          S_RES:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic alu_reads_b(input alu_op_e op);
+    unique case (op)
+      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   typedef enum logic [2:0] {
     C_NEXT  = 3'd0,
     C_LOOP  = 3'd1,    // open loop on counter cnt, count from target (or base count)

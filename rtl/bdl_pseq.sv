@@ -86,22 +86,6 @@ module bdl_pseq
     return SB_RES'(1) << (DigitBase + 32'(digit));
   endfunction
 
-  function automatic logic reads_a(input alu_op_e op);
-    unique case (op)
-      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL,
-          S_RES:
-      return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  function automatic logic reads_b(input alu_op_e op);
-    unique case (op)
-      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   function automatic logic writes_bank(input alu_op_e op);
     unique case (op)
       A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_LUT: return 1'b1;
@@ -117,8 +101,8 @@ module bdl_pseq
     logic        use_b;
     logic        sdig;
 
-    use_a = reads_a(alu.op);
-    use_b = reads_b(alu.op);
+    use_a = alu_reads_a(alu.op);
+    use_b = alu_reads_b(alu.op);
     sdig  = amode_e'(alu.imm[9:8]) == AM_SDIG;
     sb    = '0;
 
