@@ -94,7 +94,7 @@ formal-%:
 # Mutants: the table of dv/mutants/table.tsv against its tests
 # ----------------------------------------------------------------------------
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Targets not yet provided fail rather than pass

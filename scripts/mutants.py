@@ -9,22 +9,34 @@ that an operator of the fixed list applies to) are drawn with shuf from a
 fixed random source, half from control units and half from datapath units.
 Rows are only ever appended; a line already in the table is not drawn again.
 
-run: each row is applied to a copy of the tree under build/mutants/ and the
-row's test is run there through `make test ONLY=<test>`. A failing test kills
-the mutant. A copy that does not build is reported as such and counts as no
-kill. Rows with a waiver in dv/mutants/waivers.tsv are reported, not counted.
+run: each row is applied to its own copy of the tree under build/mutants/.
+A row's test runs there through `make test ONLY=<test>`, and a failing test
+kills the mutant. A row whose test reads eqy:MODULE is instead checked by eqy
+against the unmutated copy on that module alone. A build error, a wall-clock
+time-out or an undecided proof is no kill. A surviving row with a waiver in
+dv/mutants/waivers.tsv (at most two, each with a reason) is reported as
+waived.
 """
 import argparse
+import collections
+import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 HEADER = "id\tclass\tfile\tline\told\tnew\ttest"
+COPIED = ("rtl", "dv", "scripts", "tools", "syn", "Makefile")
+PROOF_PREFIX = "eqy:"
+MAX_WAIVERS = 2
+SETTLED = {"KILLED", "PROVED", "WAIVED"}
 
 # unit: (class, files, test)
 UNITS = {
@@ -147,60 +159,189 @@ def draw(count, seed, units):
     print(f"mutants: {len(added)} rows added, {len(rows) + len(added)} in the table")
 
 
-def run(only):
-    rows = read_table()
+def read_waivers():
     waivers = {}
     if WAIVERS.exists():
         for line in WAIVERS.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 ident, _, reason = line.partition("\t")
-                waivers[ident] = reason
-    killed = survived = broken = 0
-    for row in rows:
-        ident, klass, name, number, old, new, test = row
-        if only and ident not in only:
-            continue
-        work = ROOT / "build" / "mutants" / ident
-        if work.exists():
-            shutil.rmtree(work)
-        work.mkdir(parents=True)
-        for part in ("rtl", "dv", "scripts", "tools", "syn", "Makefile"):
-            source = ROOT / part
-            if source.is_dir():
-                shutil.copytree(source, work / part)
-            else:
-                shutil.copy(source, work / part)
-        lines = (work / name).read_text().splitlines()
-        index = int(number) - 1
-        if index >= len(lines) or lines[index].strip() != old:
-            # A line moved by edits above it is followed to the nearest line
-            # with the drawn text
-            matches = [i for i, text in enumerate(lines) if text.strip() == old]
-            if not matches:
-                print(f"{ident} GONE     {name}:{number} no longer holds the drawn text")
-                broken += 1
-                continue
-            index = min(matches, key=lambda i: abs(i - index))
-        lines[index] = lines[index].replace(old, new)
-        (work / name).write_text("\n".join(lines) + "\n")
-        result = subprocess.run(["make", "-s", "--no-print-directory", "test", f"ONLY={test}",
-                                 "BUILD=build"], cwd=work, capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        build_failed = "BUILD-FAIL" in log
-        if result.returncode != 0 and not build_failed:
-            verdict = "KILLED"
-            killed += 1
-        elif build_failed:
-            verdict = "NO-BUILD"
-            broken += 1
-        elif ident in waivers:
-            verdict = "WAIVED"
+                if not reason.strip():
+                    sys.exit(f"mutants: waiver of {ident} has no reason")
+                waivers[ident.strip()] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+    return waivers
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    for part in COPIED:
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, destination / part)
         else:
-            verdict = "SURVIVED"
-            survived += 1
-        print(f"{ident} {verdict:9s}{klass:9s}{name}:{number}  {old}  ->  {new}  [{test}]")
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not built or gone")
-    return 0 if survived == 0 and broken == 0 else 1
+            shutil.copy(source, destination / part)
+
+
+def locate(lines, number, old):
+    """Index of the drawn line, or None with the reason it was not found."""
+    index = number - 1
+    if index < len(lines) and lines[index].strip() == old:
+        return index, ""
+    # A line moved by edits above it is followed only where its text is unique
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(matches) == 1:
+        return matches[0], f"followed to line {matches[0] + 1}"
+    if not matches:
+        return None, "no line holds the drawn text"
+    return None, f"text on {len(matches)} lines, none at the drawn one"
+
+
+def command(args, cwd, log, timeout, env=None):
+    """Run args in its own process group; return code, output, timed out."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(args, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            code = process.wait()
+            timed_out = True
+    return code, pathlib.Path(log).read_text(errors="replace"), timed_out
+
+
+def run_test(work, test, timeout):
+    code, log, timed_out = command(["make", "-s", "--no-print-directory", "test",
+                                    f"ONLY={test}", "JOBS=1"], work, work / "test.log", timeout)
+    if timed_out:
+        return "TIMEOUT", f"no result within {timeout} s"
+    if "BUILD-FAIL" in log:
+        return "NO-BUILD", "the mutated copy does not build"
+    if code != 0 and re.search(rf"^FAIL\s+{re.escape(test)}\s", log, re.M):
+        return "KILLED", ""
+    if code == 0 and re.search(rf"^PASS\s+{re.escape(test)}\s", log, re.M):
+        return "SURVIVED", ""
+    return "ERROR", f"unexpected test output, see {work / 'test.log'}"
+
+
+def proof_config(base, work, top, mutated):
+    files = [line.strip() for line in (base / "rtl" / "bdl.f").read_text().splitlines()
+             if line.strip() and not line.startswith("#")]
+    # Modules other than the mutated one are identical on both sides, so they
+    # are boxed; a mutated package reaches every module and boxes none.
+    boxed = []
+    if mutated == f"rtl/{top}.sv":
+        boxed = [pathlib.Path(name).stem for name in files
+                 if not name.endswith("_pkg.sv") and pathlib.Path(name).stem != top]
+    options = " ".join(f"--blackboxed-module {name}" for name in boxed)
+    # Both sides start from the reset state, which is all zeros in the units
+    # proved this way.
+    sides = []
+    for side, tree in (("gold", base), ("gate", work)):
+        sources = " ".join(str(tree / name) for name in files)
+        sides.append(f"[{side}]\n"
+                     f"read_slang -D SYNTHESIS {options} {sources} --top {top}\n"
+                     f"prep -top {top}\n"
+                     f"memory_map\n"
+                     f"opt -fast\n"
+                     f"async2sync\n"
+                     f"setundef -init -zero\n")
+    partitions = "[collect *]\njoin *\n"
+    strategies = ("[strategy induction]\nuse sby\nengine smtbmc yices\ndepth 2\nxprop off\n\n"
+                  "[strategy pdr]\nuse sby\nengine abc pdr\nxprop off\n")
+    return "\n".join(sides) + "\n" + partitions + "\n" + strategies
+
+
+def run_proof(base, work, top, mutated, timeout):
+    proof = work / "eqy"
+    proof.mkdir()
+    (proof / "mutant.eqy").write_text(proof_config(base, work, top, mutated))
+    env = dict(os.environ, TMPDIR="/tmp")
+    code, log, timed_out = command(["eqy", "-f", "-j1", "-d", "run", "mutant.eqy"], proof,
+                                   proof / "eqy.log", timeout, env)
+    if timed_out:
+        return "TIMEOUT", f"equivalence not decided within {timeout} s"
+    if code == 0 and "DONE (PASS" in log:
+        return "PROVED", f"equivalence of {top}"
+    if "Failed to prove" in log or "DONE (FAIL" in log:
+        return "NOT-PROVED", f"see {proof / 'eqy.log'}"
+    return "ERROR", f"equivalence run failed, see {proof / 'eqy.log'}"
+
+
+def run_row(row, base, waivers, options):
+    ident, klass, name, number, old, new, test = row
+    work = ROOT / "build" / "mutants" / ident
+    copy_tree(work)
+    path = work / name
+    lines = path.read_text().splitlines()
+    index, note = locate(lines, int(number), old)
+    if index is None:
+        return "GONE", note
+    mutated = lines[index].replace(old, new)
+    if mutated == lines[index]:
+        return "ERROR", "the new text leaves the line unchanged"
+    lines[index] = mutated
+    path.write_text("\n".join(lines) + "\n")
+    if test.startswith(PROOF_PREFIX):
+        verdict, detail = run_proof(base, work, test[len(PROOF_PREFIX):], name,
+                                    options.proof_timeout)
+    else:
+        verdict, detail = run_test(work, test, options.timeout)
+    if verdict == "SURVIVED" and ident in waivers:
+        verdict, detail = "WAIVED", waivers[ident]
+    return verdict, "; ".join(part for part in (note, detail) if part)
+
+
+def run(options):
+    only = set(filter(None, options.only.split(",")))
+    rows = [row for row in read_table() if not only or row[0] in only]
+    waivers = read_waivers()
+    started = time.time()
+
+    # Every named test must pass on the unmutated copy, or a failure kills nothing
+    base = ROOT / "build" / "mutants" / "base"
+    copy_tree(base)
+    tests = sorted({row[6] for row in rows if not row[6].startswith(PROOF_PREFIX)})
+    if tests:
+        code, log, timed_out = command(["make", "-s", "--no-print-directory", "test",
+                                        f"ONLY={','.join(tests)}", f"JOBS={options.jobs}"],
+                                       base, base / "test.log", options.timeout * len(tests))
+        if code != 0 or timed_out:
+            print(log)
+            print("mutants: the unmutated copy fails its tests, no mutant was run")
+            return 1
+
+    # Proofs take longest, so they start first
+    proofs = [row for row in rows if row[6].startswith(PROOF_PREFIX)]
+    for tool in ("eqy", "yosys", "sby") if proofs else ():
+        if shutil.which(tool) is None:
+            print(f"mutants: {tool} not found, {len(proofs)} rows need it")
+            return 1
+    ordered = proofs + [row for row in rows if row not in proofs]
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        futures = {pool.submit(run_row, row, base, waivers, options): row for row in ordered}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict, detail = future.result()
+            results[row[0]] = verdict
+            ident, klass, name, number, old, new, test = row
+            print(f"{ident} {verdict:11s}{klass:9s}{name}:{number}  {old}  ->  {new}  [{test}]"
+                  + (f"  ({detail})" if detail else ""), flush=True)
+
+    counts = collections.Counter(results.values())
+    failing = sum(count for verdict, count in counts.items() if verdict not in SETTLED)
+    summary = ", ".join(f"{counts[verdict]} {verdict.lower()}" for verdict in sorted(counts))
+    print(f"mutants: {len(rows)} rows, {summary}, {time.time() - started:.0f} s")
+    if not rows:
+        print("mutants: no row selected")
+        return 1
+    return 0 if failing == 0 else 1
 
 
 def main():
@@ -212,11 +353,14 @@ def main():
     drawing.add_argument("--units", default="")
     running = sub.add_parser("run")
     running.add_argument("--only", default="")
+    running.add_argument("--jobs", type=int, default=2)
+    running.add_argument("--timeout", type=int, default=300)
+    running.add_argument("--proof-timeout", type=int, default=900)
     options = parser.parse_args()
     if options.command == "draw":
         draw(options.count, options.seed, set(filter(None, options.units.split(","))))
         return 0
-    return run(set(filter(None, options.only.split(","))))
+    return run(options)
 
 
 if __name__ == "__main__":
