@@ -742,6 +742,31 @@ module tb_frf;
     sweep();
   endtask
 
+  // Every op code against the decode that the bank's assertions use
+  task automatic test_decode();
+    for (int code = 0; code < 2 ** $bits(alu_op_e); code++) begin
+      alu_op_e op;
+      logic defined;
+      logic reads_a;
+      logic reads_b;
+      op = alu_op_e'(code);
+      defined = 1'b0;
+      reads_a = 1'b0;
+      reads_b = 1'b0;
+      case (op)
+        A_ADD, A_SUB, A_CSEL, A_EQ: {defined, reads_a, reads_b} = 3'b111;
+        A_CNEG, A_MOV, A_CLR255, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL, S_RES:
+        {defined, reads_a} = 2'b11;
+        A_NOP, A_FLOP, A_FSET, A_LUT, M_RD, M_SWAP, S_DIG, S_VERD, S_TB: defined = 1'b1;
+        default: ;
+      endcase
+      if (dut.op_defined(op) !== defined)
+        fail($sformatf("op code %0d taken as %s", code, defined ? "undefined" : "defined"));
+      if (alu_reads_a(op) !== reads_a) fail($sformatf("source a use of op code %0d differs", code));
+      if (alu_reads_b(op) !== reads_b) fail($sformatf("source b use of op code %0d differs", code));
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Random test
   // --------------------------------------------------------------------------
@@ -857,6 +882,7 @@ module tb_frf;
     #1;
     rst_n = 1'b1;
 
+    test_decode();
     sweep();
     test_sources();
     test_latency();
