@@ -16,10 +16,14 @@ against the unmutated copy on that module alone. A build error, a wall-clock
 time-out or an undecided proof is no kill. A surviving row with a waiver in
 dv/mutants/waivers.tsv (at most two, each with a reason) is reported as
 waived.
+
+follow: after edits above drawn lines, moves each row's line number to where
+its text went since a given revision, found by a diff of the file.
 """
 import argparse
 import collections
 import concurrent.futures
+import difflib
 import os
 import pathlib
 import re
@@ -152,11 +156,42 @@ def draw(count, seed, units):
             added.append([f"M{next_id:02d}", klass, name, number, text.strip(), new.strip(), test])
             next_id += 1
     TABLE.parent.mkdir(parents=True, exist_ok=True)
+    write_table(rows + added)
+    print(f"mutants: {len(added)} rows added, {len(rows) + len(added)} in the table")
+
+
+def write_table(rows):
     with open(TABLE, "w") as handle:
         handle.write(HEADER + "\n")
-        for row in rows + added:
+        for row in rows:
             handle.write("\t".join(row) + "\n")
-    print(f"mutants: {len(added)} rows added, {len(rows) + len(added)} in the table")
+
+
+def follow(since):
+    """Move each row's line column to where edits since a revision put it."""
+    rows = read_table()
+    lost = 0
+    for row in rows:
+        name, number, old = row[2], int(row[3]), row[4]
+        current = (ROOT / name).read_text().splitlines()
+        if number <= len(current) and current[number - 1].strip() == old:
+            continue
+        earlier = subprocess.run(["git", "show", f"{since}:{name}"], cwd=ROOT,
+                                 capture_output=True, text=True).stdout.splitlines()
+        moved = None
+        if number <= len(earlier) and earlier[number - 1].strip() == old:
+            matcher = difflib.SequenceMatcher(None, earlier, current, autojunk=False)
+            for start, target, size in matcher.get_matching_blocks():
+                if start <= number - 1 < start + size:
+                    moved = target + number - start
+        if moved is None:
+            print(f"{row[0]} {name}:{number} not found, edit the row by hand")
+            lost += 1
+            continue
+        print(f"{row[0]} {name}:{number} -> {moved}")
+        row[3] = str(moved)
+    write_table(rows)
+    return 0 if lost == 0 else 1
 
 
 def read_waivers():
@@ -356,10 +391,14 @@ def main():
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=300)
     running.add_argument("--proof-timeout", type=int, default=900)
+    following = sub.add_parser("follow")
+    following.add_argument("--since", required=True)
     options = parser.parse_args()
     if options.command == "draw":
         draw(options.count, options.seed, set(filter(None, options.units.split(","))))
         return 0
+    if options.command == "follow":
+        return follow(options.since)
     return run(options)
 
 
