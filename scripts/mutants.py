@@ -134,7 +134,7 @@ def shuf(items, seed):
 def draw(count, seed, units):
     rows = read_table()
     taken = {(row[2], row[3]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     per_class = {"control": count // 2, "datapath": count - count // 2}
     added = []
     for klass, wanted in per_class.items():
