@@ -1,0 +1,65 @@
+# ============================================================================
+# config.mk : layout settings of one unit of the two-slot build
+# ============================================================================
+# PNR_UNIT, PNR_TOP and PNR_DIR come from the make target that runs the
+# flow, which also places the unit's netlist and this folder's SDC as the
+# flow's synthesis results.
+
+export PLATFORM            = ihp-sg13g2
+export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_UNIT)
+export SDC_FILE            = $(PNR_DIR)/constraint.sdc
+
+# ----------------------------------------------------------------------------
+# Corners and margins
+# ----------------------------------------------------------------------------
+export CORNERS             = slow fast
+export HOLD_SLACK_MARGIN   = 0.2
+export SETUP_SLACK_MARGIN  = 0.1
+export TNS_END_PERCENT     = 100
+
+# Decap cells break rule M1.b of the kit's DRC deck
+export FILL_CELLS          = sg13g2_fill_1 sg13g2_fill_2
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+export PRE_CTS_TCL         = $(PNR_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+# The power ring needs a core of at least 100 um, 20 um inside the die.
+export CORE_MARGIN         = 20
+export CORE_UTILIZATION    = 45
+export PLACE_DENSITY       = 0.58
+
+ifneq ($(filter $(PNR_UNIT),fault rstsync),)
+  export DIE_AREA          = 0 0 160 160
+  export CORE_AREA         = 20 20 140 140
+endif
+
+# The synchronizer's reset input is asynchronous and stays untimed
+ifeq ($(PNR_UNIT),rstsync)
+  export PNR_ASYNC_RESET   = 1
+endif
+
+# ----------------------------------------------------------------------------
+# Table RAM macros
+# ----------------------------------------------------------------------------
+ifeq ($(PNR_UNIT),comb)
+  SRAM_CELLS = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist
+
+  export ADDITIONAL_LEFS      = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
+  export ADDITIONAL_GDS       = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/gds/$(cell).gds)
+  export ADDITIONAL_SLOW_LIBS = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/lib/$(cell)_slow_1p08V_125C.lib)
+  export ADDITIONAL_FAST_LIBS = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/lib/$(cell)_fast_1p32V_m55C.lib)
+  export ADDITIONAL_TYP_LIBS  = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/lib/$(cell)_typ_1p20V_25C.lib)
+
+  export PDN_TCL              = $(PNR_DIR)/pdn.tcl
+  export DIE_AREA             = 0 0 1900 1300
+  export CORE_AREA            = 20 20 1880 1280
+  export MACRO_PLACE_HALO     = 20 20
+  export PLACE_DENSITY        = 0.40
+endif
