@@ -114,3 +114,75 @@ gate-sim:
 	  fi; \
 	done; \
 	exit $$failed
+
+# ----------------------------------------------------------------------------
+# Layout of one unit
+# ----------------------------------------------------------------------------
+# pnr-synth synthesizes the unit with a setup margin, pnr-layout hands the
+# netlist and the SDC to the stock flow as its synthesis results (make -o
+# keeps the flow from synthesizing again), pnr-eqcheck proves the routed
+# netlist against the RTL.
+LAYPNR_EXE   ?= $(shell command -v $(LAYPNR))
+PNR_CORES    ?= 4
+PNR_MARGIN   ?= 3.0
+PNR_OUT       = $(CURDIR)/$(BUILD)/pnr/$(PNR_UNIT)
+PNR_RESULTS   = $(PNR_OUT)/flow/results/ihp-sg13g2/$(PNR_UNIT)/base
+PNR_PLATFORM  = $(FLOW_HOME)/platforms/ihp-sg13g2
+
+pnr-synth:
+	@test -n "$(PNR_TOP)" || { echo "pnr: unknown unit '$(PNR_UNIT)'"; exit 1; }
+	@rm -rf $(PNR_OUT)/synth; mkdir -p $(PNR_OUT)/synth
+	@{ git rev-parse HEAD; git status --porcelain -- rtl syn pnr | sed 's/^/modified: /'; } > $(PNR_OUT)/commit.txt
+	TMPDIR=/tmp SYN_THREADS=$(PNR_CORES) $(GATESYN) tools/synth_unit.tcl $(CURDIR) $(PNR_TOP) $(RTL_F) \
+	  pnr/constraint.sdc $(PNR_OUT)/synth $(PNR_MARGIN) $(PNR_PARAMS) > $(PNR_OUT)/synth/synth.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/synth/synth.log; exit 1; }
+	@grep "^worst slack" $(PNR_OUT)/synth/synth.log || { echo "pnr: no timing in the synthesis log"; exit 1; }
+
+pnr-layout:
+	@test -x "$(LAYPNR_EXE)" || { echo "pnr: router not found"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_OUT)/flow; mkdir -p $(PNR_RESULTS)
+	cp $(PNR_OUT)/synth/$(PNR_TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp pnr/constraint.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	cd $(PNR_OUT)/flow && env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_OUT)/flow OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(PNR_TOP) PNR_DIR=$(CURDIR)/pnr \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc > $(PNR_OUT)/layout.log 2>&1 \
+	  || { tail -30 $(PNR_OUT)/layout.log; exit 1; }
+
+# The checker refuses inputs in its working folder, so they go one folder
+# below it. The result is kept as status.txt for the layout report.
+PNR_EQ        = $(PNR_OUT)/eq
+PNR_STD_LIB   = $(PNR_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+PNR_SRAM_LIBS = $(sort $(wildcard $(PNR_PLATFORM)/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib))
+PNR_EQ_WALL  ?= 1800
+PNR_EQ_LIBS   = $(foreach lib,$(PNR_STD_LIB) $(PNR_SRAM_LIBS),'$(lib)')
+comma        := ,
+empty        :=
+space        := $(empty) $(empty)
+
+pnr-eqcheck:
+	@rm -rf $(PNR_EQ); mkdir -p $(PNR_EQ)/in
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist"; echo "exit 5" > $(PNR_EQ)/status.txt; exit 1; }
+	TMPDIR=/tmp $(GATESYN) ref --top $(PNR_TOP) --lib $(PNR_STD_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
+	  $(addprefix -G ,$(PNR_PARAMS)) -o $(PNR_EQ)/in/ref.v -f $(RTL_F) > $(PNR_EQ)/ref.log 2>&1 \
+	  || { cat $(PNR_EQ)/ref.log; exit 1; }
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/net.v
+	cp -r $(PNR_OUT)/synth/stages $(PNR_EQ)/in/stages
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	   echo "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(PNR_EQ_LIBS)))]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   if grep -q "input clk_i" $(PNR_EQ)/in/net.v; then echo "clock: ['clk_i']"; else echo "clock: []"; fi; \
+	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(PNR_CORES)"; \
+	   echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	   echo "report_json: report.json"; \
+	   echo "log_file: eqcheck.log"; } > $(PNR_EQ)/job.yaml
+	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	  echo "exit $$status" > status.txt; tail -5 run.log; exit $$status
