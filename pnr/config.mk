@@ -31,13 +31,14 @@ export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
 # Floorplan
 # ----------------------------------------------------------------------------
 # The power ring needs a core of at least 100 um, 20 um inside the die.
-export CORE_MARGIN         = 20
-export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.58
 
 ifneq ($(filter $(PNR_UNIT),fault rstsync),)
   export DIE_AREA          = 0 0 160 160
   export CORE_AREA         = 20 20 140 140
+else ifneq ($(PNR_UNIT),comb)
+  export CORE_MARGIN       = 20
+  export CORE_UTILIZATION  = 45
 endif
 
 # The synchronizer's reset input is asynchronous and stays untimed
