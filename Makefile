@@ -17,7 +17,8 @@ SLANG      ?= slang
 include tools/flow.mk
 
 .PHONY: all lint test elab coverage formal mutants synth synth-mul pnr clean \
-        sim-build sim-run elab-run tools-check synth-run
+        sim-build sim-run elab-run tools-check synth-run \
+        pnr-unit pnr-synth pnr-layout pnr-eqcheck
 
 all: lint test elab
 
@@ -76,6 +77,39 @@ gate:
 	@$(MAKE) -s --no-print-directory gate-sim
 
 # ----------------------------------------------------------------------------
+# Layout of the two-slot build, unit by unit
+# ----------------------------------------------------------------------------
+PNR_UNITS  ?= mul comb ctx rom bus keyslot csr sched fault rstsync
+PNR_CFG    := Cfg=bdl_pkg::BDL_CFG_PNR
+
+pnr_top_mul      := bdl_mont_mul
+pnr_top_comb     := bdl_comb
+pnr_top_ctx      := bdl_ctx
+pnr_top_rom      := bdl_ucode_rom
+pnr_top_bus      := bdl_bus
+pnr_top_keyslot  := bdl_keyslot
+pnr_top_csr      := bdl_csr
+pnr_top_sched    := bdl_slot_sched
+pnr_top_fault    := bdl_fault
+pnr_top_rstsync  := bdl_rst_sync
+
+pnr_params_mul   := $(PNR_CFG)
+pnr_params_comb  := $(PNR_CFG)
+pnr_params_ctx   := $(PNR_CFG) CtxId=0
+pnr_params_bus   := $(PNR_CFG)
+pnr_params_csr   := $(PNR_CFG)
+
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	python3 scripts/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) && exit $${status:-0}
+
+pnr-unit:
+	$(MAKE) --no-print-directory pnr-synth pnr-layout pnr-eqcheck \
+	  PNR_TOP=$(pnr_top_$(PNR_UNIT)) PNR_PARAMS="$(pnr_params_$(PNR_UNIT))"
+
+# ----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys); each property also runs as SVA in make test
 # ----------------------------------------------------------------------------
 FORMAL_JOBS := slot_iso ring_order ring_status zero_ctx zero_eng zero_mgr
@@ -99,7 +133,7 @@ mutants:
 # ----------------------------------------------------------------------------
 # Targets not yet provided fail rather than pass
 # ----------------------------------------------------------------------------
-coverage pnr:
+coverage:
 	@echo "make $@: not provided in this release (see the known issues in README.md)"
 	@exit 1
 
