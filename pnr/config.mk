@@ -36,6 +36,10 @@ export PLACE_DENSITY       = 0.58
 ifneq ($(filter $(PNR_UNIT),fault rstsync),)
   export DIE_AREA          = 0 0 160 160
   export CORE_AREA         = 20 20 140 140
+else ifeq ($(PNR_UNIT),sched)
+  # The scheduler's 3,286 pins need about 3 mm of die edge
+  export DIE_AREA          = 0 0 900 900
+  export CORE_AREA         = 20 20 880 880
 else ifneq ($(PNR_UNIT),comb)
   export CORE_MARGIN       = 20
   export CORE_UTILIZATION  = 45
