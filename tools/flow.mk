@@ -155,7 +155,7 @@ pnr-layout:
 PNR_EQ        = $(PNR_OUT)/eq
 PNR_STD_LIB   = $(PNR_PLATFORM)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 PNR_SRAM_LIBS = $(sort $(wildcard $(PNR_PLATFORM)/lib/RM_IHPSG13_1P_*_slow_1p08V_125C.lib))
-PNR_EQ_WALL  ?= 1800
+PNR_EQ_WALL  ?= 3600
 PNR_EQ_LIBS   = $(foreach lib,$(PNR_STD_LIB) $(PNR_SRAM_LIBS),'$(lib)')
 comma        := ,
 empty        :=
