@@ -270,26 +270,27 @@ violation, the worst setup and hold slacks are not negative at either
 corner, and the routed netlist is proved equal to the RTL.
 `scripts/pnr_report.py` reads the reports of each run and prints the table
 below. It fails on a missing or unparsed section and on a run that does
-not pass. The commit column names the commit that the netlist was
-synthesized from, with a plus sign where the layout settings in `pnr/` were
-changed after it (the RTL of every run is that of the commit).
+not pass. The commit column names the commit that each unit was
+synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
+`pnr/` held uncommitted changes at the time.
 
-The figures were measured by the steps of `make pnr`, run unit by unit.
-Cells exclude fillers, and the
-cell area includes the SRAM macros.
+The figures were measured by `make pnr`, which took 48 minutes on four
+cores, 31 of them in the multiplier's equivalence proof. Both commits
+named hold the same RTL. Cells exclude fillers, and the cell area includes
+the SRAM macros.
 
 | Unit | Commit | Cells | Cell area (um2) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Unrouted | Equal | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mul | 247cefc0be+ | 188,830 | 2,081,570 | 47% | +1.993 | +0.457 | +5.305 | +0.194 | 0 | 0 | yes | pass |
-| comb | 247cefc0be+ | 6,288 | 1,172,801 | 50% | +1.721 | +0.087 | +4.211 | +0.144 | 0 | 0 | yes | pass |
-| ctx | 23c6765135 | 163,564 | 2,005,293 | 49% | +1.040 | +0.121 | +3.423 | +0.140 | 0 | 0 | yes | pass |
-| rom | 23c6765135+ | 10,462 | 89,325 | 46% | +0.744 | +0.599 | +3.296 | +0.251 | 0 | 0 | yes | pass |
-| bus | 23c6765135+ | 13,867 | 219,815 | 52% | +3.672 | +0.264 | +4.718 | +0.197 | 0 | 0 | yes | pass |
-| keyslot | 23c6765135+ | 34,658 | 478,684 | 51% | +1.873 | +0.349 | +3.714 | +0.198 | 0 | 0 | yes | pass |
-| csr | 23c6765135+ | 2,296 | 29,731 | 61% | +4.919 | +0.208 | +6.450 | +0.186 | 0 | 0 | yes | pass |
-| sched | 23c6765135+ | 10,776 | 97,571 | 13% | +2.011 | +0.331 | +3.747 | +0.189 | 0 | 0 | yes | pass |
-| fault | 23c6765135+ | 31 | 501 | 4% | +7.010 | +0.338 | +7.309 | +0.210 | 0 | 0 | yes | pass |
-| rstsync | 23c6765135+ | 8 | 158 | 1% | +8.895 | +0.527 | +9.533 | +0.220 | 0 | 0 | yes | pass |
+| mul | c7fbaae24f | 188,830 | 2,081,570 | 47% | +1.993 | +0.457 | +5.305 | +0.194 | 0 | 0 | yes | pass |
+| comb | 1c19a2c520 | 6,288 | 1,172,801 | 50% | +1.721 | +0.087 | +4.211 | +0.144 | 0 | 0 | yes | pass |
+| ctx | 1c19a2c520 | 163,564 | 2,005,293 | 49% | +1.040 | +0.121 | +3.423 | +0.140 | 0 | 0 | yes | pass |
+| rom | 1c19a2c520 | 10,462 | 89,325 | 46% | +0.744 | +0.599 | +3.296 | +0.251 | 0 | 0 | yes | pass |
+| bus | 1c19a2c520 | 13,867 | 219,815 | 52% | +3.672 | +0.264 | +4.718 | +0.197 | 0 | 0 | yes | pass |
+| keyslot | 1c19a2c520 | 34,658 | 478,684 | 51% | +1.873 | +0.349 | +3.714 | +0.198 | 0 | 0 | yes | pass |
+| csr | 1c19a2c520 | 2,296 | 29,731 | 61% | +4.919 | +0.208 | +6.450 | +0.186 | 0 | 0 | yes | pass |
+| sched | 1c19a2c520 | 10,776 | 97,571 | 13% | +2.011 | +0.331 | +3.747 | +0.189 | 0 | 0 | yes | pass |
+| fault | 1c19a2c520 | 31 | 501 | 4% | +7.010 | +0.338 | +7.309 | +0.210 | 0 | 0 | yes | pass |
+| rstsync | 1c19a2c520 | 8 | 158 | 1% | +8.895 | +0.527 | +9.533 | +0.220 | 0 | 0 | yes | pass |
 
 ## Tests
 
