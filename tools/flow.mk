@@ -130,11 +130,11 @@ PNR_RESULTS   = $(PNR_OUT)/flow/results/ihp-sg13g2/$(PNR_UNIT)/base
 PNR_PLATFORM  = $(FLOW_HOME)/platforms/ihp-sg13g2
 
 pnr-synth:
-	@test -n "$(PNR_TOP)" || { echo "pnr: unknown unit '$(PNR_UNIT)'"; exit 1; }
+	@test -n "$(PNR_UNIT_TOP)" || { echo "pnr: unknown unit '$(PNR_UNIT)'"; exit 1; }
 	@rm -rf $(PNR_OUT)/synth; mkdir -p $(PNR_OUT)/synth
 	@{ git rev-parse HEAD; git status --porcelain -- rtl syn pnr | sed 's/^/modified: /'; } > $(PNR_OUT)/commit.txt
-	TMPDIR=/tmp SYN_THREADS=$(PNR_CORES) $(GATESYN) tools/synth_unit.tcl $(CURDIR) $(PNR_TOP) $(RTL_F) \
-	  pnr/constraint.sdc $(PNR_OUT)/synth $(PNR_MARGIN) $(PNR_PARAMS) > $(PNR_OUT)/synth/synth.log 2>&1 \
+	TMPDIR=/tmp SYN_THREADS=$(PNR_CORES) $(GATESYN) tools/synth_unit.tcl $(CURDIR) $(PNR_UNIT_TOP) $(RTL_F) \
+	  pnr/constraint.sdc $(PNR_OUT)/synth $(PNR_MARGIN) $(PNR_UNIT_PARAMS) > $(PNR_OUT)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_OUT)/synth/synth.log; exit 1; }
 	@grep "^worst slack" $(PNR_OUT)/synth/synth.log || { echo "pnr: no timing in the synthesis log"; exit 1; }
 
@@ -142,11 +142,11 @@ pnr-layout:
 	@test -x "$(LAYPNR_EXE)" || { echo "pnr: router not found"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_OUT)/flow; mkdir -p $(PNR_RESULTS)
-	cp $(PNR_OUT)/synth/$(PNR_TOP).v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(PNR_OUT)/synth/$(PNR_UNIT_TOP).v $(PNR_RESULTS)/1_2_yosys.v
 	cp pnr/constraint.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	cd $(PNR_OUT)/flow && env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_OUT)/flow OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
-	  PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(PNR_TOP) PNR_DIR=$(CURDIR)/pnr \
+	  PNR_UNIT=$(PNR_UNIT) PNR_UNIT_TOP=$(PNR_UNIT_TOP) PNR_DIR=$(CURDIR)/pnr \
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc > $(PNR_OUT)/layout.log 2>&1 \
 	  || { tail -30 $(PNR_OUT)/layout.log; exit 1; }
 
@@ -164,16 +164,16 @@ space        := $(empty) $(empty)
 pnr-eqcheck:
 	@rm -rf $(PNR_EQ); mkdir -p $(PNR_EQ)/in
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist"; echo "exit 5" > $(PNR_EQ)/status.txt; exit 1; }
-	TMPDIR=/tmp $(GATESYN) ref --top $(PNR_TOP) --lib $(PNR_STD_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
-	  $(addprefix -G ,$(PNR_PARAMS)) -o $(PNR_EQ)/in/ref.v -f $(RTL_F) > $(PNR_EQ)/ref.log 2>&1 \
+	TMPDIR=/tmp $(GATESYN) ref --top $(PNR_UNIT_TOP) --lib $(PNR_STD_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
+	  $(addprefix -G ,$(PNR_UNIT_PARAMS)) -o $(PNR_EQ)/in/ref.v -f $(RTL_F) > $(PNR_EQ)/ref.log 2>&1 \
 	  || { cat $(PNR_EQ)/ref.log; exit 1; }
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ)/in/net.v
 	cp -r $(PNR_OUT)/synth/stages $(PNR_EQ)/in/stages
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
-	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	   echo "verilog_design1_top: '$(PNR_UNIT_TOP)'"; \
+	   echo "verilog_design2_top: '$(PNR_UNIT_TOP)'"; \
 	   echo "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(PNR_EQ_LIBS)))]"; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
