@@ -107,7 +107,7 @@ pnr:
 
 pnr-unit:
 	$(MAKE) --no-print-directory pnr-synth pnr-layout pnr-eqcheck \
-	  PNR_TOP=$(pnr_top_$(PNR_UNIT)) PNR_PARAMS="$(pnr_params_$(PNR_UNIT))"
+	  PNR_UNIT_TOP=$(pnr_top_$(PNR_UNIT)) PNR_UNIT_PARAMS="$(pnr_params_$(PNR_UNIT))"
 
 # ----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys); each property also runs as SVA in make test

@@ -1,12 +1,12 @@
 # ============================================================================
 # config.mk : layout settings of one unit of the two-slot build
 # ============================================================================
-# PNR_UNIT, PNR_TOP and PNR_DIR come from the make target that runs the
+# PNR_UNIT, PNR_UNIT_TOP and PNR_DIR come from the make target that runs the
 # flow, which also places the unit's netlist and this folder's SDC as the
 # flow's synthesis results.
 
 export PLATFORM            = ihp-sg13g2
-export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NAME         = $(PNR_UNIT_TOP)
 export DESIGN_NICKNAME     = $(PNR_UNIT)
 export SDC_FILE            = $(PNR_DIR)/constraint.sdc
 
