@@ -240,7 +240,9 @@ proved equal to its RTL by the equivalence checker. `make pnr
 PNR_UNITS="mul comb"` runs a subset, on up to four cores (`PNR_CORES`).
 
 The units below are laid out. Together they hold every module instance of
-the top level, so every unit of the build is covered by one run.
+the top level, so every unit of the build is covered by one run. Only the
+few gates of the top level itself lie outside them (see the known
+issues).
 
 | Unit | Module | Instances in the build | Reason |
 |---|---|---|---|
