@@ -18,6 +18,8 @@
 //   clear_stats()                           reset the peak read count
 //   get_stats(reads, peak, violations)      reads in flight, their peak,
 //                                           protocol violations seen
+//   get_read_count(addr, count)             R beats taken from the 8-byte
+//                                           word at addr since the start
 //
 // Read bursts of one ID return in order, and beats of different IDs are
 // interleaved at random. A burst that touches an error window gets the error
@@ -67,6 +69,7 @@ module bdl_axi_mem #(
   axi_id_t           wr_id_q        [     $];
   bresp_t            b_q            [NumIds]          [$];
   window_t           windows        [     $];
+  int unsigned       read_counts    [logic    [63:0]];
 
   int unsigned       stall_ar = 0;
   int unsigned       stall_aw = 0;
@@ -148,6 +151,10 @@ module bdl_axi_mem #(
 
   task automatic clear_stats();
     reads_peak = reads_out;
+  endtask
+
+  task automatic get_read_count(input logic [63:0] addr, output int unsigned count);
+    count = read_counts.exists({addr[63:3], 3'd0}) ? read_counts[{addr[63:3], 3'd0}] : 0;
   endtask
 
   task automatic get_stats(output int unsigned reads, output int unsigned peak,
@@ -268,6 +275,9 @@ module bdl_axi_mem #(
     r_busy = r_valid_q;
     if (r_valid_q && axi_req_i.r_ready) begin
       r_busy = 1'b0;
+      beat_addr = rd_q[r_id_q][0].addr + 64'(rd_q[r_id_q][0].beat * 8);
+      if (read_counts.exists(beat_addr)) read_counts[beat_addr]++;
+      else read_counts[beat_addr] = 1;
       rd_q[r_id_q][0].beat++;
       if (rd_q[r_id_q][0].beat > rd_q[r_id_q][0].len) begin
         void'(rd_q[r_id_q].pop_front());

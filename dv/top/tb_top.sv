@@ -1956,6 +1956,7 @@ module tb_top;
   `include "test_fault_ctx1.svh"
   `include "test_illegal_table.svh"
   `include "test_illegal_handoff.svh"
+  `include "test_page_cross.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1989,6 +1990,7 @@ module tb_top;
       "illegal_table":    test_illegal_table();
       "illegal_rebuild":  test_illegal_rebuild();
       "illegal_handoff":  test_illegal_handoff();
+      "page_cross":       test_page_cross();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
