@@ -1957,6 +1957,7 @@ module tb_top;
   `include "test_illegal_table.svh"
   `include "test_illegal_handoff.svh"
   `include "test_page_cross.svh"
+  `include "test_reset_ports.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1991,6 +1992,8 @@ module tb_top;
       "illegal_rebuild":  test_illegal_rebuild();
       "illegal_handoff":  test_illegal_handoff();
       "page_cross":       test_page_cross();
+      "reset_ports":      test_reset_ports(1'b0);
+      "reset_readies":    test_reset_ports(1'b1);
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
