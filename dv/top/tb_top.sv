@@ -1958,6 +1958,7 @@ module tb_top;
   `include "test_illegal_handoff.svh"
   `include "test_page_cross.svh"
   `include "test_reset_ports.svh"
+  `include "test_corner_invariants.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1994,6 +1995,7 @@ module tb_top;
       "page_cross":       test_page_cross();
       "reset_ports":      test_reset_ports(1'b0);
       "reset_readies":    test_reset_ports(1'b1);
+      "corner_invariants": test_corner_invariants();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

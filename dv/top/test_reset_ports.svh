@@ -16,14 +16,16 @@
     else rp_sync <= {rp_sync[0], 1'b1};
   end
 
-  // No transfer is taken at an edge while the synchronized reset is asserted
+  // No transfer is taken at an edge while the synchronized reset is asserted.
+  // Every test counts, and the reset tests print and judge the counts.
   always @(posedge clk) begin
+    bit show = test_name inside {"reset_ports", "reset_readies"};
     if (!rp_sync[1]) begin
       rp_reset_edges++;
       if (axil_rsp.awready !== 1'b0 || axil_rsp.wready !== 1'b0 || axil_rsp.arready !== 1'b0 ||
           axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 ||
           entropy_ready !== 1'b0) begin
-        if (rp_port_faults < 8) begin
+        if (show && rp_port_faults < 8) begin
           $display("INFO reset edge at cycle %0d: AWREADY %b WREADY %b ARREADY %b, AXI4 AR %b AW %b W %b, entropy ready %b",
                    cycle, axil_rsp.awready, axil_rsp.wready, axil_rsp.arready, axi_req.ar_valid,
                    axi_req.aw_valid, axi_req.w_valid, entropy_ready);
@@ -31,7 +33,7 @@
         rp_port_faults++;
       end
       if (axi_req.r_ready !== 1'b0 || axi_req.b_ready !== 1'b0) begin
-        if (rp_ready_faults < 4) begin
+        if (show && rp_ready_faults < 4) begin
           $display("INFO reset edge at cycle %0d: AXI4 RREADY %b BREADY %b", cycle,
                    axi_req.r_ready, axi_req.b_ready);
         end
