@@ -19,7 +19,8 @@
   // No transfer is taken at an edge while the synchronized reset is asserted.
   // Every test counts, and the reset tests print and judge the counts.
   always @(posedge clk) begin
-    bit show = test_name inside {"reset_ports", "reset_readies"};
+    bit show;
+    show = test_name inside {"reset_ports", "reset_readies"};
     if (!rp_sync[1]) begin
       rp_reset_edges++;
       if (axil_rsp.awready !== 1'b0 || axil_rsp.wready !== 1'b0 || axil_rsp.arready !== 1'b0 ||
