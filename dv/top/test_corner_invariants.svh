@@ -125,7 +125,7 @@
     submit(j);
     wait_accept(1, last_accept);
     into = InvVarmulCycles - InvTail - InvLength / 2;
-    repeat (into) @(posedge clk);
+    repeat (int'(into)) @(posedge clk);
     abort_ctx(1);
     read_status(busy, sw);
     if (sw.code != ST_NONE) fail("context 0 finished before the abort");
