@@ -17,11 +17,13 @@
   end
 
   // No transfer is taken at an edge while the synchronized reset is asserted.
-  // Every test counts, and the reset tests print and judge the counts.
+  // Every test counts, and the reset tests print and judge the counts. The
+  // first edge is skipped, because from a random start the block takes its
+  // reset only there.
   always @(posedge clk) begin
     bit show;
     show = test_name inside {"reset_ports", "reset_readies"};
-    if (!rp_sync[1]) begin
+    if (!rp_sync[1] && cycle != 0) begin
       rp_reset_edges++;
       if (axil_rsp.awready !== 1'b0 || axil_rsp.wready !== 1'b0 || axil_rsp.arready !== 1'b0 ||
           axi_req.ar_valid !== 1'b0 || axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 ||
