@@ -57,8 +57,9 @@ The findings are listed below.
      - medium
      - The result buffer and the manager's data registers are cleared after
        use, and every job ends with a read of a fixed row.
-     - zeroization assertions in ``bdl_engine`` and ``bdl_ctx``, ``bus``
-       unit test
+     - proofs ``zero_ctx``, ``zero_eng`` and ``zero_mgr`` of ``make
+       formal``, with the same properties as assertions in ``bus``, ``ctx``
+       and every top test
    * - DR5
      - A mixed-order point passes the small-order test and VARMUL returns a
        wrong result that leaks the scalar mod 8.
@@ -77,7 +78,8 @@ The findings are listed below.
      - high
      - L_MUL = 18, windowed Tonelli-Shanks for Jubjub, one accumulator per
        base in COMMIT2, one multiply and one ALU op per microcode word.
-     - multiplier synthesis at 80 MHz, top test ``timing``
+     - ``make synth`` (whole design at 80 MHz, slow corner), ``make pnr``
+       (multiplier layout at both corners), top test ``timing``
    * - DR8
      - After an alarm the other ring kept taking descriptors that name the
        cleared key slots.
