@@ -2,6 +2,9 @@
 // bdl_ref_pkg.sv : transaction-level reference model
 // ============================================================================
 
+// Every function and task below is kept out of line in Verilator
+// (no_inline_task), because inlining them at each call made the top-level
+// testbench's C++ too large to compile.
 package bdl_ref_pkg;
 
   import bdl_pkg::*;
@@ -65,22 +68,27 @@ package bdl_ref_pkg;
   // Curve constants
   // --------------------------------------------------------------------------
   function automatic fe_t field_p(input curve_e c);
+    /*verilator no_inline_task*/
     return CFG.curve[c].p.modulus;
   endfunction
 
   function automatic fe_t order_l(input curve_e c);
+    /*verilator no_inline_task*/
     return CFG.curve[c].l.modulus;
   endfunction
 
   function automatic fe_t curve_d(input curve_e c);
+    /*verilator no_inline_task*/
     return CFG.curve[c].d;
   endfunction
 
   function automatic point_t generator(input curve_e c);
+    /*verilator no_inline_task*/
     return '{x: CFG.curve[c].gx, y: CFG.curve[c].gy};
   endfunction
 
   function automatic point_t identity();
+    /*verilator no_inline_task*/
     return '{x: '0, y: fe_t'(1)};
   endfunction
 
@@ -88,24 +96,29 @@ package bdl_ref_pkg;
   // Modular arithmetic on any modulus
   // --------------------------------------------------------------------------
   function automatic fe_t mod_reduce(input wide_t a, input fe_t m);
+    /*verilator no_inline_task*/
     return fe_t'(a % wide_t'(m));
   endfunction
 
   function automatic fe_t mod_add(input fe_t a, input fe_t b, input fe_t m);
+    /*verilator no_inline_task*/
     return mod_reduce(wide_t'(a) + wide_t'(b), m);
   endfunction
 
   function automatic fe_t mod_sub(input fe_t a, input fe_t b, input fe_t m);
+    /*verilator no_inline_task*/
     wide_t ar = wide_t'(mod_reduce(wide_t'(a), m));
     wide_t br = wide_t'(mod_reduce(wide_t'(b), m));
     return mod_reduce(ar + wide_t'(m) - br, m);
   endfunction
 
   function automatic fe_t mod_mul(input fe_t a, input fe_t b, input fe_t m);
+    /*verilator no_inline_task*/
     return mod_reduce(wide_t'(a) * wide_t'(b), m);
   endfunction
 
   function automatic fe_t mod_pow(input fe_t a, input fe_t e, input fe_t m);
+    /*verilator no_inline_task*/
     fe_t r = mod_reduce(wide_t'(1), m);
     fe_t base = mod_reduce(wide_t'(a), m);
     for (int i = 255; i >= 0; i--) begin
@@ -117,6 +130,7 @@ package bdl_ref_pkg;
 
   // Binary extended Euclid, odd modulus, zero maps to zero
   function automatic fe_t mod_inv(input fe_t a, input fe_t m);
+    /*verilator no_inline_task*/
     logic [256:0] u = 257'(mod_reduce(wide_t'(a), m));
     logic [256:0] v = 257'(m);
     logic [256:0] x1 = 257'(1);
@@ -145,6 +159,7 @@ package bdl_ref_pkg;
 
   // Montgomery form with R = 2^256
   function automatic fe_t to_mont(input fe_t a, input fe_t m);
+    /*verilator no_inline_task*/
     return mod_reduce({a, 256'b0}, m);
   endfunction
 
@@ -152,26 +167,32 @@ package bdl_ref_pkg;
   // Field operations
   // --------------------------------------------------------------------------
   function automatic fe_t f_add(input curve_e c, input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
     return mod_add(a, b, field_p(c));
   endfunction
 
   function automatic fe_t f_sub(input curve_e c, input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
     return mod_sub(a, b, field_p(c));
   endfunction
 
   function automatic fe_t f_mul(input curve_e c, input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
     return mod_mul(a, b, field_p(c));
   endfunction
 
   function automatic fe_t f_neg(input curve_e c, input fe_t a);
+    /*verilator no_inline_task*/
     return mod_sub('0, a, field_p(c));
   endfunction
 
   function automatic fe_t f_inv(input curve_e c, input fe_t a);
+    /*verilator no_inline_task*/
     return mod_inv(a, field_p(c));
   endfunction
 
   function automatic logic f_is_square(input curve_e c, input fe_t a);
+    /*verilator no_inline_task*/
     fe_t p = field_p(c);
     if (mod_reduce(wide_t'(a), p) == '0) return 1'b1;
     return mod_pow(a, (p - fe_t'(1)) >> 1, p) == fe_t'(1);
@@ -179,6 +200,7 @@ package bdl_ref_pkg;
 
   // Tonelli-Shanks, valid for both fields
   function automatic root_t f_sqrt(input curve_e c, input fe_t a);
+    /*verilator no_inline_task*/
     fe_t p = field_p(c);
     fe_t q = p - fe_t'(1);
     int unsigned s = 0;
@@ -229,6 +251,7 @@ package bdl_ref_pkg;
   // Group law, affine, a = -1
   // --------------------------------------------------------------------------
   function automatic logic on_curve(input curve_e c, input point_t pt);
+    /*verilator no_inline_task*/
     fe_t p = field_p(c);
     fe_t x2, y2, lhs, rhs;
     if (pt.x >= p || pt.y >= p) return 1'b0;
@@ -240,11 +263,13 @@ package bdl_ref_pkg;
   endfunction
 
   function automatic logic is_identity(input point_t pt);
+    /*verilator no_inline_task*/
     return pt.x == '0 && pt.y == fe_t'(1);
   endfunction
 
   // Complete addition: both denominators share one inversion
   function automatic point_t pt_add(input curve_e c, input point_t a, input point_t b);
+    /*verilator no_inline_task*/
     fe_t t, num_x, num_y, den_x, den_y, inv;
     point_t r;
     t = f_mul(c, curve_d(c), f_mul(c, f_mul(c, a.x, b.x), f_mul(c, a.y, b.y)));
@@ -259,19 +284,23 @@ package bdl_ref_pkg;
   endfunction
 
   function automatic point_t pt_dbl(input curve_e c, input point_t a);
+    /*verilator no_inline_task*/
     return pt_add(c, a, a);
   endfunction
 
   function automatic point_t pt_neg(input curve_e c, input point_t a);
+    /*verilator no_inline_task*/
     return '{x: f_neg(c, a.x), y: a.y};
   endfunction
 
   function automatic point_t pt_sub(input curve_e c, input point_t a, input point_t b);
+    /*verilator no_inline_task*/
     return pt_add(c, a, pt_neg(c, b));
   endfunction
 
   // Plain binary ladder over a 512-bit scalar, no reduction
   function automatic point_t pt_mul_wide(input curve_e c, input wide_t k, input point_t pt);
+    /*verilator no_inline_task*/
     point_t acc = identity();
     int top = -1;
     for (int i = 511; i >= 0; i--) begin
@@ -288,10 +317,12 @@ package bdl_ref_pkg;
   endfunction
 
   function automatic point_t pt_mul(input curve_e c, input fe_t k, input point_t pt);
+    /*verilator no_inline_task*/
     return pt_mul_wide(c, wide_t'(k), pt);
   endfunction
 
   function automatic logic pt_equal(input point_t a, input point_t b);
+    /*verilator no_inline_task*/
     return a.x == b.x && a.y == b.y;
   endfunction
 
@@ -299,10 +330,12 @@ package bdl_ref_pkg;
   // Encoding
   // --------------------------------------------------------------------------
   function automatic fe_t compress(input point_t pt);
+    /*verilator no_inline_task*/
     return {pt.x[0], pt.y[254:0]};
   endfunction
 
   function automatic decoded_t decompress(input curve_e c, input fe_t enc);
+    /*verilator no_inline_task*/
     fe_t  p = field_p(c);
     fe_t  y = {1'b0, enc[254:0]};
     logic sign = enc[255];
@@ -345,20 +378,24 @@ package bdl_ref_pkg;
   // Scalars
   // --------------------------------------------------------------------------
   function automatic fe_t reduce_wide(input curve_e c, input wide_t x);
+    /*verilator no_inline_task*/
     return mod_reduce(x, order_l(c));
   endfunction
 
   function automatic fe_t reduce_scalar(input curve_e c, input fe_t k);
+    /*verilator no_inline_task*/
     return mod_reduce(wide_t'(k), order_l(c));
   endfunction
 
   function automatic fe_t s_add(input curve_e c, input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
     return mod_add(reduce_scalar(c, a), reduce_scalar(c, b), order_l(c));
   endfunction
 
   // Comb index of table t at column j: bit i is scalar bit 52i + 13t + j
   function automatic logic [4:0] comb_index(input fe_t k, input int unsigned t,
                                             input int unsigned j);
+    /*verilator no_inline_task*/
     logic [  4:0] e;
     logic [259:0] kk = 260'(k);
     for (int unsigned i = 0; i < COMB_TEETH; i++) e[i] = kk[COMB_ROW_BITS*i+COMB_COLUMNS*t+j];
@@ -367,6 +404,7 @@ package bdl_ref_pkg;
 
   // Scalar with every digit of column j forced to zero
   function automatic fe_t clear_comb_column(input fe_t k, input int unsigned j);
+    /*verilator no_inline_task*/
     fe_t r = k;
     for (int unsigned t = 0; t < COMB_TABLES; t++) begin
       for (int unsigned i = 0; i < COMB_TEETH; i++) begin
@@ -382,6 +420,7 @@ package bdl_ref_pkg;
 
   // Entry e of table t: sum over set bits i of 2^(52i + 13t) P
   function automatic comb_table_t comb_table(input curve_e c, input point_t base);
+    /*verilator no_inline_task*/
     point_t [COMB_TEETH*COMB_TABLES-1:0] teeth;
     point_t acc = base;
     comb_table_t table_entries;
@@ -402,6 +441,7 @@ package bdl_ref_pkg;
 
   // Stored form (y + x, y - x, 2dxy), Montgomery, identity as (1, 1, 0)
   function automatic logic [2:0][255:0] comb_niels(input curve_e c, input point_t pt);
+    /*verilator no_inline_task*/
     logic [2:0][255:0] row;
     fe_t p = field_p(c);
     row[0] = to_mont(f_add(c, pt.y, pt.x), p);
@@ -412,6 +452,7 @@ package bdl_ref_pkg;
 
   // Comb evaluation through the table entries, as the engine walks it
   function automatic point_t comb_mul(input curve_e c, input fe_t k, input point_t base);
+    /*verilator no_inline_task*/
     comb_table_t table_entries = comb_table(c, base);
     point_t acc = identity();
     fe_t kr = reduce_scalar(c, k);
@@ -429,6 +470,7 @@ package bdl_ref_pkg;
   // --------------------------------------------------------------------------
   function automatic point_t commit(input curve_e c, input int unsigned n, input fe_t [7:0] k,
                                     input point_t [7:0] base);
+    /*verilator no_inline_task*/
     point_t acc = identity();
     for (int unsigned i = 0; i < n; i++) begin
       acc = pt_add(c, acc, pt_mul(c, reduce_scalar(c, k[i]), base[i]));
@@ -438,6 +480,7 @@ package bdl_ref_pkg;
 
   function automatic fe_t commit2_enc(input curve_e c, input fe_t v, input fe_t r, input point_t g,
                                       input point_t h);
+    /*verilator no_inline_task*/
     fe_t [7:0] k = '0;
     point_t [7:0] b = '0;
     k[0] = v;
@@ -451,20 +494,24 @@ package bdl_ref_pkg;
   // Random valid points and encodings
   // --------------------------------------------------------------------------
   function automatic fe_t rand_fe();
+    /*verilator no_inline_task*/
     fe_t r;
     for (int i = 0; i < 8; i++) r[32*i+:32] = $urandom();
     return r;
   endfunction
 
   function automatic wide_t rand_wide();
+    /*verilator no_inline_task*/
     return {rand_fe(), rand_fe()};
   endfunction
 
   function automatic fe_t rand_scalar(input curve_e c);
+    /*verilator no_inline_task*/
     return reduce_wide(c, rand_wide());
   endfunction
 
   function automatic point_t rand_point(input curve_e c);
+    /*verilator no_inline_task*/
     fe_t k;
     do k = rand_scalar(c); while (k == '0);
     return pt_mul(c, k, generator(c));
@@ -472,6 +519,7 @@ package bdl_ref_pkg;
 
   // Point of order exactly 8 (valid for the subgroup test's rejection)
   function automatic point_t order8_point(input curve_e c);
+    /*verilator no_inline_task*/
     fe_t y = fe_t'(2);
     decoded_t dec;
     point_t q;
@@ -496,6 +544,7 @@ package bdl_ref_pkg;
 
   // Encoding whose y decodes to a non-square x^2
   function automatic fe_t non_square_enc(input curve_e c);
+    /*verilator no_inline_task*/
     fe_t y;
     fe_t y2;
     forever begin
@@ -515,16 +564,19 @@ package bdl_ref_pkg;
   // Expected outcome of one job
   // --------------------------------------------------------------------------
   function automatic fe_t opnd_fe(input opnd_t opnd, input int unsigned index);
+    /*verilator no_inline_task*/
     return opnd[256*index+:256];
   endfunction
 
   function automatic wide_t opnd_wide(input opnd_t opnd);
+    /*verilator no_inline_task*/
     return opnd[511:0];
   endfunction
 
   // Scalar k of a job: from the operand area or from a key slot
   function automatic wide_t job_scalar(input bdl_desc_t desc, input opnd_t opnd,
                                        input int unsigned index, input key_t [7:0] keys);
+    /*verilator no_inline_task*/
     int unsigned first = (desc.mode == MODE_VARMUL) ? 1 : 0;
     for (int s = 0; s < 2; s++) begin
       if (desc.key_sel[s].en && desc.key_sel[s].scalar == 3'(index)) begin
@@ -537,6 +589,7 @@ package bdl_ref_pkg;
   function automatic job_expect_t expect_job(
       input bdl_desc_t desc, input opnd_t opnd, input key_t [7:0] keys, input logic [7:0] key_valid,
       input slot_model_t [7:0] slots, input int unsigned num_slots);
+    /*verilator no_inline_task*/
     job_expect_t res;
     curve_e c = desc.curve;
     int unsigned n;
@@ -650,6 +703,7 @@ package bdl_ref_pkg;
   // Constant check
   // --------------------------------------------------------------------------
   function automatic int unsigned check_modulus(input string name, input bdl_mod_t m);
+    /*verilator no_inline_task*/
     int unsigned errors = 0;
     fe_t r2;
     logic [63:0] prod;
@@ -683,6 +737,7 @@ package bdl_ref_pkg;
   endfunction
 
   function automatic int unsigned check_curve(input string name, input curve_e c);
+    /*verilator no_inline_task*/
     bdl_curve_t cv = CFG.curve[c];
     fe_t p = cv.p.modulus;
     int unsigned errors = 0;
@@ -738,6 +793,7 @@ package bdl_ref_pkg;
 
   // Stops the run before any test trusts a wrong constant
   task automatic check_constants();
+    /*verilator no_inline_task*/
     int unsigned errors;
     errors = check_curve("Ed25519", CURVE_ED25519) + check_curve("Jubjub", CURVE_JUBJUB);
     if (BDL_CFG_PNR.curve != BDL_CFG_DEFAULT.curve) begin
