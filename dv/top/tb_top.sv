@@ -292,8 +292,9 @@ module tb_top;
       axi_req.w_last
   ));
 
+  // The first edge is skipped: from a random start the block takes reset there
   a_no_request_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !axi_req.ar_valid && !axi_req.aw_valid &&
+  assert property (@(posedge clk) !rst_n && cycle != 0 |-> !axi_req.ar_valid && !axi_req.aw_valid &&
                    !axi_req.w_valid);
 
   a_no_ready_in_reset :
