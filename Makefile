@@ -17,7 +17,7 @@ SLANG      ?= slang
 include tools/flow.mk
 
 .PHONY: all lint test elab coverage formal mutants synth synth-mul pnr clean \
-        sim-build sim-run elab-run tools-check synth-run \
+        sim-build sim-run vl-build vl-run elab-run tools-check synth-run \
         pnr-unit pnr-synth pnr-layout pnr-eqcheck
 
 all: lint test elab
@@ -37,6 +37,44 @@ lint:
 test:
 	python3 scripts/run_tests.py --list dv/tests.txt --known dv/known_issues.txt \
 	  --build $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+
+# ----------------------------------------------------------------------------
+# Verilator images of the tests
+# ----------------------------------------------------------------------------
+# Every variable without an initial value, flops and RAMs included, starts
+# from a random value drawn from INIT_SEED. Sources past VL_BIG_CPP are
+# compiled at -O0 because the testbench's inlined test tasks form one function
+# that takes far more time and memory at higher levels.
+VL_JOBS     ?= 2
+VL_OPT      ?= -Os
+VL_BIG_CPP  := 4M
+INIT_SEED   ?= 1
+COV_FILE    ?= $(TEST_OBJ)/coverage.dat
+VL_FLAGS    := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+               --output-split 20000 --output-split-cfuncs 2000 \
+               --coverage-line --coverage-user dv/coverage.vlt
+
+vl-build:
+	@mkdir -p $(TEST_OBJ)
+	$(VERILATOR) $(VL_FLAGS) --top-module $(TEST_TOP) -Mdir $(TEST_OBJ) -f $(TEST_F)
+	@cd $(TEST_OBJ) && { \
+	  echo "include V$(TEST_TOP).mk"; \
+	  echo "OPT_FAST = $(VL_OPT)"; \
+	  echo "OPT_GLOBAL = $(VL_OPT)"; \
+	  for src in $$(find . -maxdepth 1 -name '*.cpp' -size +$(VL_BIG_CPP)); do \
+	    obj=$$(basename $$src .cpp).o; \
+	    echo "$$obj: OPT_FAST = -O0"; \
+	    echo "$$obj: OPT_SLOW = -O0"; \
+	    echo "$$obj: VK_PCH_I_FAST = -include V$(TEST_TOP)__pch.h"; \
+	    echo "$$obj: VK_PCH_I_SLOW = -include V$(TEST_TOP)__pch.h"; \
+	  done; } > build.mk
+	$(MAKE) -s -C $(TEST_OBJ) -f build.mk -j$(VL_JOBS) V$(TEST_TOP)
+
+vl-run:
+	@echo "verilator random initial state, seed $(INIT_SEED)"
+	@rm -f $(COV_FILE)
+	$(TEST_OBJ)/V$(TEST_TOP) +verilator+rand+reset+2 +verilator+seed+$(INIT_SEED) \
+	  +verilator+coverage+file+$(COV_FILE) +seed=$(SEED) $(TEST_ARGS)
 
 # ----------------------------------------------------------------------------
 # Elaboration check by the synthesis tool
@@ -131,11 +169,13 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
 # ----------------------------------------------------------------------------
-# Targets not yet provided fail rather than pass
+# Coverage: every test under Verilator from a random initial state, merged
 # ----------------------------------------------------------------------------
 coverage:
-	@echo "make $@: not provided in this release (see the known issues in README.md)"
-	@exit 1
+	python3 scripts/run_tests.py --verilator --list dv/tests.txt --known dv/known_issues.txt \
+	  --build $(BUILD)/cov --jobs $(JOBS) --init-seed $(SEED) $(if $(ONLY),--only $(ONLY))
+	python3 scripts/coverage.py --list dv/tests.txt --build $(BUILD)/cov \
+	  --exclude dv/coverage_exclusions.txt $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf $(BUILD)

@@ -8,6 +8,10 @@ A line of the list is: name, file list, top module, then plusargs. A test
 passes when its run exits 0 and prints its PASS line. Tests named in
 dv/known_issues.txt are run and reported, but their failure does not fail the
 suite. A known issue that passes is reported so that its entry can be removed.
+
+With --verilator the images are built by `make vl-build`, one at a time with
+the compile jobs of --jobs, and each test runs by `make vl-run` from a random
+initial state whose seed is derived from the test name and --init-seed.
 """
 import argparse
 import concurrent.futures
@@ -15,6 +19,7 @@ import pathlib
 import subprocess
 import sys
 import time
+import zlib
 
 
 def read_list(path):
@@ -57,12 +62,20 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", default="")
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("--init-seed", type=int, default=1)
+    parser.add_argument("--skip", default="", help="test names left out of this run")
     options = parser.parse_args()
+    build_target, run_target = ("vl-build", "vl-run") if options.verilator else \
+        ("sim-build", "sim-run")
 
     tests = read_list(options.list)
     if options.only:
         wanted = set(options.only.split(","))
         tests = [test for test in tests if test[0] in wanted]
+    if options.skip:
+        unwanted = set(options.skip.split(","))
+        tests = [test for test in tests if test[0] not in unwanted]
     known = read_known(options.known)
     build = pathlib.Path(options.build)
     build.mkdir(parents=True, exist_ok=True)
@@ -74,11 +87,14 @@ def main():
     def build_one(image):
         flist, top = image
         obj = build / (pathlib.Path(flist).parent.name + "_" + top)
-        code, _ = make("sim-build", {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj},
-                       obj.with_suffix(".build.log"))
+        variables = {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj}
+        if options.verilator:
+            variables["VL_JOBS"] = options.jobs
+        code, _ = make(build_target, variables, obj.with_suffix(".build.log"))
         return image, obj, code
 
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+    # A Verilator build runs its own compile jobs
+    with concurrent.futures.ThreadPoolExecutor(1 if options.verilator else options.jobs) as pool:
         for image, obj, code in pool.map(build_one, images):
             built[image] = (obj, code)
 
@@ -89,8 +105,12 @@ def main():
         if code != 0:
             log.write_text(f"build failed, see {obj.with_suffix('.build.log')}\n")
             return name, None, 0.0
-        code, seconds = make("sim-run", {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj,
-                                         "TEST_ARGS": " ".join(plusargs)}, log)
+        variables = {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj,
+                     "TEST_ARGS": " ".join(plusargs)}
+        if options.verilator:
+            variables["INIT_SEED"] = 1 + zlib.crc32(f"{name}:{options.init_seed}".encode()) % 0x7ffffffe
+            variables["COV_FILE"] = build / f"{name}.dat"
+        code, seconds = make(run_target, variables, log)
         text = log.read_text(errors="replace")
         passed = code == 0 and any(line.startswith("PASS ") for line in text.splitlines())
         return name, passed, seconds
