@@ -4,8 +4,5 @@
 
 `verilator_config
 
-// Line coverage is counted on the RTL only
-coverage_off -file "dv/top/tb_top.sv"
-coverage_off -file "dv/common/*"
-coverage_off -file "dv/model/*"
-coverage_off -file "dv/unit/*"
+// Line coverage is counted on the RTL only; covergroups stay on
+coverage_off -file "dv/*"
