@@ -42,16 +42,17 @@ test:
 # Verilator images of the tests
 # ----------------------------------------------------------------------------
 # Every variable without an initial value, flops and RAMs included, starts
-# from a random value drawn from INIT_SEED. Sources past VL_BIG_CPP are
-# compiled at -O0 because the testbench's inlined test tasks form one function
-# that takes far more time and memory at higher levels.
+# from a random value drawn from INIT_SEED. Verilator inlines every testbench
+# task into one function per process, so loops of more than four passes stay
+# rolled and sources past VL_BIG_CPP are compiled at -O0, to hold down the
+# memory of that compile. An unroll count of 1 broke tb_slot_sched.
 VL_JOBS     ?= 2
-VL_OPT      ?= -Os
+VL_OPT      ?= -O2
 VL_BIG_CPP  := 4M
 INIT_SEED   ?= 1
 COV_FILE    ?= $(TEST_OBJ)/coverage.dat
 VL_FLAGS    := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-               --output-split 20000 --output-split-cfuncs 2000 \
+               --unroll-count 4 --output-split 20000 --output-split-cfuncs 2000 \
                --coverage-line --coverage-user dv/coverage.vlt
 
 vl-build:
