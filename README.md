@@ -408,8 +408,9 @@ by hand in a copy of the netlist, made `commit2_ed25519` and `reset` fail.
 - Verilator 5.052 counts no case or if arm that returns from a function, so
   such arms are excluded from the coverage figures
   (`dv/coverage_exclusions.txt`) and are not measured at all.
-- `make coverage` takes longer than the ten minutes aimed at for two cores
-  (see the measured results). The top-level tests dominate, at about 5,000
+- `make coverage` took 22 minutes at `JOBS=2` (see the measured results),
+  so together with the other checks it exceeds the half hour that CI aims
+  at on two cores. The top-level tests take most of it, at about 5,000
   cycles a second under Verilator.
 - `make formal` proves only slot isolation (a miter of two schedulers in
   `dv/formal/`, unbounded by abc pdr; the same property runs as concurrent
