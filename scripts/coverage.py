@@ -30,20 +30,49 @@ def read_list(path):
     return names
 
 
+def body_lines(source, name):
+    """First and last line of a function body or of a whole property."""
+    lines = pathlib.Path(source).read_text().splitlines()
+    function = name.endswith("()")
+    word = name[:-2] if function else name
+    opener = (re.compile(rf"\bfunction\b.*\b{word}\s*\(") if function
+              else re.compile(rf"\bproperty\s+{word}\b"))
+    closer = "endfunction" if function else "endproperty"
+    starts = [index for index, text in enumerate(lines) if opener.search(text)]
+    if len(starts) != 1:
+        return None
+    for index in range(starts[0] + 1, len(lines)):
+        if lines[index].strip().startswith(closer):
+            return (starts[0] + 2, index) if function else (starts[0] + 1, index + 1)
+    return None
+
+
 def read_exclusions(path):
-    """File, first line, last line and reason of each exclusion."""
+    """File, first line, last line and reason of each exclusion.
+
+    A range is FILE:LINE, FILE:FIRST-LAST, FILE:NAME() for the body of a
+    function or FILE:NAME for a whole property, so that a named range
+    follows its code through later edits.
+    """
     rules = []
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)", line)
+        match = re.fullmatch(r"(\S+?):(?:(\d+)(?:-(\d+))?|(\w+(?:\(\))?))\s+(\S.*)", line)
         if not match:
             sys.exit(f"coverage: unparsed exclusion at {path}:{number}: {raw!r}")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
+        if match.group(4):
+            found = body_lines(match.group(1), match.group(4))
+            if found is None:
+                sys.exit(f"coverage: exclusion at {path}:{number} names no single "
+                         f"{match.group(4)} in {match.group(1)}")
+            first, last = found
+        else:
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
         rules.append({"file": match.group(1), "first": first, "last": last,
-                      "reason": match.group(4), "used": 0, "where": f"{path}:{number}"})
+                      "reason": match.group(5), "used": 0, "where": f"{path}:{number}"})
     return rules
 
 
