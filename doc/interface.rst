@@ -105,7 +105,8 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0000
+0x004    VERSION     RO      0x0001_0000, release 1.0 ([31:16] major,
+                             [15:0] minor)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)
 0x010    IRQ_STATUS  W1C     [0] done ctx0, [1] done ctx1, [2] error ctx0,
