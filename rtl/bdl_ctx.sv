@@ -277,7 +277,7 @@ module bdl_ctx
   logic shape_bad;
   logic start_ok;
 
-  assign in_start = (state_q == CTX_START);
+  assign in_start  = (state_q == CTX_START);
 
   // A refused shape raises the handoff fault in the top level, and the job
   // ends at its start so that nothing is claimed, read or computed
