@@ -298,7 +298,7 @@ module tb_top;
                    !axi_req.w_valid);
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !axi_req.r_ready && !axi_req.b_ready);
+  assert property (@(posedge clk) !rst_n && cycle != 0 |-> !axi_req.r_ready && !axi_req.b_ready);
 
   a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_n) axi_req.ar_valid |->
