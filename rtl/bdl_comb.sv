@@ -218,6 +218,15 @@ module bdl_comb
   // --------------------------------------------------------------------------
   // Lint takes the reset in disable iff for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
+  // A simulation from a random start state holds random flops until the
+  // first edge, where a reset that starts low takes effect, so that edge is
+  // not checked.
+  // The flag exists for this check only, so its start value is wanted.
+  /* verilator lint_off PROCASSINIT */
+  logic past_first_edge = 1'b0;
+  always @(posedge clk_i) past_first_edge <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_ctx
     a_request_in_own_cycle :
     assert property (
@@ -255,7 +264,7 @@ module bdl_comb
     assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_o[ctx].valid |-> rsp_o[ctx] == '0);
 
     a_no_request_in_reset :
-    assert property (@(posedge clk_i) !rst_ni |-> !req_i[ctx].valid);
+    assert property (@(posedge clk_i) !rst_ni && past_first_edge |-> !req_i[ctx].valid);
   end
 
   function automatic slot_mask_t slot_states_building();
