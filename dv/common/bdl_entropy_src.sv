@@ -60,7 +60,14 @@ module bdl_entropy_src (
       data_o
   ));
 
+  // From a random start the block's synchronized reset can be low with no
+  // falling edge, so its flops take reset only at the first clock edge,
+  // which is skipped.
+  logic first_edge_seen = 1'b0;
+
+  always @(posedge clk_i) first_edge_seen <= 1'b1;
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !ready_i);
+  assert property (@(posedge clk_i) !rst_ni && first_edge_seen |-> !ready_i);
 
 endmodule

@@ -312,7 +312,7 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 4);
 
   a_entropy_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !entropy_ready);
+  assert property (@(posedge clk) !rst_n && cycle != 0 |-> !entropy_ready);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
