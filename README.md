@@ -35,6 +35,7 @@ same number of cycles whatever its operands or the other context are doing.
                                     |mont_mul 0| |mont_mul 1|
                                     +----------+ +----------+
 ```
+
 ## Features
 
 This is release 1.0 of the block, and the VERSION register reads
