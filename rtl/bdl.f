@@ -20,6 +20,7 @@ rtl/bdl_csr.sv
 rtl/bdl_rst_sync.sv
 rtl/bdl_fault.sv
 rtl/bdl_ring.sv
+rtl/bdl_ring_fetch.sv
 rtl/bdl_axi_mgr.sv
 rtl/bdl_bus.sv
 rtl/bdl_ctx.sv

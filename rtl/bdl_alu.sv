@@ -12,7 +12,9 @@ module bdl_alu
     localparam int unsigned ImmW = 10
 ) (
     input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
     input logic issue_i,
     input alu_op_e op_i,
@@ -53,36 +55,45 @@ module bdl_alu
   } stage_t;
 
   function automatic logic executes(input alu_op_e op);
+    logic result;
     unique case (op)
       A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_FLOP, A_FSET, A_ROOT16,
           A_LUT, S_DIG:
-      return 1'b1;
-      default: return 1'b0;
+      result = 1'b1;
+      default: result = 1'b0;
     endcase
+    return result;
   endfunction
 
   function automatic logic takes_a(input alu_op_e op);
+    logic result;
     unique case (op)
-      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16: return 1'b1;
-      default: return 1'b0;
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16: result = 1'b1;
+      default: result = 1'b0;
     endcase
+    return result;
   endfunction
 
   function automatic logic takes_b(input alu_op_e op);
+    logic result;
     unique case (op)
-      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
-      default: return 1'b0;
+      A_ADD, A_SUB, A_CSEL, A_EQ: result = 1'b1;
+      default: result = 1'b0;
     endcase
+    return result;
   endfunction
 
+  // The four codes fill the field, so the case needs no default arm
   function automatic logic flag_fn(input logic first, input logic second, input flag_fn_e fn);
+    logic result;
+    result = 1'b0;
     unique case (fn)
-      FN_AND:  return first & second;
-      FN_OR:   return first | second;
-      FN_ANDN: return first & ~second;
-      FN_XOR:  return first ^ second;
-      default: return 1'b0;
+      FN_AND:  result = first & second;
+      FN_OR:   result = first | second;
+      FN_ANDN: result = first & ~second;
+      FN_XOR:  result = first ^ second;
     endcase
+    return result;
   endfunction
 
   stage_t stage_d, stage_q;

@@ -56,22 +56,30 @@ module bdl_frf
   } src_port_e;
 
   function automatic logic src_defined(input src_t src);
-    logic [4:0] const_index;
-    const_index = src[4:0];
-    if (src[6:4] == SRC_BANK[6:4]) return 1'b1;
-    if (src[6:2] == SRC_EB[6:2]) return 1'b1;
-    if (src[6:5] == SRC_K[6:5]) return const_index <= 5'(K_GY);
-    if (src[6:4] == SRC_OPL[6:4]) return 1'b1;
-    return (src == SRC_PT) || (src == SRC_Z) || (src == SRC_OPLI) || (src == SRC_OPHI);
+    logic defined;
+    if (src[6:4] == SRC_BANK[6:4]) begin
+      defined = 1'b1;
+    end else if (src[6:2] == SRC_EB[6:2]) begin
+      defined = 1'b1;
+    end else if (src[6:5] == SRC_K[6:5]) begin
+      defined = src[4:0] <= 5'(K_GY);
+    end else if (src[6:4] == SRC_OPL[6:4]) begin
+      defined = 1'b1;
+    end else begin
+      defined = (src == SRC_PT) || (src == SRC_Z) || (src == SRC_OPLI) || (src == SRC_OPHI);
+    end
+    return defined;
   endfunction
 
   function automatic logic op_defined(input alu_op_e op);
+    logic defined;
     unique case (op)
       A_NOP, A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_FLOP, A_FSET,
           A_ROOT16, A_LUT, M_RD, M_WR, M_SWAP, S_SCL, S_DIG, S_RES, S_VERD, S_TB:
-      return 1'b1;
-      default: return 1'b0;
+      defined = 1'b1;
+      default: defined = 1'b0;
     endcase
+    return defined;
   endfunction
 
   fe_t [BANK_DEPTH-1:0] bank_q;
@@ -108,19 +116,21 @@ module bdl_frf
   assign k_r3[1]   = Cfg.curve[curve_i].l.r3;
 
   function automatic fe_t const_value(input logic order, input logic [4:0] index);
+    fe_t value;
     unique case (index)
-      5'(K_ZERO):   return '0;
-      5'(K_ONE):    return FE_W'(1);
-      5'(K_MONE):   return k_mone[order];
-      5'(K_R2):     return k_r2[order];
-      5'(K_R3):     return k_r3[order];
-      5'(K_D):      return Cfg.curve[curve_i].d_m;
-      5'(K_D2):     return Cfg.curve[curve_i].d2_m;
-      5'(K_SQRTM1): return Cfg.curve[curve_i].sqrtm1_m;
-      5'(K_GX):     return Cfg.curve[curve_i].gx_m;
-      5'(K_GY):     return Cfg.curve[curve_i].gy_m;
-      default:      return '0;
+      5'(K_ZERO):   value = '0;
+      5'(K_ONE):    value = FE_W'(1);
+      5'(K_MONE):   value = k_mone[order];
+      5'(K_R2):     value = k_r2[order];
+      5'(K_R3):     value = k_r3[order];
+      5'(K_D):      value = Cfg.curve[curve_i].d_m;
+      5'(K_D2):     value = Cfg.curve[curve_i].d2_m;
+      5'(K_SQRTM1): value = Cfg.curve[curve_i].sqrtm1_m;
+      5'(K_GX):     value = Cfg.curve[curve_i].gx_m;
+      5'(K_GY):     value = Cfg.curve[curve_i].gy_m;
+      default:      value = '0;
     endcase
+    return value;
   endfunction
 
   // --------------------------------------------------------------------------

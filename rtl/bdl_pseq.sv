@@ -87,10 +87,12 @@ module bdl_pseq
   endfunction
 
   function automatic logic writes_bank(input alu_op_e op);
+    logic result;
     unique case (op)
-      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_LUT: return 1'b1;
-      default: return 1'b0;
+      A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_LUT: result = 1'b1;
+      default: result = 1'b0;
     endcase
+    return result;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */  // the order bits do not enter the mask
@@ -152,12 +154,14 @@ module bdl_pseq
 
   // Source of the fetch address after a word
   function automatic fetch_e fetch_of(input ctl_op_e op);
+    fetch_e fetch;
     unique case (op)
-      C_ENDL:         return FETCH_LOOP;
-      C_CALL, C_JUMP: return FETCH_TARGET;
-      C_RET:          return FETCH_RET;
-      default:        return FETCH_NEXT;
+      C_ENDL:         fetch = FETCH_LOOP;
+      C_CALL, C_JUMP: fetch = FETCH_TARGET;
+      C_RET:          fetch = FETCH_RET;
+      default:        fetch = FETCH_NEXT;
     endcase
+    return fetch;
   endfunction
 
   // --------------------------------------------------------------------------

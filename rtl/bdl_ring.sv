@@ -85,174 +85,43 @@ module bdl_ring
 
   typedef logic [StateW-1:0] ring_code_t;
 
-  localparam logic [7:0] DescLen = 8'(DESC_BEATS - 1);
   localparam logic [7:0] ResultLen = 8'd3;
   localparam logic [7:0] StatusLen = 8'd0;
-  localparam int unsigned LineBeats = 8;
-  localparam int unsigned PageW = 12;
-  localparam int unsigned DescShift = 6;
-  localparam int unsigned EntryW = 16;
-  localparam int unsigned DescSplit = DescShift + EntryW;
   localparam logic [7:0] FullStrb = 8'hff;
-
-  // Wide increments are built from 16-bit blocks, each of which takes its
-  // carry from the blocks below being all ones, so no carry ripples through.
-  function automatic logic [63:0] increment(input logic [63:0] value);
-    logic [63:0] sum;
-    logic        carry;
-    carry = 1'b1;
-    for (int unsigned block = 0; block < 4; block++) begin
-      sum[block*16+:16] = value[block*16+:16] + 16'(carry);
-      carry             = carry && (&value[block*16+:16]);
-    end
-    return sum;
-  endfunction
-
-  function automatic logic writes_result(input mode_e mode);
-    return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
-        (mode == MODE_REDUCE);
-  endfunction
 
   // ==========================================================================
   // Registers
   // ==========================================================================
   // The state flop is a plain vector so that any code, legal or not, can be
   // held and then detected by the decode below.
-  ring_code_t                state_q;
-  logic         [ 15:0]      cons_q;
-  logic                      run_q;
-  logic                      halted_q;
-  status_e                   err_code_q;
-  logic         [ 15:0]      err_idx_q;
-  logic         [ 31:0]      last_cycles_q;
-  logic                      done_pulse_q;
-  logic                      error_pulse_q;
+  ring_code_t          state_q;
+  logic         [15:0] cons_q;
+  logic                run_q;
+  logic                halted_q;
+  status_e             err_code_q;
+  logic         [15:0] err_idx_q;
+  logic         [31:0] last_cycles_q;
+  logic                done_pulse_q;
+  logic                error_pulse_q;
 
-  logic         [ 63:0]      desc_addr_q;
-  desc_raw_t                 desc_raw_q;
-  logic         [  2:0]      desc_beat_q;
-  logic                      desc_err_q;
-  bdl_desc_t                 desc_q;
-  logic         [ 63:0]      status_addr_q;
-  logic                      job_q;
-  logic                      ctx_job_q;
-  logic                      discard_q;
-  logic                      fault_q;
-  logic                      aborted_q;
-  logic                      abort_q;
-  logic                      dropping_q;
+  bdl_desc_t           desc_q;
+  logic         [63:0] status_addr_q;
+  logic                job_q;
+  logic                ctx_job_q;
+  logic                discard_q;
+  logic                fault_q;
+  logic                aborted_q;
+  logic                abort_q;
 
-  logic                      opnd_active_q;
-  logic         [ 63:0]      opnd_addr_q;
-  logic         [  5:0]      opnd_req_left_q;
-  logic         [  5:0]      opnd_rx_left_q;
-  logic         [  5:0]      opnd_idx_q;
-  logic                      opnd_err_q;
-  logic                      opnd_done_q;
-  logic                      opnd_done_err_q;
-
-  logic         [  1:0]      res_beat_q;
-  status_word_t              status_q;
-  logic                      commit_q;
-  logic                      result_clear_q;
-
-  // ==========================================================================
-  // Descriptor decode
-  // ==========================================================================
-  logic         [  7:0][7:0] dword0;
-  logic         [  7:0][7:0] slot_bytes;
-  logic         [  7:0][7:0] key_bytes;
-  logic         [ 63:0]      opnd_addr_raw;
-  logic         [ 63:0]      result_addr_raw;
-  logic         [ 63:0]      status_addr_raw;
-  logic         [127:0]      tail_raw;
-  logic         [  3:0]      used_bases;
-  logic         [  3:0]      scalar_count;
-  logic                      desc_bad;
-  logic                      bad_status_addr;
-  bdl_desc_t                 desc_dec;
-
-  assign dword0          = desc_raw_q[0*WORD_W+:WORD_W];
-  assign slot_bytes      = desc_raw_q[1*WORD_W+:WORD_W];
-  assign key_bytes       = desc_raw_q[2*WORD_W+:WORD_W];
-  assign opnd_addr_raw   = desc_raw_q[3*WORD_W+:WORD_W];
-  assign result_addr_raw = desc_raw_q[4*WORD_W+:WORD_W];
-  assign status_addr_raw = desc_raw_q[5*WORD_W+:WORD_W];
-  assign tail_raw        = desc_raw_q[6*WORD_W+:2*WORD_W];
-
-  // No status word can be written to this address, so the ring halts instead
-  assign bad_status_addr = (status_addr_raw[2:0] != 3'd0);
-
-  always_comb begin
-    // Bases and scalars of the mode
-    unique case (dword0[0])
-      8'(MODE_COMMIT2): begin
-        used_bases   = 4'd2;
-        scalar_count = 4'd2;
-      end
-      8'(MODE_COMMITN): begin
-        used_bases   = dword0[2][3:0];
-        scalar_count = dword0[2][3:0];
-      end
-      8'(MODE_VARMUL): begin
-        used_bases   = 4'd0;
-        scalar_count = 4'd1;
-      end
-      default: begin
-        used_bases   = 4'd0;
-        scalar_count = 4'd0;
-      end
-    endcase
-
-    // Checks
-    desc_bad = 1'b0;
-    if (dword0[0] > 8'(MODE_VALIDATE)) desc_bad = 1'b1;
-    if (dword0[1] > 8'(CURVE_JUBJUB)) desc_bad = 1'b1;
-    if ((dword0[0] == 8'(MODE_COMMIT2)) && (dword0[2] != 8'd2)) desc_bad = 1'b1;
-    if ((dword0[0] == 8'(MODE_COMMITN)) &&
-        ((dword0[2] == 8'd0) || (dword0[2] > 8'(MAX_BASES)))) begin
-      desc_bad = 1'b1;
-    end
-    for (int base = 0; base < MAX_BASES; base++) begin
-      if ((base < int'(used_bases)) && (slot_bytes[base] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
-    end
-    if ((dword0[0] == 8'(MODE_BUILD)) && (dword0[3] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
-    for (int sel = 0; sel < 2; sel++) begin
-      if (key_bytes[2*sel][6:3] != 4'd0) desc_bad = 1'b1;
-      if (key_bytes[2*sel][7] && (key_bytes[2*sel+1] >= 8'(scalar_count))) desc_bad = 1'b1;
-    end
-    if (key_bytes[0][7] && key_bytes[2][7] && (key_bytes[1] == key_bytes[3])) desc_bad = 1'b1;
-    if (key_bytes[7:4] != '0) desc_bad = 1'b1;
-    if (dword0[7:6] != '0) desc_bad = 1'b1;
-    if (opnd_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
-    if (writes_result(mode_e'(dword0[0])) && (result_addr_raw[4:0] != 5'd0)) desc_bad = 1'b1;
-    if (tail_raw != '0) desc_bad = 1'b1;
-
-    // Decoded fields, unused ones zero
-    desc_dec = '0;
-    desc_dec.mode = mode_e'(dword0[0]);
-    desc_dec.curve = curve_e'(dword0[1][0]);
-    desc_dec.num_bases   = (dword0[0] == 8'(MODE_COMMITN)) ? dword0[2][3:0] :
-        (dword0[0] == 8'(MODE_COMMIT2)) ? 4'd2 : 4'd1;
-    desc_dec.build_slot = (dword0[0] == 8'(MODE_BUILD)) ? dword0[3][2:0] : 3'd0;
-    desc_dec.tag = {dword0[5], dword0[4]};
-    for (int base = 0; base < MAX_BASES; base++) begin
-      desc_dec.slots[base] = (base < int'(used_bases)) ? slot_bytes[base][2:0] : 3'd0;
-    end
-    for (int sel = 0; sel < 2; sel++) begin
-      desc_dec.key_sel[sel].en     = key_bytes[2*sel][7];
-      desc_dec.key_sel[sel].slot   = key_bytes[2*sel][7] ? key_bytes[2*sel][2:0] : 3'd0;
-      desc_dec.key_sel[sel].scalar = key_bytes[2*sel][7] ? key_bytes[2*sel+1][2:0] : 3'd0;
-    end
-    desc_dec.opnd_addr   = opnd_addr_raw;
-    desc_dec.result_addr = writes_result(mode_e'(dword0[0])) ? result_addr_raw : 64'd0;
-    desc_dec.status_addr = status_addr_raw;
-  end
+  logic         [ 1:0] res_beat_q;
+  status_word_t        status_q;
+  logic                commit_q;
+  logic                result_clear_q;
 
   // ==========================================================================
   // State decode
   // ==========================================================================
-  logic state_illegal;
+  logic                state_illegal;
 
   // Plain case so that synthesis keeps the default branch for illegal codes
   always_comb begin
@@ -277,6 +146,8 @@ module bdl_ring
   logic           abort;
   logic           rd_beat;
   logic           rd_err;
+  logic           dropping;
+  logic           job_result;
   logic           wr_rsp_ok;
   logic           done_fire;
   logic           with_result;
@@ -286,70 +157,66 @@ module bdl_ring
   assign entry = cons_q & ring_mask;
   assign run_rise = cfg_i.run && !run_q;
   assign abort = cfg_i.abort_req;
-  assign rd_beat = rd_valid_i && !dropping_q;
-  assign rd_err = (rd_resp_i == AXI_RESP_SLVERR) || (rd_resp_i == AXI_RESP_DECERR);
   assign wr_rsp_ok = (wr_rsp_resp_i == AXI_RESP_OKAY) || (wr_rsp_resp_i == AXI_RESP_EXOKAY);
 
   assign fetch_start = (state_q == RING_IDLE) && cfg_i.run && !halted_q && !halt_i
       && !abort && (cfg_i.prod_idx != cons_q) && (rd_count_i == '0) && (wr_count_i == '0)
-      && !dropping_q && (phase_i == '0);
+      && !dropping && (phase_i == '0);
 
   // An abort and a done handshake never meet in one cycle
   assign done_ready_o = (state_q == RING_JOB) && !abort && !abort_q;
   assign done_fire = done_valid_i && done_ready_o;
-  assign with_result = done_i.has_result && writes_result(desc_q.mode) && !aborted_q;
+  assign with_result = done_i.has_result && job_result && !aborted_q;
   assign done_code = aborted_q ? ST_ABORTED : done_i.code;
 
   // ==========================================================================
-  // Descriptor address
+  // Descriptor and operand reads
   // ==========================================================================
-  // The entry only reaches bit 21, so the base above takes a carry alone,
-  // from an increment that does not wait for the entry.
-  logic [    EntryW:0] desc_low;
-  logic [63:DescSplit] desc_high_inc;
-  logic [        63:0] desc_addr_next;
+  logic      desc_err;
+  logic      desc_bad;
+  logic      bad_status_addr;
+  bdl_desc_t desc_dec;
 
-  assign desc_low = {1'b0, cfg_i.ring_base[DescSplit-1:DescShift]} + {1'b0, entry};
-  assign desc_high_inc = (64 - DescSplit)'(increment(64'(cfg_i.ring_base[63:DescSplit])));
-  assign desc_addr_next = {
-    desc_low[EntryW] ? desc_high_inc : cfg_i.ring_base[63:DescSplit],
-    desc_low[EntryW-1:0],
-    cfg_i.ring_base[DescShift-1:0]
-  };
-
-  // ==========================================================================
-  // Operand requests
-  // ==========================================================================
-  logic [3:0] opnd_line_left;
-  logic [5:0] opnd_chunk;
-  logic [PageW-3:0] opnd_beat_next;
-  logic [63:PageW] next_page_q;
-
-  // Bursts stop at 64-byte lines, so none crosses 4 KiB
-  assign opnd_line_left = 4'(LineBeats) - {1'b0, opnd_addr_q[5:3]};
-  assign opnd_chunk     = (opnd_req_left_q < {2'b0, opnd_line_left}) ? opnd_req_left_q :
-      {2'b0, opnd_line_left};
-
-  // The beat address within the 4 KiB page steps by the chunk, and its carry
-  // takes the next page number, kept ready in a register.
-  assign opnd_beat_next = {1'b0, opnd_addr_q[PageW-1:3]} + (PageW - 2)'(opnd_chunk);
-
-  always_comb begin
-    rd_req_valid_o = 1'b0;
-    rd_req_addr_o  = '0;
-    rd_req_len_o   = '0;
-    if (state_q == RING_DESC_REQ) begin
-      rd_req_valid_o = 1'b1;
-      rd_req_addr_o  = desc_addr_q;
-      rd_req_len_o   = DescLen;
-    end else if ((state_q == RING_JOB) && opnd_active_q && (opnd_req_left_q != '0)) begin
-      rd_req_valid_o = 1'b1;
-      rd_req_addr_o  = opnd_addr_q;
-      rd_req_len_o   = 8'(opnd_chunk) - 8'd1;
-    end
-  end
-
-  assign rd_drop_o = dropping_q;
+  bdl_ring_fetch #(
+      .Cfg   (Cfg),
+      .CountW(CountW)
+  ) u_fetch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ring_base_i      (cfg_i.ring_base),
+      .entry_i          (entry),
+      .start_i          (fetch_start),
+      .desc_req_i       (state_q == RING_DESC_REQ),
+      .desc_data_i      (state_q == RING_DESC_DATA),
+      .job_i            (state_q == RING_JOB),
+      .state_illegal_i  (state_illegal),
+      .abort_i          (abort),
+      .done_fire_i      (done_fire),
+      .aborted_i        (aborted_q),
+      .job_mode_i       (desc_q.mode),
+      .job_bases_i      (desc_q.num_bases),
+      .job_opnd_addr_i  (desc_q.opnd_addr),
+      .job_result_o     (job_result),
+      .beat_o           (rd_beat),
+      .beat_err_o       (rd_err),
+      .desc_err_o       (desc_err),
+      .desc_o           (desc_dec),
+      .desc_bad_o       (desc_bad),
+      .status_addr_bad_o(bad_status_addr),
+      .fetch_i          (fetch_i),
+      .opnd_o           (opnd_o),
+      .opnd_done_o      (opnd_done_o),
+      .opnd_err_o       (opnd_err_o),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_addr_o    (rd_req_addr_o),
+      .rd_req_len_o     (rd_req_len_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_drop_o        (dropping),
+      .rd_valid_i       (rd_valid_i),
+      .rd_data_i        (rd_data_i),
+      .rd_resp_i        (rd_resp_i),
+      .rd_count_i       (rd_count_i)
+  );
 
   // ==========================================================================
   // Write requests and data
@@ -396,9 +263,6 @@ module bdl_ring
       last_cycles_q  <= '0;
       done_pulse_q   <= 1'b0;
       error_pulse_q  <= 1'b0;
-      desc_addr_q    <= '0;
-      desc_beat_q    <= '0;
-      desc_err_q     <= 1'b0;
       desc_q         <= '0;
       status_addr_q  <= '0;
       job_q          <= 1'b0;
@@ -440,10 +304,7 @@ module bdl_ring
       case (state_q)
         RING_IDLE: begin
           if (fetch_start) begin
-            desc_addr_q <= desc_addr_next;
-            desc_beat_q <= '0;
-            desc_err_q  <= 1'b0;
-            state_q     <= RING_DESC_REQ;
+            state_q <= RING_DESC_REQ;
           end
         end
 
@@ -459,10 +320,8 @@ module bdl_ring
           if (abort) begin
             state_q <= RING_IDLE;
           end else if (rd_beat) begin
-            desc_beat_q <= desc_beat_q + 1'b1;
-            desc_err_q  <= desc_err_q || rd_err;
             if (rd_last_i) begin
-              if (desc_err_q || rd_err) begin
+              if (desc_err || rd_err) begin
                 halted_q      <= 1'b1;
                 err_code_q    <= ST_BUS_ERR;
                 err_idx_q     <= cons_q;
@@ -477,7 +336,7 @@ module bdl_ring
 
         RING_DESC_CHECK: begin
           desc_q        <= desc_dec;
-          status_addr_q <= status_addr_raw;
+          status_addr_q <= desc_dec.status_addr;
           if (abort) begin
             state_q <= RING_IDLE;
           end else if (bad_status_addr) begin
@@ -624,105 +483,6 @@ module bdl_ring
   end
 
   // ==========================================================================
-  // Descriptor beats
-  // ==========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_raw_q <= '0;
-    end else if ((state_q == RING_DESC_DATA) && rd_beat) begin
-      desc_raw_q[desc_beat_q*WORD_W+:WORD_W] <= rd_data_i;
-    end
-  end
-
-  // ==========================================================================
-  // Operand fetch
-  // ==========================================================================
-  logic opnd_beat;
-  logic opnd_stop;
-
-  assign opnd_beat = (state_q == RING_JOB) && opnd_active_q && rd_beat;
-
-  // An abort or an early end leaves the remaining beats to be dropped
-  assign opnd_stop = opnd_active_q && ((abort && (state_q == RING_JOB)) || done_fire || state_illegal);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      opnd_active_q   <= 1'b0;
-      opnd_addr_q     <= '0;
-      next_page_q     <= (64 - PageW)'(1);
-      opnd_req_left_q <= '0;
-      opnd_rx_left_q  <= '0;
-      opnd_idx_q      <= '0;
-      opnd_err_q      <= 1'b0;
-      opnd_done_q     <= 1'b0;
-      opnd_done_err_q <= 1'b0;
-    end else begin
-      opnd_done_q     <= 1'b0;
-      opnd_done_err_q <= 1'b0;
-      if (opnd_stop) begin
-        opnd_active_q   <= 1'b0;
-        opnd_req_left_q <= '0;
-        opnd_rx_left_q  <= '0;
-        opnd_idx_q      <= '0;
-        opnd_err_q      <= 1'b0;
-      end else if ((state_q == RING_JOB) && fetch_i && !opnd_active_q && !aborted_q && !abort) begin
-        opnd_active_q   <= 1'b1;
-        opnd_addr_q     <= desc_q.opnd_addr;
-        next_page_q     <= (64 - PageW)'(increment(64'(desc_q.opnd_addr[63:PageW])));
-        opnd_req_left_q <= opnd_beats(desc_q.mode, desc_q.num_bases);
-        opnd_rx_left_q  <= opnd_beats(desc_q.mode, desc_q.num_bases);
-        opnd_idx_q      <= '0;
-        opnd_err_q      <= 1'b0;
-      end else begin
-        if (rd_req_ready_i && (state_q == RING_JOB)) begin
-          opnd_addr_q[PageW-1:3] <= opnd_beat_next[PageW-4:0];
-          if (opnd_beat_next[PageW-3]) begin
-            opnd_addr_q[63:PageW] <= next_page_q;
-            next_page_q           <= (64 - PageW)'(increment(64'(next_page_q)));
-          end
-          opnd_req_left_q <= opnd_req_left_q - opnd_chunk;
-        end
-        if (opnd_beat) begin
-          opnd_idx_q     <= opnd_idx_q + 1'b1;
-          opnd_rx_left_q <= opnd_rx_left_q - 1'b1;
-          opnd_err_q     <= opnd_err_q || rd_err;
-          if (opnd_rx_left_q == 6'd1) begin
-            opnd_active_q   <= 1'b0;
-            opnd_idx_q      <= '0;
-            opnd_err_q      <= 1'b0;
-            opnd_done_q     <= 1'b1;
-            opnd_done_err_q <= opnd_err_q || rd_err;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    opnd_o = '0;
-    if (opnd_beat) begin
-      opnd_o.valid = 1'b1;
-      opnd_o.idx   = opnd_idx_q;
-      opnd_o.data  = rd_data_i;
-    end
-  end
-
-  assign opnd_done_o = opnd_done_q;
-  assign opnd_err_o  = opnd_done_err_q;
-
-  // Read data still owed to an abandoned fetch is dropped until it drains
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dropping_q <= 1'b0;
-    end else if (opnd_stop || state_illegal || (abort && ((state_q == RING_DESC_REQ) ||
-                                                          (state_q == RING_DESC_DATA)))) begin
-      dropping_q <= 1'b1;
-    end else if (rd_count_i == '0) begin
-      dropping_q <= 1'b0;
-    end
-  end
-
-  // ==========================================================================
   // Outputs
   // ==========================================================================
   assign desc_valid_o   = (state_q == RING_OFFER);
@@ -731,6 +491,7 @@ module bdl_ring
   assign commit_o       = commit_q;
   assign result_clear_o = result_clear_q;
   assign fault_o        = fault_q;
+  assign rd_drop_o      = dropping;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -743,7 +504,7 @@ module bdl_ring
   always_comb begin
     sts_o = '0;
     sts_o.cons_idx = cons_q;
-    sts_o.busy = (state_q != RING_IDLE) || (rd_count_i != '0) || (wr_count_i != '0) || dropping_q;
+    sts_o.busy = (state_q != RING_IDLE) || (rd_count_i != '0) || (wr_count_i != '0) || dropping;
     sts_o.halted = halted_q;
     sts_o.err_code = err_code_q;
     sts_o.err_idx = err_idx_q;
@@ -819,9 +580,6 @@ module bdl_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |=> !commit_o);
   a_commit_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> (state_q == RING_STAT_RSP));
-  a_next_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_page_q == opnd_addr_q[63:PageW] + 1'b1);
   a_opnd_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) opnd_o.valid |-> !aborted_q);
 

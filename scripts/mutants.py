@@ -46,7 +46,8 @@ SETTLED = {"KILLED", "PROVED", "WAIVED"}
 UNITS = {
     "pseq":       ("control",  ["rtl/bdl_pseq.sv"], "pseq"),
     "slot_sched": ("control",  ["rtl/bdl_slot_sched.sv"], "slot_sched"),
-    "ring":       ("control",  ["rtl/bdl_ring.sv", "rtl/bdl_axi_mgr.sv"], "bus"),
+    "ring":       ("control",  ["rtl/bdl_ring.sv", "rtl/bdl_ring_fetch.sv",
+                                "rtl/bdl_axi_mgr.sv"], "bus"),
     "csr":        ("control",  ["rtl/bdl_csr.sv", "rtl/bdl_keyslot.sv", "rtl/bdl_fault.sv"], "csr"),
     "comb":       ("control",  ["rtl/bdl_comb.sv"], "comb"),
     "ctx":        ("control",  ["rtl/bdl_ctx.sv"], "ctx"),

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -G Checks=7'b1100111 bdl_pkg.sv bdl_axi_mgr.sv bdl_ring.sv bdl_bus.sv bdl_ring_order_chk.sv bdl_ring_order_env.sv --top bdl_ring_order_env
+read_slang -D FORMAL -G Checks=7'b1100111 bdl_pkg.sv bdl_axi_mgr.sv bdl_ring.sv bdl_ring_fetch.sv bdl_bus.sv bdl_ring_order_chk.sv bdl_ring_order_env.sv --top bdl_ring_order_env
 prep -top bdl_ring_order_env
 async2sync
 chformal -assume -early
@@ -22,6 +22,7 @@ opt_clean
 ../../rtl/bdl_pkg.sv
 ../../rtl/bdl_axi_mgr.sv
 ../../rtl/bdl_ring.sv
+../../rtl/bdl_ring_fetch.sv
 ../../rtl/bdl_bus.sv
 bdl_ring_order_chk.sv
 bdl_ring_order_env.sv

@@ -1,0 +1,390 @@
+// ============================================================================
+// bdl_ring_fetch.sv : descriptor and operand reads of one ring
+// ============================================================================
+
+module bdl_ring_fetch
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t    Cfg    = bdl_pkg::BDL_CFG_DEFAULT,
+    parameter int unsigned CountW = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ring control
+    input  logic  [63:0] ring_base_i,
+    input  logic  [15:0] entry_i,
+    input  logic         start_i,
+    input  logic         desc_req_i,
+    input  logic         desc_data_i,
+    input  logic         job_i,
+    input  logic         state_illegal_i,
+    input  logic         abort_i,
+    input  logic         done_fire_i,
+    input  logic         aborted_i,
+    input  mode_e        job_mode_i,
+    input  logic  [ 3:0] job_bases_i,
+    input  logic  [63:0] job_opnd_addr_i,
+    output logic         job_result_o,
+
+    // Descriptor
+    output logic      beat_o,
+    output logic      beat_err_o,
+    output logic      desc_err_o,
+    output bdl_desc_t desc_o,
+    output logic      desc_bad_o,
+    output logic      status_addr_bad_o,
+
+    // Context operand interface
+    input  logic           fetch_i,
+    output bdl_opnd_beat_t opnd_o,
+    output logic           opnd_done_o,
+    output logic           opnd_err_o,
+
+    // Manager read side
+    output logic               rd_req_valid_o,
+    output logic  [      63:0] rd_req_addr_o,
+    output logic  [       7:0] rd_req_len_o,
+    input  logic               rd_req_ready_i,
+    output logic               rd_drop_o,
+    input  logic               rd_valid_i,
+    input  word_t              rd_data_i,
+    input  logic  [       1:0] rd_resp_i,
+    input  logic  [CountW-1:0] rd_count_i
+);
+
+  // --------------------------------------------------------------------------
+  // Types and constants
+  // --------------------------------------------------------------------------
+  localparam logic [7:0] DescLen = 8'(DESC_BEATS - 1);
+  localparam int unsigned LineBeats = 8;
+  localparam int unsigned PageW = 12;
+  localparam int unsigned DescShift = 6;
+  localparam int unsigned EntryW = 16;
+  localparam int unsigned DescSplit = DescShift + EntryW;
+
+  // Wide increments are built from 16-bit blocks, each of which takes its
+  // carry from the blocks below being all ones, so no carry ripples through.
+  function automatic logic [63:0] increment(input logic [63:0] value);
+    logic [63:0] sum;
+    logic        carry;
+    carry = 1'b1;
+    for (int unsigned block = 0; block < 4; block++) begin
+      sum[block*16+:16] = value[block*16+:16] + 16'(carry);
+      carry             = carry && (&value[block*16+:16]);
+    end
+    return sum;
+  endfunction
+
+  function automatic logic writes_result(input mode_e mode);
+    return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
+        (mode == MODE_REDUCE);
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  logic      [63:0] desc_addr_q;
+  desc_raw_t        desc_raw_q;
+  logic      [ 2:0] desc_beat_q;
+  logic             desc_err_q;
+  logic             dropping_q;
+
+  logic             opnd_active_q;
+  logic      [63:0] opnd_addr_q;
+  logic      [ 5:0] opnd_req_left_q;
+  logic      [ 5:0] opnd_rx_left_q;
+  logic      [ 5:0] opnd_idx_q;
+  logic             opnd_err_q;
+  logic             opnd_done_q;
+  logic             opnd_done_err_q;
+
+  // ==========================================================================
+  // Read beats
+  // ==========================================================================
+  logic             rd_beat;
+  logic             rd_err;
+
+  assign rd_beat = rd_valid_i && !dropping_q;
+  assign rd_err  = (rd_resp_i == AXI_RESP_SLVERR) || (rd_resp_i == AXI_RESP_DECERR);
+
+  // ==========================================================================
+  // Descriptor decode
+  // ==========================================================================
+  logic      [  7:0][7:0] dword0;
+  logic      [  7:0][7:0] slot_bytes;
+  logic      [  7:0][7:0] key_bytes;
+  logic      [ 63:0]      opnd_addr_raw;
+  logic      [ 63:0]      result_addr_raw;
+  logic      [ 63:0]      status_addr_raw;
+  logic      [127:0]      tail_raw;
+  logic      [  3:0]      used_bases;
+  logic      [  3:0]      scalar_count;
+  logic                   desc_bad;
+  logic                   bad_status_addr;
+  bdl_desc_t              desc_dec;
+
+  assign dword0          = desc_raw_q[0*WORD_W+:WORD_W];
+  assign slot_bytes      = desc_raw_q[1*WORD_W+:WORD_W];
+  assign key_bytes       = desc_raw_q[2*WORD_W+:WORD_W];
+  assign opnd_addr_raw   = desc_raw_q[3*WORD_W+:WORD_W];
+  assign result_addr_raw = desc_raw_q[4*WORD_W+:WORD_W];
+  assign status_addr_raw = desc_raw_q[5*WORD_W+:WORD_W];
+  assign tail_raw        = desc_raw_q[6*WORD_W+:2*WORD_W];
+
+  // No status word can be written to this address, so the ring halts instead
+  assign bad_status_addr = (status_addr_raw[2:0] != 3'd0);
+
+  always_comb begin
+    // Bases and scalars of the mode
+    unique case (dword0[0])
+      8'(MODE_COMMIT2): begin
+        used_bases   = 4'd2;
+        scalar_count = 4'd2;
+      end
+      8'(MODE_COMMITN): begin
+        used_bases   = dword0[2][3:0];
+        scalar_count = dword0[2][3:0];
+      end
+      8'(MODE_VARMUL): begin
+        used_bases   = 4'd0;
+        scalar_count = 4'd1;
+      end
+      default: begin
+        used_bases   = 4'd0;
+        scalar_count = 4'd0;
+      end
+    endcase
+
+    // Checks
+    desc_bad = 1'b0;
+    if (dword0[0] > 8'(MODE_VALIDATE)) desc_bad = 1'b1;
+    if (dword0[1] > 8'(CURVE_JUBJUB)) desc_bad = 1'b1;
+    if ((dword0[0] == 8'(MODE_COMMIT2)) && (dword0[2] != 8'd2)) desc_bad = 1'b1;
+    if ((dword0[0] == 8'(MODE_COMMITN)) &&
+        ((dword0[2] == 8'd0) || (dword0[2] > 8'(MAX_BASES)))) begin
+      desc_bad = 1'b1;
+    end
+    for (int base = 0; base < MAX_BASES; base++) begin
+      if ((base < int'(used_bases)) && (slot_bytes[base] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
+    end
+    if ((dword0[0] == 8'(MODE_BUILD)) && (dword0[3] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
+    for (int sel = 0; sel < 2; sel++) begin
+      if (key_bytes[2*sel][6:3] != 4'd0) desc_bad = 1'b1;
+      if (key_bytes[2*sel][7] && (key_bytes[2*sel+1] >= 8'(scalar_count))) desc_bad = 1'b1;
+    end
+    if (key_bytes[0][7] && key_bytes[2][7] && (key_bytes[1] == key_bytes[3])) desc_bad = 1'b1;
+    if (key_bytes[7:4] != '0) desc_bad = 1'b1;
+    if (dword0[7:6] != '0) desc_bad = 1'b1;
+    if (opnd_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
+    if (writes_result(mode_e'(dword0[0])) && (result_addr_raw[4:0] != 5'd0)) desc_bad = 1'b1;
+    if (tail_raw != '0) desc_bad = 1'b1;
+
+    // Decoded fields, unused ones zero
+    desc_dec = '0;
+    desc_dec.mode = mode_e'(dword0[0]);
+    desc_dec.curve = curve_e'(dword0[1][0]);
+    desc_dec.num_bases   = (dword0[0] == 8'(MODE_COMMITN)) ? dword0[2][3:0] :
+        (dword0[0] == 8'(MODE_COMMIT2)) ? 4'd2 : 4'd1;
+    desc_dec.build_slot = (dword0[0] == 8'(MODE_BUILD)) ? dword0[3][2:0] : 3'd0;
+    desc_dec.tag = {dword0[5], dword0[4]};
+    for (int base = 0; base < MAX_BASES; base++) begin
+      desc_dec.slots[base] = (base < int'(used_bases)) ? slot_bytes[base][2:0] : 3'd0;
+    end
+    for (int sel = 0; sel < 2; sel++) begin
+      desc_dec.key_sel[sel].en     = key_bytes[2*sel][7];
+      desc_dec.key_sel[sel].slot   = key_bytes[2*sel][7] ? key_bytes[2*sel][2:0] : 3'd0;
+      desc_dec.key_sel[sel].scalar = key_bytes[2*sel][7] ? key_bytes[2*sel+1][2:0] : 3'd0;
+    end
+    desc_dec.opnd_addr   = opnd_addr_raw;
+    desc_dec.result_addr = writes_result(mode_e'(dword0[0])) ? result_addr_raw : 64'd0;
+    desc_dec.status_addr = status_addr_raw;
+  end
+
+  // ==========================================================================
+  // Descriptor address
+  // ==========================================================================
+  // The entry only reaches bit 21, so the base above takes a carry alone,
+  // from an increment that does not wait for the entry.
+  logic [    EntryW:0] desc_low;
+  logic [63:DescSplit] desc_high_inc;
+  logic [        63:0] desc_addr_next;
+
+  assign desc_low = {1'b0, ring_base_i[DescSplit-1:DescShift]} + {1'b0, entry_i};
+  assign desc_high_inc = (64 - DescSplit)'(increment(64'(ring_base_i[63:DescSplit])));
+  assign desc_addr_next = {
+    desc_low[EntryW] ? desc_high_inc : ring_base_i[63:DescSplit],
+    desc_low[EntryW-1:0],
+    ring_base_i[DescShift-1:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_addr_q <= '0;
+      desc_beat_q <= '0;
+      desc_err_q  <= 1'b0;
+    end else if (start_i) begin
+      desc_addr_q <= desc_addr_next;
+      desc_beat_q <= '0;
+      desc_err_q  <= 1'b0;
+    end else if (desc_data_i && !abort_i && rd_beat) begin
+      desc_beat_q <= desc_beat_q + 1'b1;
+      desc_err_q  <= desc_err_q || rd_err;
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor beats
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_raw_q <= '0;
+    end else if (desc_data_i && rd_beat) begin
+      desc_raw_q[desc_beat_q*WORD_W+:WORD_W] <= rd_data_i;
+    end
+  end
+
+  // ==========================================================================
+  // Operand requests
+  // ==========================================================================
+  logic [3:0] opnd_line_left;
+  logic [5:0] opnd_chunk;
+  logic [PageW-3:0] opnd_beat_next;
+  logic [63:PageW] next_page_q;
+
+  // Bursts stop at 64-byte lines, so none crosses 4 KiB
+  assign opnd_line_left = 4'(LineBeats) - {1'b0, opnd_addr_q[5:3]};
+  assign opnd_chunk     = (opnd_req_left_q < {2'b0, opnd_line_left}) ? opnd_req_left_q :
+      {2'b0, opnd_line_left};
+
+  // The beat address within the 4 KiB page steps by the chunk, and its carry
+  // takes the next page number, kept ready in a register.
+  assign opnd_beat_next = {1'b0, opnd_addr_q[PageW-1:3]} + (PageW - 2)'(opnd_chunk);
+
+  always_comb begin
+    rd_req_valid_o = 1'b0;
+    rd_req_addr_o  = '0;
+    rd_req_len_o   = '0;
+    if (desc_req_i) begin
+      rd_req_valid_o = 1'b1;
+      rd_req_addr_o  = desc_addr_q;
+      rd_req_len_o   = DescLen;
+    end else if (job_i && opnd_active_q && (opnd_req_left_q != '0)) begin
+      rd_req_valid_o = 1'b1;
+      rd_req_addr_o  = opnd_addr_q;
+      rd_req_len_o   = 8'(opnd_chunk) - 8'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Operand fetch
+  // ==========================================================================
+  logic opnd_beat;
+  logic opnd_stop;
+
+  assign opnd_beat = job_i && opnd_active_q && rd_beat;
+
+  // An abort or an early end leaves the remaining beats to be dropped
+  assign opnd_stop = opnd_active_q && ((abort_i && job_i) || done_fire_i || state_illegal_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opnd_active_q   <= 1'b0;
+      opnd_addr_q     <= '0;
+      next_page_q     <= (64 - PageW)'(1);
+      opnd_req_left_q <= '0;
+      opnd_rx_left_q  <= '0;
+      opnd_idx_q      <= '0;
+      opnd_err_q      <= 1'b0;
+      opnd_done_q     <= 1'b0;
+      opnd_done_err_q <= 1'b0;
+    end else begin
+      opnd_done_q     <= 1'b0;
+      opnd_done_err_q <= 1'b0;
+      if (opnd_stop) begin
+        opnd_active_q   <= 1'b0;
+        opnd_req_left_q <= '0;
+        opnd_rx_left_q  <= '0;
+        opnd_idx_q      <= '0;
+        opnd_err_q      <= 1'b0;
+      end else if (job_i && fetch_i && !opnd_active_q && !aborted_i && !abort_i) begin
+        opnd_active_q   <= 1'b1;
+        opnd_addr_q     <= job_opnd_addr_i;
+        next_page_q     <= (64 - PageW)'(increment(64'(job_opnd_addr_i[63:PageW])));
+        opnd_req_left_q <= opnd_beats(job_mode_i, job_bases_i);
+        opnd_rx_left_q  <= opnd_beats(job_mode_i, job_bases_i);
+        opnd_idx_q      <= '0;
+        opnd_err_q      <= 1'b0;
+      end else begin
+        if (rd_req_ready_i && job_i) begin
+          opnd_addr_q[PageW-1:3] <= opnd_beat_next[PageW-4:0];
+          if (opnd_beat_next[PageW-3]) begin
+            opnd_addr_q[63:PageW] <= next_page_q;
+            next_page_q           <= (64 - PageW)'(increment(64'(next_page_q)));
+          end
+          opnd_req_left_q <= opnd_req_left_q - opnd_chunk;
+        end
+        if (opnd_beat) begin
+          opnd_idx_q     <= opnd_idx_q + 1'b1;
+          opnd_rx_left_q <= opnd_rx_left_q - 1'b1;
+          opnd_err_q     <= opnd_err_q || rd_err;
+          if (opnd_rx_left_q == 6'd1) begin
+            opnd_active_q   <= 1'b0;
+            opnd_idx_q      <= '0;
+            opnd_err_q      <= 1'b0;
+            opnd_done_q     <= 1'b1;
+            opnd_done_err_q <= opnd_err_q || rd_err;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    opnd_o = '0;
+    if (opnd_beat) begin
+      opnd_o.valid = 1'b1;
+      opnd_o.idx   = opnd_idx_q;
+      opnd_o.data  = rd_data_i;
+    end
+  end
+
+  assign opnd_done_o = opnd_done_q;
+  assign opnd_err_o  = opnd_done_err_q;
+
+  // Read data still owed to an abandoned fetch is dropped until it drains
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropping_q <= 1'b0;
+    end else if (opnd_stop || state_illegal_i || (abort_i && (desc_req_i || desc_data_i))) begin
+      dropping_q <= 1'b1;
+    end else if (rd_count_i == '0) begin
+      dropping_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign job_result_o      = writes_result(job_mode_i);
+  assign beat_o            = rd_beat;
+  assign beat_err_o        = rd_err;
+  assign desc_err_o        = desc_err_q;
+  assign desc_o            = desc_dec;
+  assign desc_bad_o        = desc_bad;
+  assign status_addr_bad_o = bad_status_addr;
+  assign rd_drop_o         = dropping_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // The assertions sample the reset that the flops use asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+  a_next_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_page_q == opnd_addr_q[63:PageW] + 1'b1);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
