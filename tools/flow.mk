@@ -52,31 +52,6 @@ synth-run:
 	@! grep "^Warning: \[SDC-\|^Note: \[SDC-006\]" $(SYN_OUT)/synth.log || { echo "synth: the constraints gave warnings"; exit 1; }
 
 # ----------------------------------------------------------------------------
-# Two-slot netlist for the gate-level tests
-# ----------------------------------------------------------------------------
-# Rebuilt from the current RTL on every call. The old netlist is removed first
-# and a failed run stops the target, so the tests never see a stale netlist.
-GATE_SYN_JOBS ?= 4
-GATE_SYN_OUT  := $(BUILD)/synth/$(PNR_TOP)
-GATE_NETLIST  := $(GATE_SYN_OUT)/$(PNR_TOP).v
-
-synth-pnr:
-	@rm -rf $(GATE_SYN_OUT)
-	@mkdir -p $(GATE_SYN_OUT)
-	@cat $(RTL_F) > $(GATE_SYN_OUT)/files.f
-	@echo $(PNR_SRC) >> $(GATE_SYN_OUT)/files.f
-	@test -f $(PNR_SDC) || { echo "synth-pnr: no SDC $(PNR_SDC)"; exit 1; }
-	@echo "synth-pnr: $(PNR_TOP) with $(GATE_SYN_JOBS) threads, log in $(GATE_SYN_OUT)/synth.log"
-	@start=$$(date +%s); \
-	  TMPDIR=/tmp SYN_THREADS=$(GATE_SYN_JOBS) $(GATESYN) tools/synth.tcl $(CURDIR) $(PNR_TOP) \
-	    $(GATE_SYN_OUT)/files.f $(PNR_SDC) $(GATE_SYN_OUT) > $(GATE_SYN_OUT)/synth.log 2>&1 \
-	    || { tail -20 $(GATE_SYN_OUT)/synth.log; echo "synth-pnr: synthesis failed"; exit 1; }; \
-	  echo "synth-pnr: $$(( $$(date +%s) - start )) s"
-	@test -s $(GATE_NETLIST) || { echo "synth-pnr: no netlist written"; exit 1; }
-	@grep -q "^worst slack" $(GATE_SYN_OUT)/synth.log || { echo "synth-pnr: no timing report in the log"; exit 1; }
-	@grep "FLOW-040\|^worst slack\|^tns" $(GATE_SYN_OUT)/synth.log
-
-# ----------------------------------------------------------------------------
 # Gate-level tests
 # ----------------------------------------------------------------------------
 # The netlist runs from unknown values with the PDK's cell models, timing
@@ -120,7 +95,7 @@ gate-sim:
 # ----------------------------------------------------------------------------
 # pnr-synth synthesizes the unit with a setup margin, pnr-layout hands the
 # netlist and the SDC to the stock flow as its synthesis results (make -o
-# keeps the flow from synthesizing again), pnr-eqcheck proves the routed
+# keeps the flow from synthesizing again), pnr-equiv proves the routed
 # netlist against the RTL.
 LAYPNR_EXE   ?= $(shell command -v $(LAYPNR))
 PNR_CORES    ?= 4
@@ -161,7 +136,7 @@ comma        := ,
 empty        :=
 space        := $(empty) $(empty)
 
-pnr-eqcheck:
+pnr-equiv:
 	@rm -rf $(PNR_EQ); mkdir -p $(PNR_EQ)/in
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist"; echo "exit 5" > $(PNR_EQ)/status.txt; exit 1; }
 	TMPDIR=/tmp $(GATESYN) ref --top $(PNR_UNIT_TOP) --lib $(PNR_STD_LIB) $(addprefix --lib ,$(PNR_SRAM_LIBS)) \
