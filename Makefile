@@ -18,7 +18,7 @@ include tools/flow.mk
 
 .PHONY: all lint test elab coverage formal mutants synth synth-mul pnr clean \
         sim-build sim-run vl-build vl-run elab-run tools-check synth-run \
-        pnr-unit pnr-synth pnr-layout pnr-eqcheck
+        pnr-unit pnr-synth pnr-layout pnr-equiv
 
 all: lint test elab
 
@@ -46,11 +46,22 @@ test:
 # task into one function per process, so loops of more than four passes stay
 # rolled and sources past VL_BIG_CPP are compiled at -O0, to hold down the
 # memory of that compile. An unroll count of 1 broke tb_slot_sched.
+# The optimization level trades compile time against run time. The unit
+# tests run for seconds, so their images are compiled at -O0 (the ctx image
+# took 73 s of processor time instead of 171 s, and its run 0.5 s instead of
+# 0.1 s). The top-level image took 543 s at -O1 instead of 910 s at -O2, and
+# the two tests timed on both ran up to 8 % longer.
 VL_JOBS     ?= 2
-VL_OPT      ?= -O2
+VL_OPT      ?= $(if $(filter tb_top,$(TEST_TOP)),-O1,-O0)
 VL_BIG_CPP  := 4M
 INIT_SEED   ?= 1
 COV_FILE    ?= $(TEST_OBJ)/coverage.dat
+# The Verilator runtime objects depend on the flags alone, so each build
+# folder compiles them once per optimization level and copies them into the
+# later images. A copy is newer than the image's makefile, so make keeps it.
+VL_RUNTIME       = $(dir $(abspath $(TEST_OBJ)))vl_runtime$(VL_OPT)
+VL_RUNTIME_OBJS := verilated.o verilated_cov.o verilated_covergroup.o verilated_threads.o \
+                   verilated_timing.o
 VL_FLAGS    := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
                --unroll-count 4 --output-split 20000 --output-split-cfuncs 2000 \
                --coverage-line --coverage-user dv/coverage.vlt
@@ -69,7 +80,16 @@ vl-build:
 	    echo "$$obj: VK_PCH_I_FAST = -include V$(TEST_TOP)__pch.h"; \
 	    echo "$$obj: VK_PCH_I_SLOW = -include V$(TEST_TOP)__pch.h"; \
 	  done; } > build.mk
+	@if [ "$$(cat $(VL_RUNTIME)/flags 2>/dev/null)" = "$(VL_FLAGS) $(VL_OPT)" ]; then \
+	  cp $(VL_RUNTIME)/*.o $(TEST_OBJ)/; fi
 	$(MAKE) -s -C $(TEST_OBJ) -f build.mk -j$(VL_JOBS) V$(TEST_TOP)
+	@if [ ! -d $(VL_RUNTIME) ]; then \
+	  tmp=$(VL_RUNTIME).$$$$; mkdir -p $$tmp; \
+	  for obj in $(VL_RUNTIME_OBJS); do \
+	    if [ -f $(TEST_OBJ)/$$obj ]; then cp $(TEST_OBJ)/$$obj $$tmp/; fi; \
+	  done; \
+	  echo "$(VL_FLAGS) $(VL_OPT)" > $$tmp/flags; \
+	  mv -T $$tmp $(VL_RUNTIME) 2>/dev/null || rm -rf $$tmp; fi
 
 vl-run:
 	@echo "verilator random initial state, seed $(INIT_SEED)"
@@ -91,10 +111,16 @@ SYN_UNITS  := bdl_mont_mul bdl_frf bdl_alu bdl_pseq bdl_scalar bdl_tbuild \
               bdl_keyslot bdl_ucode_rom bdl_ctx
 SYN_JOBS   ?= $(if $(filter-out 1 2 3 4 5 6,$(JOBS)),6,$(JOBS))
 
-# The setup margin holds for the build alone and is removed in the reports
+# One recipe for the 8-slot top and the two-slot netlist of the gate-level
+# tests. The setup margin holds for the build alone and is removed in the
+# reports.
+SYN_TOP_SDC    := syn/bdl_ecp_top.sdc
+SYN_SETUP_NS   := 3.0
+SYN_TOP_ARGS    = SYN_SDC=$(SYN_TOP_SDC) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=$(SYN_SETUP_NS)
+
 synth:
-	$(MAKE) -s synth-run SYN_TOP=$(TOP) SYN_F=$(RTL_F) SYN_SDC=syn/bdl_ecp_top.sdc \
-	  SYN_OUT=$(BUILD)/synth/$(TOP) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=3.0 JOBS=$(SYN_JOBS)
+	$(MAKE) -s synth-run SYN_TOP=$(TOP) SYN_F=$(RTL_F) SYN_OUT=$(BUILD)/synth/$(TOP) \
+	  $(SYN_TOP_ARGS) JOBS=$(SYN_JOBS)
 	python3 tools/syn_report.py --require-met $(BUILD)/synth/$(TOP)/synth.log
 
 synth-mul:
@@ -106,14 +132,34 @@ synth-mul:
 # ----------------------------------------------------------------------------
 .PHONY: gate gate-sim synth-pnr
 
-PNR_SDC    := syn/bdl_ecp_pnr_gate.sdc
-GATE_F     := dv/gate/files.f
-GATE_TOP   := tb_gate
-GATE_TESTS := reset commit2_ed25519
+GATE_F        := dv/gate/files.f
+GATE_TOP      := tb_gate
+GATE_TESTS    := reset commit2_ed25519
+GATE_SYN_JOBS ?= 4
+GATE_SYN_OUT  := $(BUILD)/synth/$(PNR_TOP)
+GATE_NETLIST  := $(GATE_SYN_OUT)/$(PNR_TOP).v
 
 gate:
 	@$(MAKE) -s --no-print-directory synth-pnr
 	@$(MAKE) -s --no-print-directory gate-sim
+
+# The two-slot netlist is rebuilt from the current RTL on every call, by the
+# recipe of make synth. The old netlist is removed first and a failed run
+# stops the target, so the tests never see a stale netlist. Its timing is
+# reported but does not stop the tests.
+synth-pnr:
+	@rm -rf $(GATE_SYN_OUT)
+	@mkdir -p $(GATE_SYN_OUT)
+	@{ cat $(RTL_F); echo $(PNR_SRC); } > $(GATE_SYN_OUT)/files.f
+	@echo "synth-pnr: $(PNR_TOP) with $(GATE_SYN_JOBS) threads, log in $(GATE_SYN_OUT)/synth.log"
+	@start=$$(date +%s); \
+	  TMPDIR=/tmp $(MAKE) -s --no-print-directory synth-run SYN_TOP=$(PNR_TOP) \
+	    SYN_F=$(GATE_SYN_OUT)/files.f SYN_OUT=$(GATE_SYN_OUT) $(SYN_TOP_ARGS) \
+	    JOBS=$(GATE_SYN_JOBS) > $(GATE_SYN_OUT)/run.log 2>&1 \
+	    || { tail -20 $(GATE_SYN_OUT)/run.log; echo "synth-pnr: synthesis failed"; exit 1; }; \
+	  echo "synth-pnr: $$(( $$(date +%s) - start )) s"
+	@test -s $(GATE_NETLIST) || { echo "synth-pnr: no netlist written"; exit 1; }
+	python3 tools/syn_report.py --top $(PNR_TOP) $(GATE_SYN_OUT)/synth.log
 
 # ----------------------------------------------------------------------------
 # Layout of the two-slot build, unit by unit
@@ -145,7 +191,7 @@ pnr:
 	python3 scripts/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) && exit $${status:-0}
 
 pnr-unit:
-	$(MAKE) --no-print-directory pnr-synth pnr-layout pnr-eqcheck \
+	$(MAKE) --no-print-directory pnr-synth pnr-layout pnr-equiv \
 	  PNR_UNIT_TOP=$(pnr_top_$(PNR_UNIT)) PNR_UNIT_PARAMS="$(pnr_params_$(PNR_UNIT))"
 
 # ----------------------------------------------------------------------------

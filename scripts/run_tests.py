@@ -9,15 +9,18 @@ passes when its run exits 0 and prints its PASS line. Tests named in
 dv/known_issues.txt are run and reported, but their failure does not fail the
 suite. A known issue that passes is reported so that its entry can be removed.
 
-With --verilator the images are built by `make vl-build`, one at a time with
-the compile jobs of --jobs, and each test runs by `make vl-run` from a random
-initial state whose seed is derived from the test name and --init-seed.
+With --verilator the images are built by `make vl-build`, and each test runs
+by `make vl-run` from a random initial state whose seed is derived from the
+test name and --init-seed. Builds and runs share --jobs workers, and the
+tests of an image start as soon as it is built.
 """
 import argparse
+import collections
 import concurrent.futures
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -80,31 +83,28 @@ def main():
     build = pathlib.Path(options.build)
     build.mkdir(parents=True, exist_ok=True)
 
-    # Build each (file list, top) pair once
-    images = sorted({(flist, top) for _, flist, top, _ in tests})
-    built = {}
+    # Build each (file list, top) pair once, the image with the most tests
+    # first. Builds and runs share one pool: the tests of an image are queued
+    # as soon as it is built, so the small images and their tests fill the
+    # cores while the largest image compiles. Only the first build runs the
+    # compile jobs of --jobs, so that the pool stays near --jobs processes.
+    counts = collections.Counter((flist, top) for _, flist, top, _ in tests)
+    images = sorted(counts, key=lambda image: (-counts[image], image))
+    lock = threading.Lock()
+    results = {}
 
-    def build_one(image):
+    def build_one(image, compile_jobs):
         flist, top = image
         obj = build / (pathlib.Path(flist).parent.name + "_" + top)
         variables = {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj}
         if options.verilator:
-            variables["VL_JOBS"] = options.jobs
-        code, _ = make(build_target, variables, obj.with_suffix(".build.log"))
-        return image, obj, code
+            variables["VL_JOBS"] = compile_jobs
+        code, seconds = make(build_target, variables, obj.with_suffix(".build.log"))
+        return obj, code, seconds
 
-    # A Verilator build runs its own compile jobs
-    with concurrent.futures.ThreadPoolExecutor(1 if options.verilator else options.jobs) as pool:
-        for image, obj, code in pool.map(build_one, images):
-            built[image] = (obj, code)
-
-    def run_one(test):
+    def run_one(test, obj):
         name, flist, top, plusargs = test
-        obj, code = built[(flist, top)]
         log = build / f"{name}.log"
-        if code != 0:
-            log.write_text(f"build failed, see {obj.with_suffix('.build.log')}\n")
-            return name, None, 0.0
         variables = {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj,
                      "TEST_ARGS": " ".join(plusargs)}
         if options.verilator:
@@ -113,14 +113,39 @@ def main():
         code, seconds = make(run_target, variables, log)
         text = log.read_text(errors="replace")
         passed = code == 0 and any(line.startswith("PASS ") for line in text.splitlines())
-        return name, passed, seconds
+        return passed, seconds
 
     def verdict(ok):
         return "BUILD-FAIL" if ok is None else ("PASS" if ok else "FAIL")
 
-    passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        for name, ok, seconds in pool.map(run_one, tests):
+        # The build's own worker queues the tests before its future completes,
+        # so every test is queued once the builds are done
+        def build_and_queue(image, compile_jobs):
+            obj, code, seconds = build_one(image, compile_jobs)
+            print(f"{'built' if code == 0 else 'BUILD-FAIL':10s} {obj.name:32s} {seconds:7.1f} s",
+                  flush=True)
+            for test in tests:
+                if (test[1], test[2]) != image:
+                    continue
+                if code == 0:
+                    future = pool.submit(run_one, test, obj)
+                else:
+                    (build / f"{test[0]}.log").write_text(
+                        f"build failed, see {obj.with_suffix('.build.log')}\n")
+                    future = concurrent.futures.Future()
+                    future.set_result((None, 0.0))
+                with lock:
+                    results[test[0]] = future
+
+        builds = [pool.submit(build_and_queue, image, options.jobs if number == 0 else 1)
+                  for number, image in enumerate(images)]
+        for future in builds:
+            future.result()
+
+        passed = failed = known_failed = 0
+        for name, *_ in tests:
+            ok, seconds = results[name].result()
             if name in known:
                 tag = "KNOWN-PASS" if ok else "KNOWN-FAIL"
                 known_failed += 0 if ok else 1
