@@ -23,5 +23,6 @@ rtl/bdl_ring.sv
 rtl/bdl_ring_fetch.sv
 rtl/bdl_axi_mgr.sv
 rtl/bdl_bus.sv
+rtl/bdl_ctx_intake.sv
 rtl/bdl_ctx.sv
 rtl/bdl_ecp_top.sv

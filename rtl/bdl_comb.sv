@@ -7,19 +7,21 @@ module bdl_comb
 #(
     parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Only the parity of the frame phase is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  phase_t                         phase_i,
+    input  phase_t                                        phase_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bdl_ram_req_t   [  NUM_CTX-1:0] req_i,
-    output bdl_ram_rsp_t   [  NUM_CTX-1:0] rsp_o,
-    input  bdl_claim_req_t [  NUM_CTX-1:0] claim_i,
-    output claim_e         [  NUM_CTX-1:0] claim_o,
-    input  bdl_release_t   [  NUM_CTX-1:0] release_i,
-    output slot_info_t     [MAX_SLOTS-1:0] slot_info_o,
-    output logic                           fault_o
+    input  bdl_ram_req_t   [  NUM_CTX-1:0]                req_i,
+    output bdl_ram_rsp_t   [  NUM_CTX-1:0]                rsp_o,
+    input  bdl_claim_req_t [  NUM_CTX-1:0]                claim_i,
+    output claim_e         [  NUM_CTX-1:0]                claim_o,
+    input  bdl_release_t   [  NUM_CTX-1:0]                release_i,
+    input  logic           [  NUM_CTX-1:0][MAX_SLOTS-1:0] drop_i,
+    output slot_info_t     [MAX_SLOTS-1:0]                slot_info_o,
+    output table_mask_t    [MAX_SLOTS-1:0]                slot_masks_o,
+    output logic                                          fault_o
 );
 
   localparam int unsigned RamRows = ram_rows(Cfg);
@@ -36,6 +38,15 @@ module bdl_comb
       bits[lane] = ^data[lane*ParityLane+:ParityLane];
     end
     return bits;
+  endfunction
+
+  function automatic table_mask_t with_parity(input logic [COMB_TABLES-1:0][MASK_W-1:0] masks);
+    table_mask_t stored;
+    stored.mask = masks;
+    for (int unsigned table_idx = 0; table_idx < COMB_TABLES; table_idx++) begin
+      stored.parity[table_idx] = ^masks[table_idx];
+    end
+    return stored;
   endfunction
 
   // ==========================================================================
@@ -81,6 +92,8 @@ module bdl_comb
   logic         [RAM_PARITY_W-1:0] rsp_parity_q;
   bdl_ram_rsp_t                    rsp_checked;
   logic                            rsp_ctx_q;
+  row_t                            read_row_q;
+  row_t                            rsp_row_q;
   fe_t                             read_data;
 
   assign read_data = ram_rdata[FE_W-1:0];
@@ -92,12 +105,16 @@ module bdl_comb
       rsp_q        <= '0;
       rsp_parity_q <= '0;
       rsp_ctx_q    <= 1'b0;
+      read_row_q   <= '0;
+      rsp_row_q    <= '0;
     end else begin
       read_q       <= ram_req && !ram_we;
       read_ctx_q   <= ram_req && !ram_we && owner;
       rsp_q        <= read_q ? '{valid: 1'b1, rdata: read_data, perr: 1'b0} : '0;
       rsp_parity_q <= read_q ? ram_rdata[RamW-1-:RAM_PARITY_W] : '0;
       rsp_ctx_q    <= read_q && read_ctx_q;
+      read_row_q   <= (ram_req && !ram_we) ? port_req.row : '0;
+      rsp_row_q    <= read_q ? read_row_q : '0;
     end
   end
 
@@ -114,41 +131,75 @@ module bdl_comb
   // ==========================================================================
   // Slot states and claims
   // ==========================================================================
-  slot_info_t [MAX_SLOTS-1:0] slot_q;
-  slot_info_t [MAX_SLOTS-1:0] slot_d;
-  slot_mask_t [  NUM_CTX-1:0] held_q;
-  slot_mask_t [  NUM_CTX-1:0] held_d;
-  slot_mask_t                 illegal;
-  claim_e     [  NUM_CTX-1:0] verdict;
+  slot_info_t  [MAX_SLOTS-1:0] slot_q;
+  slot_info_t  [MAX_SLOTS-1:0] slot_d;
+  table_mask_t [MAX_SLOTS-1:0] mask_q;
+  table_mask_t [MAX_SLOTS-1:0] mask_d;
+  slot_mask_t  [  NUM_CTX-1:0] held_q;
+  slot_mask_t  [  NUM_CTX-1:0] held_d;
+  slot_mask_t                  illegal;
+  slot_mask_t                  parity_lost;
+  slot_mask_t                  lost;
+  claim_e      [  NUM_CTX-1:0] verdict;
 
   function automatic claim_e judge(input bdl_claim_req_t claim,
                                    input slot_info_t [MAX_SLOTS-1:0] slots,
                                    input slot_mask_t other_held);
     slot_mask_t usable;
-    if (!claim.valid) begin
-      return CLAIM_OK;
-    end
+    claim_e     result;
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
       usable[slot] = SlotExists[slot] && slots[slot].state == SLOT_READY &&
                      slots[slot].curve == claim.curve;
     end
-    if (claim.build) begin
-      if (!SlotExists[claim.build_slot]) begin
-        return CLAIM_SLOT;
-      end
-      if (other_held[claim.build_slot] || slots[claim.build_slot].state == SLOT_BUILDING) begin
-        return CLAIM_BUSY;
-      end
-      return CLAIM_OK;
+    if (!claim.valid) begin
+      result = CLAIM_OK;
+    end else if (claim.build && !SlotExists[claim.build_slot]) begin
+      result = CLAIM_SLOT;
+    end else if (claim.build && (other_held[claim.build_slot] ||
+                                 slots[claim.build_slot].state == SLOT_BUILDING)) begin
+      result = CLAIM_BUSY;
+    end else if (claim.build || (claim.use_mask & ~usable) == '0) begin
+      result = CLAIM_OK;
+    end else begin
+      result = CLAIM_SLOT;
     end
-    return ((claim.use_mask & ~usable) == '0) ? CLAIM_OK : CLAIM_SLOT;
+    return result;
   endfunction
 
+  // Slot of a read that failed parity, from the constant row ranges
+  always_comb begin
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      parity_lost[slot] = rsp_checked.perr && SlotExists[slot] && rsp_row_q >= slot_row(3'(slot)) &&
+          32'(rsp_row_q) < 32'(slot_row(3'(slot))) + SLOT_ROWS;
+    end
+  end
+
+  always_comb begin
+    lost = parity_lost;
+    for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
+      lost = lost | drop_i[ctx];
+    end
+  end
+
+  // Dropped slots and slots that failed parity turn EMPTY before the claims
+  // are judged, so that no claim of this cycle takes them. A slot lost while
+  // BUILDING stays held by its builder until the build ends, so that the
+  // other context cannot start a build into rows that are still written.
   // Context 0 is judged first and context 1 sees its outcome. A release takes
   // effect after both claims, so a claim never sees a same-cycle release.
   always_comb begin
     slot_d = slot_q;
     held_d = held_q;
+    mask_d = mask_q;
+
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      if (lost[slot]) begin
+        if (slot_q[slot].state == SLOT_BUILDING) begin
+          held_d[slot_q[slot].owner][slot] = 1'b1;
+        end
+        slot_d[slot] = '0;
+      end
+    end
 
     for (int unsigned ctx = 0; ctx < NUM_CTX; ctx++) begin
       verdict[ctx] = judge(claim_i[ctx], slot_d, held_d[ctx^1]);
@@ -172,6 +223,7 @@ module bdl_comb
           if (slot_d[slot].state == SLOT_BUILDING && slot_d[slot].owner == 1'(ctx)) begin
             if (release_i[ctx].built_ok) begin
               slot_d[slot].state = SLOT_READY;
+              mask_d[slot]       = with_parity(release_i[ctx].masks);
             end else begin
               slot_d[slot] = '0;
             end
@@ -194,6 +246,13 @@ module bdl_comb
         end
       end
     end
+
+    // Masks live only as long as the slot is READY
+    for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+      if (slot_d[slot].state != SLOT_READY) begin
+        mask_d[slot] = '0;
+      end
+    end
   end
 
   assign claim_o = verdict;
@@ -201,16 +260,19 @@ module bdl_comb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q  <= '0;
+      mask_q  <= '0;
       held_q  <= '0;
       fault_o <= 1'b0;
     end else begin
       slot_q  <= slot_d;
+      mask_q  <= mask_d;
       held_q  <= held_d;
       fault_o <= |illegal;
     end
   end
 
-  assign slot_info_o = slot_q;
+  assign slot_info_o  = slot_q;
+  assign slot_masks_o = mask_q;
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -218,15 +280,6 @@ module bdl_comb
   // --------------------------------------------------------------------------
   // Lint takes the reset in disable iff for a synchronous use
   /* verilator lint_off SYNCASYNCNET */
-  // A simulation from a random start state holds random flops until the
-  // first edge, where a reset that starts low takes effect, so that edge is
-  // not checked.
-  // The flag exists for this check only, so its start value is wanted.
-  /* verilator lint_off PROCASSINIT */
-  logic past_first_edge = 1'b0;
-  always @(posedge clk_i) past_first_edge <= 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_ctx
     a_request_in_own_cycle :
     assert property (
@@ -264,7 +317,7 @@ module bdl_comb
     assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_o[ctx].valid |-> rsp_o[ctx] == '0);
 
     a_no_request_in_reset :
-    assert property (@(posedge clk_i) !rst_ni && past_first_edge |-> !req_i[ctx].valid);
+    assert property (@(posedge clk_i) !rst_ni |-> !req_i[ctx].valid);
   end
 
   function automatic slot_mask_t slot_states_building();
@@ -279,13 +332,42 @@ module bdl_comb
   assert property (@(posedge clk_i) disable iff (!rst_ni) absent_slots_zero());
 
   function automatic logic absent_slots_zero();
+    logic zero;
+    zero = 1'b1;
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
-      if (!SlotExists[slot] && slot_q[slot] != '0) begin
-        return 1'b0;
+      if (!SlotExists[slot] && (slot_q[slot] != '0 || mask_q[slot] != '0)) begin
+        zero = 1'b0;
       end
     end
-    return 1'b1;
+    return zero;
   endfunction
+
+  for (genvar slot = 0; slot < MAX_SLOTS; slot++) begin : g_assert_slot
+    a_masks_only_ready :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      slot_q[slot].state inside {SLOT_EMPTY, SLOT_BUILDING} |-> mask_q[slot] == '0
+    );
+
+    a_masks_stored_at_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        slot_q[slot].state == SLOT_READY
+    ) |-> mask_q[slot] == with_parity(
+        mask_q[slot].mask
+    ));
+
+    a_lost_slot_not_ready :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      lost[slot] |=> slot_q[slot].state != SLOT_READY
+    );
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_drop
+    // A context drops only slots that its job holds
+    a_drop_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_i[ctx] & ~held_q[ctx]) == '0);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -449,7 +449,7 @@ module bdl_csr
       R_CONFIG:     read_data = ConfigValue;
       R_IRQ_STATUS: read_data = 32'(irq_status_q);
       R_IRQ_ENABLE: read_data = 32'(irq_enable_q);
-      R_ALARM:      read_data = {20'h0, alarm_cause_i, 3'b000, alarm_i};
+      R_ALARM:      read_data = 32'({alarm_cause_i, 3'b000, alarm_i});
       R_SLOT_STATE: begin
         for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
           read_data[4*slot+:4] = {

@@ -9,68 +9,69 @@ module bdl_ctx
     parameter logic CtxId = 1'b0,
     localparam int unsigned RomAddrW = 12
 ) (
-    input  logic                               clk_i,
+    input  logic                                clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
-    input  logic                               rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Descriptor and operands
-    input  logic                               desc_valid_i,
+    input  logic                                desc_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // tag and addresses stay in the ring
-    input  bdl_desc_t                          desc_i,
+    input  bdl_desc_t                           desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               desc_ready_o,
-    output logic                               fetch_o,
-    input  bdl_opnd_beat_t                     opnd_i,
-    input  logic                               opnd_done_i,
-    input  logic                               opnd_err_i,
-    input  logic                               abort_i,
-    input  logic                               commit_i,
+    output logic                                desc_ready_o,
+    output logic                                fetch_o,
+    input  bdl_opnd_beat_t                      opnd_i,
+    input  logic                                opnd_done_i,
+    input  logic                                opnd_err_i,
+    input  logic                                abort_i,
+    input  logic                                commit_i,
     // Job end
-    output logic                               done_valid_o,
-    output bdl_job_done_t                      done_o,
-    input  logic                               done_ready_i,
-    output fe_t                                result_o,
-    input  logic                               result_clear_i,
+    output logic                                done_valid_o,
+    output bdl_job_done_t                       done_o,
+    input  logic                                done_ready_i,
+    output fe_t                                 result_o,
+    input  logic                                result_clear_i,
     // Key slot read ports
-    output logic           [         1:0][2:0] key_slot_o,
-    input  key_t           [         1:0]      key_data_i,
-    input  logic           [         1:0]      key_valid_i,
+    output logic           [          1:0][2:0] key_slot_o,
+    input  key_t           [          1:0]      key_data_i,
+    input  logic           [          1:0]      key_valid_i,
     // Slot claims
-    output bdl_claim_req_t                     claim_o,
-    input  claim_e                             claim_i,
-    output bdl_release_t                       release_o,
+    output bdl_claim_req_t                      claim_o,
+    input  claim_e                              claim_i,
+    output bdl_release_t                        release_o,
+    input  table_mask_t    [MAX_SLOTS-1:0]      slot_masks_i,
+    output logic           [MAX_SLOTS-1:0]      drop_o,
     // Entropy
-    input  logic                               entropy_valid_i,
-    input  logic           [        31:0]      entropy_i,
-    output logic                               entropy_ready_o,
+    input  logic                                entropy_valid_i,
+    input  logic           [         31:0]      entropy_i,
+    output logic                                entropy_ready_o,
     // Frame, scheduler and multipliers
-    input  phase_t                             phase_i,
-    output logic                               flush_o,
-    output logic                               kill_o,
-    output bdl_sb_req_t                        sb_o,
-    output logic                               eb_busy_o,
-    output logic                               ram_busy_o,
-    input  logic                               issue_i,
-    output bdl_mul_req_t                       mul_o,
-    input  bdl_mul_rsp_t                       mul_rsp_i,
+    input  phase_t                              phase_i,
+    output logic                                flush_o,
+    output logic                                kill_o,
+    output bdl_sb_req_t                         sb_o,
+    output logic                                eb_busy_o,
+    output logic                                ram_busy_o,
+    input  logic                                issue_i,
+    output bdl_mul_req_t                        mul_o,
+    input  bdl_mul_rsp_t                        mul_rsp_i,
     // Table RAM
-    output bdl_ram_req_t                       ram_req_o,
-    input  bdl_ram_rsp_t                       ram_rsp_i,
+    output bdl_ram_req_t                        ram_req_o,
+    input  bdl_ram_rsp_t                        ram_rsp_i,
     // Microcode ROM
-    output logic           [RomAddrW-1:0]      rom_addr_o,
-    input  uop_t                               rom_word_i,
-    input  bdl_sb_req_t                        rom_sb_i,
-    input  logic                               rom_illegal_i,
+    output logic           [ RomAddrW-1:0]      rom_addr_o,
+    input  uop_t                                rom_word_i,
+    input  bdl_sb_req_t                         rom_sb_i,
+    input  logic                                rom_illegal_i,
     // Alarm
-    output logic                               fault_o
+    output logic                                fault_o,
+    output logic                                mask_fault_o
 );
 
   // --------------------------------------------------------------------------
   // Types and constants
   // --------------------------------------------------------------------------
   localparam int unsigned EntropyW = 32;
-  localparam int unsigned BeatW = WORD_W;
-  localparam int unsigned FeBeats = FE_W / BeatW;
   localparam int unsigned KeySelects = 2;
   localparam int unsigned ZeroCycles = 4;
   localparam int unsigned ZeroCountW = $clog2(ZeroCycles);
@@ -115,20 +116,24 @@ module bdl_ctx
   logic job_active_q, job_active_d;
   logic claimed_q, claimed_d;
   logic opnd_in_q, opnd_in_d;
-  logic entropy_in_q;
+  logic entropy_in;
   logic fetch_q;
   logic fault_q;
+  logic mask_fault_q;
+  logic mask_seen_q;
   logic built_ok_q, built_ok_d;
   zero_count_t zero_count_q;
   status_e code_q, code_d;
   logic [31:0] cycles_q, cycles_d;
   logic has_result_q, has_result_d;
 
-  // Secret registers
+  // Secret registers. Those of the intake keep their register names here.
   fe_t [MAX_BASES-1:0] opl_q;
   fe_t pt_q;
   fe_t [KeySelects-1:0] key_hi_q;
   logic [EntropyW-1:0] z_q;
+  rho_t [MAX_BASES-1:0] rho_q;
+  logic [EntropyW-1:0] mask_word_q;
   fe_t result_q;
 
   // --------------------------------------------------------------------------
@@ -145,6 +150,10 @@ module bdl_ctx
   logic eng_result_we;
   logic eng_build_ok;
   logic [31:0] eng_cycles;
+  logic eng_mask_fault;
+  logic [MAX_BASES-1:0] eng_mask_bad;
+  logic mask_load;
+  table_mask_t [MAX_BASES-1:0] load_masks;
   fe_t [MAX_BASES-1:0] oph;
   fe_t z_wide;
 
@@ -164,6 +173,10 @@ module bdl_ctx
       .oph_i        (oph),
       .pt_i         (pt_q),
       .z_i          (z_wide),
+      .rho_i        (rho_q),
+      .mask_word_i  (mask_word_q),
+      .mask_load_i  (mask_load),
+      .masks_i      (load_masks),
       .clear_i      (eng_clear),
       .abort_i      (eng_abort),
       .busy_o       (eng_busy),
@@ -173,6 +186,8 @@ module bdl_ctx
       .result_o     (eng_result),
       .result_we_o  (eng_result_we),
       .build_ok_o   (eng_build_ok),
+      .mask_fault_o (eng_mask_fault),
+      .mask_bad_o   (eng_mask_bad),
       .sb_o         (sb_o),
       .eb_busy_o    (eb_busy_o),
       .ram_busy_o   (ram_busy_o),
@@ -196,19 +211,21 @@ module bdl_ctx
   logic mode_has_result;
   logic mode_claims;
   logic [MAX_SLOTS-1:0] use_mask;
-  logic [5:0] beat_count;
+  logic [MAX_BASES-1:0] used_bases;
 
   always_comb begin
     mode_has_point  = 1'b0;
     mode_has_result = 1'b0;
     mode_claims     = 1'b0;
     use_mask        = '0;
+    used_bases      = '0;
     unique case (job_q.mode)
       MODE_COMMIT2: begin
         mode_has_result          = 1'b1;
         mode_claims              = 1'b1;
         use_mask[job_q.slots[0]] = 1'b1;
         use_mask[job_q.slots[1]] = 1'b1;
+        used_bases[1:0]          = 2'b11;
       end
       MODE_COMMITN: begin
         mode_has_result = 1'b1;
@@ -216,6 +233,7 @@ module bdl_ctx
         for (int b = 0; b < MAX_BASES; b++) begin
           if (4'(b) < job_q.num_bases) begin
             use_mask[job_q.slots[b]] = 1'b1;
+            used_bases[b]            = 1'b1;
           end
         end
       end
@@ -238,21 +256,16 @@ module bdl_ctx
     endcase
   end
 
-  assign beat_count = opnd_beats(job_q.mode, job_q.num_bases);
-
   // --------------------------------------------------------------------------
   // Key selects
   // --------------------------------------------------------------------------
-  logic [MAX_BASES-1:0] keyed;
   logic key_bad;
 
   always_comb begin
-    keyed   = '0;
     key_bad = 1'b0;
     for (int k = 0; k < KeySelects; k++) begin
       key_slot_o[k] = job_q.key_sel[k].slot;
       if (job_q.key_sel[k].en) begin
-        keyed[job_q.key_sel[k].scalar] = 1'b1;
         key_bad = key_bad | ~key_valid_i[k];
       end
     end
@@ -296,30 +309,28 @@ module bdl_ctx
                   & (~claim_o.valid | (claim_i == CLAIM_OK));
 
   // --------------------------------------------------------------------------
-  // Operand beats
+  // Slot masks
   // --------------------------------------------------------------------------
-  logic beat_take;
-  logic [3:0] beat_group;
-  logic [1:0] beat_word;
-  logic [FeBeats-1:0] pt_we;
-  logic [MAX_BASES-1:0][FeBeats-1:0] opl_we;
-
-  assign beat_take  = (state_q == CTX_FETCH) & opnd_i.valid & (opnd_i.idx < beat_count);
-  assign beat_group = opnd_i.idx[5:2];
-  assign beat_word  = opnd_i.idx[1:0];
+  // The scalar unit takes a copy of the masks of each base's slot in the
+  // claim cycle. Bases that the job does not use get zero masks.
+  assign mask_load = start_ok & claim_o.valid & ~claim_o.build;
 
   always_comb begin
-    pt_we  = '0;
-    opl_we = '0;
-    if (beat_take) begin
-      if (mode_has_point) begin
-        if (beat_group == 4'd0) begin
-          pt_we[beat_word] = 1'b1;
-        end else if ((beat_group == 4'd1) && !keyed[0]) begin
-          opl_we[0][beat_word] = 1'b1;
-        end
-      end else if (!keyed[beat_group[2:0]]) begin
-        opl_we[beat_group[2:0]][beat_word] = 1'b1;
+    load_masks = '0;
+    for (int b = 0; b < MAX_BASES; b++) begin
+      if (mask_load && used_bases[b]) begin
+        load_masks[b] = slot_masks_i[job_q.slots[b]];
+      end
+    end
+  end
+
+  // A base whose copy failed parity loses its slot. The claim is still held,
+  // so no BUILD can take the slot before the job has ended.
+  always_comb begin
+    drop_o = '0;
+    for (int b = 0; b < MAX_BASES; b++) begin
+      if (claimed_q && used_bases[b] && eng_mask_bad[b]) begin
+        drop_o[job_q.slots[b]] = 1'b1;
       end
     end
   end
@@ -331,18 +342,20 @@ module bdl_ctx
   logic opnd_fail;
   logic run_fault;
   logic wipe;
+  logic mask_wipe;
   logic zero_last;
   logic done_take;
-  logic entropy_take;
   logic build_bad;
+  logic job_fault;
 
-  assign done_take    = (state_q == CTX_DONE) & done_ready_i;
-  assign entropy_take = entropy_valid_i & entropy_ready_o;
-  assign zero_last    = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
-  assign wipe         = (state_q == CTX_ZERO) | illegal_state;
-  assign opnd_fail    = opnd_done_i & opnd_err_i;
-  assign build_bad    = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
-  assign run_fault    = eng_fault | (eng_done & build_bad);
+  assign done_take = (state_q == CTX_DONE) & done_ready_i;
+  assign zero_last = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
+  assign wipe      = (state_q == CTX_ZERO) | illegal_state;
+  assign mask_wipe = zero_last | illegal_state;
+  assign opnd_fail = opnd_done_i & opnd_err_i;
+  assign build_bad = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
+  assign job_fault = eng_fault | eng_mask_fault;
+  assign run_fault = job_fault | (eng_done & build_bad);
 
   always_comb begin
     state_d       = ctx_state_e'(state_q);
@@ -389,7 +402,7 @@ module bdl_ctx
         if (abort_i) begin
           state_d = CTX_ZERO;
           code_d  = ST_ABORTED;
-        end else if (eng_fault) begin
+        end else if (job_fault) begin
           state_d = CTX_ZERO;
           code_d  = ST_FAULT;
         end else if (opnd_fail) begin
@@ -399,7 +412,7 @@ module bdl_ctx
           if (opnd_done_i) begin
             opnd_in_d = 1'b1;
           end
-          if (opnd_in_q && entropy_in_q) begin
+          if (opnd_in_q && entropy_in) begin
             state_d = CTX_ALIGN;
           end
         end
@@ -409,7 +422,7 @@ module bdl_ctx
         if (abort_i) begin
           state_d = CTX_ZERO;
           code_d  = ST_ABORTED;
-        end else if (eng_fault) begin
+        end else if (job_fault) begin
           state_d = CTX_ZERO;
           code_d  = ST_FAULT;
         end else if (phase_i == StartPhase) begin
@@ -438,7 +451,7 @@ module bdl_ctx
       CTX_ZERO: begin
         if (abort_i) begin
           code_d = ST_ABORTED;
-        end else if (eng_fault && (code_q != ST_ABORTED)) begin
+        end else if (job_fault && (code_q != ST_ABORTED)) begin
           code_d = ST_FAULT;
         end
         if (zero_last) begin
@@ -450,7 +463,7 @@ module bdl_ctx
       CTX_DONE: begin
         if (abort_i) begin
           code_d = ST_ABORTED;
-        end else if (eng_fault && (code_q != ST_ABORTED)) begin
+        end else if (job_fault && (code_q != ST_ABORTED)) begin
           code_d = ST_FAULT;
         end
         if (done_take) begin
@@ -486,6 +499,8 @@ module bdl_ctx
       has_result_q <= 1'b0;
       fetch_q      <= 1'b0;
       fault_q      <= 1'b0;
+      mask_fault_q <= 1'b0;
+      mask_seen_q  <= 1'b0;
     end else begin
       state_q      <= state_d;
       live_q       <= 1'b1;
@@ -498,6 +513,8 @@ module bdl_ctx
       has_result_q <= has_result_d;
       fetch_q      <= start_ok;
       fault_q      <= eng_fault | illegal_state | ((state_q == CTX_RUN) & eng_done & build_bad);
+      mask_fault_q <= eng_mask_fault & ~mask_seen_q;
+      mask_seen_q  <= eng_mask_fault;
     end
   end
 
@@ -525,76 +542,35 @@ module bdl_ctx
   end
 
   // --------------------------------------------------------------------------
-  // Operand buffer and key copies
+  // Operand, key and entropy intake
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      opl_q <= '0;
-    end else if (wipe) begin
-      opl_q <= '0;
-    end else begin
-      for (int s = 0; s < MAX_BASES; s++) begin
-        for (int w = 0; w < FeBeats; w++) begin
-          if (opl_we[s][w]) begin
-            opl_q[s][w*BeatW+:BeatW] <= opnd_i.data;
-          end
-        end
-      end
-      if (start_ok) begin
-        for (int k = 0; k < KeySelects; k++) begin
-          if (job_q.key_sel[k].en) begin
-            opl_q[job_q.key_sel[k].scalar] <= key_data_i[k][FE_W-1:0];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pt_q <= '0;
-    end else if (wipe) begin
-      pt_q <= '0;
-    end else begin
-      for (int w = 0; w < FeBeats; w++) begin
-        if (pt_we[w]) begin
-          pt_q[w*BeatW+:BeatW] <= opnd_i.data;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_hi_q <= '0;
-    end else if (wipe) begin
-      key_hi_q <= '0;
-    end else if (start_ok) begin
-      for (int k = 0; k < KeySelects; k++) begin
-        if (job_q.key_sel[k].en) begin
-          key_hi_q[k] <= key_data_i[k][KEY_W-1:FE_W];
-        end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Entropy word
-  // --------------------------------------------------------------------------
-  assign entropy_ready_o = (state_q == CTX_FETCH) & ~entropy_in_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      z_q          <= '0;
-      entropy_in_q <= 1'b0;
-    end else if (wipe) begin
-      z_q          <= '0;
-      entropy_in_q <= 1'b0;
-    end else if (entropy_take) begin
-      z_q          <= entropy_i | EntropyW'(1);
-      entropy_in_q <= 1'b1;
-    end
-  end
+  bdl_ctx_intake #(
+      .Cfg(Cfg)
+  ) u_intake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mode_i         (job_q.mode),
+      .curve_i        (job_q.curve),
+      .num_bases_i    (job_q.num_bases),
+      .key_sel_i      (job_q.key_sel),
+      .point_i        (mode_has_point),
+      .fetch_i        (state_q == CTX_FETCH),
+      .key_load_i     (start_ok),
+      .wipe_i         (wipe),
+      .mask_wipe_i    (mask_wipe),
+      .opnd_i         (opnd_i),
+      .key_data_i     (key_data_i),
+      .entropy_valid_i(entropy_valid_i),
+      .entropy_i      (entropy_i),
+      .entropy_ready_o(entropy_ready_o),
+      .entropy_in_o   (entropy_in),
+      .opl_o          (opl_q),
+      .pt_o           (pt_q),
+      .key_hi_o       (key_hi_q),
+      .z_o            (z_q),
+      .rho_o          (rho_q),
+      .mask_word_o    (mask_word_q)
+  );
 
   assign z_wide = FE_W'(z_q);
 
@@ -606,7 +582,7 @@ module bdl_ctx
   // Cleared at once on abort, fault or a job end without a result
   assign result_drop = result_clear_i | abort_i | illegal_state
                      | ((state_q == CTX_ZERO) & ~has_result_q)
-                     | (((state_q == CTX_ZERO) | (state_q == CTX_DONE)) & eng_fault);
+                     | (((state_q == CTX_ZERO) | (state_q == CTX_DONE)) & job_fault);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -626,14 +602,15 @@ module bdl_ctx
   assign desc_ready_o = (state_q == CTX_IDLE) & live_q;
   assign fetch_o = fetch_q;
 
-  assign eng_start = (state_q == CTX_ALIGN) & (phase_i == StartPhase) & ~abort_i & ~eng_fault;
+  assign eng_start = (state_q == CTX_ALIGN) & (phase_i == StartPhase) & ~abort_i & ~job_fault;
   assign eng_abort = (state_q == CTX_ZERO);
   assign eng_clear = zero_last;
   assign flush_o = (state_q == CTX_ZERO);
   assign kill_o = (state_q == CTX_ZERO);
 
   assign release_o.valid = zero_last & claimed_q;
-  assign release_o.built_ok = built_ok_q & ~abort_i & ~eng_fault;
+  assign release_o.built_ok = built_ok_q & ~abort_i & ~job_fault;
+  assign release_o.masks = release_o.built_ok ? (COMB_TABLES * MASK_W)'(mask_word_q) : '0;
 
   assign done_valid_o = (state_q == CTX_DONE);
   assign done_o.code = code_q;
@@ -641,6 +618,7 @@ module bdl_ctx
   assign done_o.has_result = has_result_q;
 
   assign fault_o = fault_q;
+  assign mask_fault_o = mask_fault_q;
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -649,8 +627,9 @@ module bdl_ctx
   logic secrets_zero;
   logic operands_zero;
 
-  assign operands_zero = (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0);
-  assign secrets_zero  = operands_zero && (result_q == '0);
+  assign operands_zero = (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0) &&
+                         (rho_q == '0) && (mask_word_q == '0);
+  assign secrets_zero = operands_zero && (result_q == '0);
 
   // Abort ends the job zeroized within the bound
   property p_abort_bound;
@@ -664,7 +643,7 @@ module bdl_ctx
   // Done holds until taken, except where an abort or fault rewrites it
   a_done_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o && !done_ready_i && !abort_i && !eng_fault
+    done_valid_o && !done_ready_i && !abort_i && !job_fault
     |=> done_valid_o && $stable(
       done_o
   ));
@@ -691,7 +670,7 @@ module bdl_ctx
 
   a_start_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    eng_start |-> (phase_i == StartPhase) && opnd_in_q && entropy_in_q);
+    eng_start |-> (phase_i == StartPhase) && opnd_in_q && entropy_in);
 
   a_fetch_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -704,13 +683,40 @@ module bdl_ctx
   a_commit_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_i |-> !claimed_q);
 
-  a_entropy_once :
+  a_entropy_in_fetch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    entropy_ready_o |-> !entropy_in_q && (z_q == '0));
+    entropy_ready_o |-> (state_q == CTX_FETCH) && !entropy_in);
 
   a_beat_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    opnd_i.valid && (state_q == CTX_FETCH) |-> (opnd_i.idx < beat_count) && !opnd_in_q);
+    opnd_i.valid && (state_q == CTX_FETCH)
+    |-> (opnd_i.idx < opnd_beats(
+      job_q.mode, job_q.num_bases
+  )) && !opnd_in_q);
+
+  a_mask_load_claim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mask_load |-> claim_o.valid && (claim_i == CLAIM_OK) && (job_q.mode != MODE_BUILD));
+
+  a_masks_only_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_load |-> (load_masks == '0));
+
+  a_drop_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_o != '0) |-> claimed_q);
+
+  a_mask_fault_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_mask_fault && !abort_i && (state_q inside {CTX_FETCH, CTX_ALIGN, CTX_RUN})
+    |=> (state_q == CTX_ZERO) && (code_q == ST_FAULT));
+
+  a_mask_fault_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(eng_mask_fault) |=> mask_fault_o);
+
+  // A built slot gets the masks that its walk used
+  a_release_masks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_o.valid && release_o.built_ok
+    |-> (release_o.masks == (COMB_TABLES * MASK_W)'(mask_word_q)) && (job_q.mode == MODE_BUILD));
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

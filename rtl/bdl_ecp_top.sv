@@ -81,6 +81,8 @@ module bdl_ecp_top
   bdl_claim_req_t [NUM_CTX-1:0] claim_req;
   claim_e [NUM_CTX-1:0] claim_rsp;
   bdl_release_t [NUM_CTX-1:0] claim_release;
+  table_mask_t [MAX_SLOTS-1:0] slot_masks;
+  logic [NUM_CTX-1:0][MAX_SLOTS-1:0] slot_drop;
 
   // Entropy
   logic [NUM_CTX-1:0] entropy_valid;
@@ -108,6 +110,7 @@ module bdl_ecp_top
 
   // Faults
   logic [NUM_CTX-1:0] ctx_fault;
+  logic [NUM_CTX-1:0] mask_fault;
   logic comb_fault;
   logic handoff_fault;
   logic [NUM_CTX-1:0] ring_fault;
@@ -173,6 +176,7 @@ module bdl_ecp_top
     fault[FAULT_RING1] = ring_fault[1];
     fault[FAULT_AXI]   = axi_fault;
     fault[FAULT_CSR]   = csr_fault;
+    fault[FAULT_MASK]  = |mask_fault;
   end
 
   bdl_fault #(
@@ -225,7 +229,8 @@ module bdl_ecp_top
   // --------------------------------------------------------------------------
   // Entropy arbiter
   // --------------------------------------------------------------------------
-  // Fixed priority is enough because a context takes one word per job.
+  // Fixed priority is enough because a context asks only in its operand
+  // fetch, for a bounded number of words.
   assign entropy_valid[0] = entropy_valid_i & entropy_ready[0];
   assign entropy_valid[1] = entropy_valid_i & entropy_ready[1] & ~entropy_ready[0];
   assign entropy_ready_o  = |entropy_ready;
@@ -260,6 +265,8 @@ module bdl_ecp_top
       .claim_o        (claim_req[0]),
       .claim_i        (claim_rsp[0]),
       .release_o      (claim_release[0]),
+      .slot_masks_i   (slot_masks),
+      .drop_o         (slot_drop[0]),
       .entropy_valid_i(entropy_valid[0]),
       .entropy_i      (entropy_i),
       .entropy_ready_o(entropy_ready[0]),
@@ -278,7 +285,8 @@ module bdl_ecp_top
       .rom_word_i     (rom_word[0]),
       .rom_sb_i       (rom_sb[0]),
       .rom_illegal_i  (rom_illegal[0]),
-      .fault_o        (ctx_fault[0])
+      .fault_o        (ctx_fault[0]),
+      .mask_fault_o   (mask_fault[0])
   );
 
   bdl_ctx #(
@@ -307,6 +315,8 @@ module bdl_ecp_top
       .claim_o        (claim_req[1]),
       .claim_i        (claim_rsp[1]),
       .release_o      (claim_release[1]),
+      .slot_masks_i   (slot_masks),
+      .drop_o         (slot_drop[1]),
       .entropy_valid_i(entropy_valid[1]),
       .entropy_i      (entropy_i),
       .entropy_ready_o(entropy_ready[1]),
@@ -325,7 +335,8 @@ module bdl_ecp_top
       .rom_word_i     (rom_word[1]),
       .rom_sb_i       (rom_sb[1]),
       .rom_illegal_i  (rom_illegal[1]),
-      .fault_o        (ctx_fault[1])
+      .fault_o        (ctx_fault[1]),
+      .mask_fault_o   (mask_fault[1])
   );
 
   bdl_ucode_rom u_rom (
@@ -382,16 +393,18 @@ module bdl_ecp_top
   bdl_comb #(
       .Cfg(Cfg)
   ) u_comb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .phase_i    (phase),
-      .req_i      (ram_req),
-      .rsp_o      (ram_rsp),
-      .claim_i    (claim_req),
-      .claim_o    (claim_rsp),
-      .release_i  (claim_release),
-      .slot_info_o(slot_info),
-      .fault_o    (comb_fault)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .req_i       (ram_req),
+      .rsp_o       (ram_rsp),
+      .claim_i     (claim_req),
+      .claim_o     (claim_rsp),
+      .release_i   (claim_release),
+      .drop_i      (slot_drop),
+      .slot_info_o (slot_info),
+      .slot_masks_o(slot_masks),
+      .fault_o     (comb_fault)
   );
 
 `ifndef SYNTHESIS
@@ -404,6 +417,10 @@ module bdl_ecp_top
   a_entropy_granted_ready :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     entropy_valid_i && entropy_ready_o |-> (entropy_valid != '0));
+
+  a_mask_fault_alarm :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (mask_fault != '0) |=> alarm && alarm_cause[FAULT_MASK]);
 
   a_alarm_halts_keys :
   assert property (@(posedge clk_i) disable iff (!rst_n) $rose(alarm) |=> (key_valid == '0));

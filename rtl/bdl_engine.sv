@@ -23,6 +23,12 @@ module bdl_engine
     input  fe_t          [MAX_BASES-1:0]      oph_i,
     input  fe_t                               pt_i,
     input  fe_t                               z_i,
+    input  rho_t         [MAX_BASES-1:0]      rho_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // bits 31:20 of the mask word are unused
+    input  logic         [         31:0]      mask_word_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              mask_load_i,
+    input  table_mask_t  [MAX_BASES-1:0]      masks_i,
     input  logic                              clear_i,
     input  logic                              abort_i,
     output logic                              busy_o,
@@ -32,6 +38,8 @@ module bdl_engine
     output fe_t                               result_o,
     output logic                              result_we_o,
     output logic                              build_ok_o,
+    output logic                              mask_fault_o,
+    output logic         [MAX_BASES-1:0]      mask_bad_o,
     output bdl_sb_req_t                       sb_o,
     output logic                              eb_busy_o,
     output logic                              ram_busy_o,
@@ -56,10 +64,18 @@ module bdl_engine
   localparam int unsigned ScalarIdxW = $clog2(MAX_BASES);
   localparam int unsigned DigitW = 4;
   localparam int unsigned CoordIdxW = $clog2(EB_COORDS);
-  localparam int unsigned WindowIdxW = 6;
-  localparam int unsigned CombIdxW = 5;
+  localparam int unsigned GroupIdxW = $clog2(SPREAD_GROUPS);
+  localparam int unsigned GroupLenW = 3;
   localparam int unsigned TbIdxW = 5;
   localparam int unsigned ScratchOffW = 7;
+  localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
+  localparam logic [GroupLenW-1:0] LGroup = GroupLenW'(L_WINDOWS / SPREAD_GROUPS);
+
+  // k windows per group of the spread, per curve
+  localparam logic [1:0][GroupLenW-1:0] KGroup = '{
+      GroupLenW'(var_windows(Cfg, CURVE_JUBJUB) / SPREAD_GROUPS),
+      GroupLenW'(var_windows(Cfg, CURVE_ED25519) / SPREAD_GROUPS)
+  };
 
   // --------------------------------------------------------------------------
   // Sequencer
@@ -67,7 +83,7 @@ module bdl_engine
   uop_mul_t mul;
   uop_alu_t alu;
   bdl_sb_req_t sb;
-  /* verilator lint_off UNUSEDSIGNAL */  // counter 2 and the high bits only count loops
+  /* verilator lint_off UNUSEDSIGNAL */  // the high bits only count loops
   logic [NumCounters-1:0][CountW-1:0] loop_cnt;
   /* verilator lint_on UNUSEDSIGNAL */
   logic seq_fault;
@@ -108,21 +124,25 @@ module bdl_engine
   logic issue_res;
   logic issue_verd;
   logic issue_tb;
+  logic issue_blind;
+  logic issue_dig;
   logic issue_mem;
   logic mem_write;
   logic [NUM_FLAGS-1:0] flags;
   logic flag;
 
-  assign column     = loop_cnt[0];
-  assign base       = loop_cnt[1][ScalarIdxW-1:0];
-  assign issue_scl  = issue_i && (alu.op == S_SCL);
-  assign issue_res  = issue_i && (alu.op == S_RES);
-  assign issue_verd = issue_i && (alu.op == S_VERD);
-  assign issue_tb   = issue_i && (alu.op == S_TB);
-  assign mem_write  = (alu.op == M_WR);
-  assign issue_mem  = issue_i && ((alu.op == M_RD) || mem_write);
-  assign flag       = flags[alu.flag];
-  assign amode      = amode_e'(alu.imm[9:8]);
+  assign column      = loop_cnt[0];
+  assign base        = loop_cnt[1][ScalarIdxW-1:0];
+  assign issue_scl   = issue_i && (alu.op == S_SCL);
+  assign issue_res   = issue_i && (alu.op == S_RES);
+  assign issue_verd  = issue_i && (alu.op == S_VERD);
+  assign issue_tb    = issue_i && (alu.op == S_TB);
+  assign issue_blind = issue_i && (alu.op == S_BLND);
+  assign issue_dig   = issue_i && (alu.op == S_DIG);
+  assign mem_write   = (alu.op == M_WR);
+  assign issue_mem   = issue_i && ((alu.op == M_RD) || mem_write);
+  assign flag        = flags[alu.flag];
+  assign amode       = amode_e'(alu.imm[9:8]);
 
   // --------------------------------------------------------------------------
   // Register bank and ALU
@@ -133,18 +153,32 @@ module bdl_engine
   logic [DigitW-1:0] digit0;
   logic dig_sign;
   logic [DigitW-1:0] dig_abs;
-  logic tb_subtract;
+  logic tb_flag;
   logic eb_we;
   logic eb_half;
   logic [CoordIdxW-1:0] eb_coord;
   fe_t eb_data;
   logic eb_cur;
 
-  // The Gray-step flag of S_TB reaches its flag register on the digit-sign
-  // input, which only S_DIG and S_TB sample.
+  // The flag of S_TB and the comb negate flag reach their flag register on
+  // the digit-sign input, which only S_DIG and S_TB sample.
+  dig_kind_e dig_kind;
+  logic comb_neg;
   logic frf_sign;
+  logic [DigitW-1:0] frf_abs;
 
-  assign frf_sign = (alu.op == S_TB) ? tb_subtract : dig_sign;
+  assign dig_kind = dig_kind_e'(alu.imm[9:8]);
+
+  always_comb begin
+    frf_sign = dig_sign;
+    frf_abs  = dig_abs;
+    if (alu.op == S_TB) begin
+      frf_sign = tb_flag;
+    end else if (dig_kind == DIG_COMB) begin
+      frf_sign = comb_neg;
+      frf_abs  = '0;
+    end
+  end
 
   bdl_frf #(
       .Cfg(Cfg)
@@ -168,7 +202,7 @@ module bdl_engine
       .flags_o   (flags),
       .digit0_o  (digit0),
       .dig_sign_i(frf_sign),
-      .dig_abs_i (dig_abs),
+      .dig_abs_i (frf_abs),
       .eb_we_i   (eb_we),
       .eb_half_i (eb_half),
       .eb_coord_i(eb_coord),
@@ -189,30 +223,58 @@ module bdl_engine
   // --------------------------------------------------------------------------
   // Scalar unit
   // --------------------------------------------------------------------------
-  logic [  CombIdxW-1:0] comb_idx;
+  // AM_COMB and the comb sign of S_DIG name base and table alike, and a
+  // window digit has index [loop 0] * group + [loop 2] + imm[6:0].
   logic [ScalarIdxW-1:0] scalar_idx;
+  logic [ScalarIdxW-1:0] comb_base;
+  logic [MASK_W-1:0] comb_pos;
+  logic [GroupLenW-1:0] dig_group;
+  logic [WINDOW_W-1:0] dig_idx;
+  logic blind_busy;
+  logic [MAX_BASES-1:0] mask_bad;
+  logic var_mask_bad;
+  logic [VAR_MASK_W-1:0] var_mask;
 
   assign scalar_idx = alu.imm[3] ? base : alu.imm[ScalarIdxW-1:0];
+  assign comb_base = alu.imm[5] ? base : alu.imm[4:2];
+  assign dig_group = (dig_kind == DIG_K) ? KGroup[curve_i] : LGroup;
+  assign dig_idx    = WINDOW_W'(column[GroupIdxW-1:0]) * WINDOW_W'(dig_group) +
+      WINDOW_W'(loop_cnt[2]) + WINDOW_W'(alu.imm[WINDOW_W-1:0]);
+  assign var_mask = (mode_i == MODE_VARMUL) ? mask_word_i[VAR_MASK_W-1:0] : '0;
 
   bdl_scalar #(
       .Cfg(Cfg)
   ) u_scalar (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .curve_i      (curve_i),
-      .we_i         (issue_scl),
-      .wr_idx_i     (scalar_idx),
-      .wr_data_i    (alu_a),
-      .comb_base_i  (base),
-      .comb_table_i (alu.imm[1:0]),
-      .comb_column_i(column),
-      .comb_idx_o   (comb_idx),
-      .dig_idx_i    (column[WindowIdxW-1:0]),
-      .dig_order_i  (alu.imm[0]),
-      .dig_sign_o   (dig_sign),
-      .dig_abs_o    (dig_abs)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .curve_i        (curve_i),
+      .we_i           (issue_scl),
+      .wr_idx_i       (scalar_idx),
+      .wr_data_i      (alu_a),
+      .rho_i          (rho_i),
+      .blind_i        (issue_blind),
+      .blind_idx_i    (scalar_idx),
+      .blind_busy_o   (blind_busy),
+      .mask_load_i    (mask_load_i),
+      .masks_i        (masks_i),
+      .var_mask_load_i(start_i),
+      .var_mask_i     (var_mask),
+      .mask_bad_o     (mask_bad),
+      .var_mask_bad_o (var_mask_bad),
+      .comb_base_i    (comb_base),
+      .comb_table_i   (alu.imm[1:0]),
+      .comb_column_i  (column[COL_W-1:0]),
+      .comb_pos_o     (comb_pos),
+      .comb_neg_o     (comb_neg),
+      .dig_idx_i      (dig_idx),
+      .dig_order_i    (dig_kind == DIG_L),
+      .dig_sign_o     (dig_sign),
+      .dig_abs_o      (dig_abs)
   );
+
+  assign mask_bad_o   = mask_bad;
+  assign mask_fault_o = (|mask_bad) || var_mask_bad;
 
   // --------------------------------------------------------------------------
   // Table builder
@@ -230,6 +292,7 @@ module bdl_engine
       .clear_i     (clear_i),
       .start_i     (start_i),
       .build_slot_i(build_slot_i),
+      .masks_i     (mask_word_i[MaskWordW-1:0]),
       .column_i    (column[TbIdxW-1:0]),
       .table_i     (loop_cnt[1][TbIdxW-1:0]),
       .kind_i      (alu.imm[7:2]),
@@ -239,8 +302,9 @@ module bdl_engine
       .quad_o      (tb_quad),
       .step_i      (issue_tb),
       .action_i    (alu.imm[1:0]),
+      .source_i    (alu.imm[7:2]),
       .flag_i      (flag),
-      .subtract_o  (tb_subtract),
+      .flag_o      (tb_flag),
       .build_ok_o  (build_ok_o),
       .fault_o     (tb_fault)
   );
@@ -263,8 +327,8 @@ module bdl_engine
       .amode_i   (amode),
       .param_i   (alu.imm[ScratchOffW-1:0]),
       .slots_i   (slots_i),
-      .base_i    (base),
-      .comb_idx_i(comb_idx),
+      .base_i    (comb_base),
+      .comb_idx_i(comb_pos),
       .digit_i   (digit0),
       .tb_row_i  (tb_row),
       .tb_quad_i (tb_quad),
@@ -338,8 +402,37 @@ module bdl_engine
 
   tb_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_mem && amode == AM_TB |-> alu.imm[7:2] <= 6'd5)
+      issue_mem && amode == AM_TB |-> (alu.imm[7:5] == 3'd0 && alu.imm[4:2] <= 3'd5) ||
+      (alu.imm[7:5] == 3'd1 && 32'(alu.imm[4:2]) < COMB_TEETH) ||
+      (alu.imm[7:5] == 3'd2 && 32'(alu.imm[4:2]) < COMB_TEETH - 1))
   else $error("undefined table-builder address kind");
+
+  dig_kind_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_dig |-> alu.imm[9:8] != 2'd3)
+  else $error("undefined digit kind");
+
+  // The schedule keeps every read of a blinded scalar, and the next start,
+  // past the end of the running blinding.
+  blind_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_dig && dig_kind != DIG_L) || (issue_mem && amode == AM_COMB) || issue_blind |->
+      !blind_busy)
+  else $error("scalar unit used while a blinding runs");
+
+  comb_column_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (issue_dig && dig_kind == DIG_COMB) || (issue_mem && amode == AM_COMB) |->
+      32'(column) < comb_cols(
+      Cfg, curve_i
+  ))
+  else $error("comb column out of range");
+
+  window_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_dig && dig_kind == DIG_K |-> 32'(dig_idx) < var_windows(
+      Cfg, curve_i
+  ))
+  else $error("window index out of range");
 
 `endif
 

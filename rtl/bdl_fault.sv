@@ -2,8 +2,10 @@
 // bdl_fault.sv : sticky fault causes and alarm
 // ============================================================================
 
-module bdl_fault #(
-    parameter int unsigned Causes = 8
+module bdl_fault
+  import bdl_pkg::*;
+#(
+    parameter int unsigned Causes = FAULT_W
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,

@@ -75,7 +75,8 @@ module bdl_frf
     logic defined;
     unique case (op)
       A_NOP, A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_FLOP, A_FSET,
-          A_ROOT16, A_LUT, M_RD, M_WR, M_SWAP, S_SCL, S_DIG, S_RES, S_VERD, S_TB:
+          A_ROOT16, A_LUT, M_RD, M_WR, M_SWAP, S_SCL, S_DIG, S_RES, S_VERD, S_TB,
+          S_BLND:
       defined = 1'b1;
       default: defined = 1'b0;
     endcase

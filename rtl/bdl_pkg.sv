@@ -77,6 +77,8 @@ package bdl_pkg;
     fe_t        sqrtm1_m;
     fe_t        gx_m;
     fe_t        gy_m;
+    // Width of the blinding factor of a secret scalar
+    logic [7:0] blind_w;
   } bdl_curve_t;
 
   typedef struct packed {
@@ -113,7 +115,8 @@ package bdl_pkg;
     d2_m:     256'h590456b4e53f8a4d_cb27240f78310d20_21430eef5f8c52e7_01db17fdbe8fd3f4,
     sqrtm1_m: 256'h75776b0bd6c71ba8_6d6e16bf336202d1_03f590fdb51be9ed_3b5807d4fe2bdb04,
     gx_m:     256'h759e23707e6077d0_9879936bade4b5b7_9ca598562396e489_e2cabc553f9da287,
-    gy_m:     256'h3333333333333333_3333333333333333_3333333333333333_333333333333334a
+    gy_m:     256'h3333333333333333_3333333333333333_3333333333333333_333333333333334a,
+    blind_w:  8'd128
   };
 
   localparam bdl_curve_t CURVE_JUBJUB_CFG = '{
@@ -139,7 +142,8 @@ package bdl_pkg;
     d2_m:     256'h3c0445fed27ecf14_c0d81f217b4a799e_a51befdb1b373967_54a448ac72e9ed5f,
     sqrtm1_m: '0,
     gx_m:     256'h0af4897169c1851e_87a02da79c8b7ef8_15ba8508eb7f13c5_9fea675eb63e8cf6,
-    gy_m:     256'h6dde055ca112d037_8770a243986a6eb9_77f3f8c6fd45d5e5_fb63146264e65a56
+    gy_m:     256'h6dde055ca112d037_8770a243986a6eb9_77f3f8c6fd45d5e5_fb63146264e65a56,
+    blind_w:  8'd64
   };
 
   localparam bdl_cfg_t BDL_CFG_DEFAULT = '{
@@ -154,6 +158,61 @@ package bdl_pkg;
 
   function automatic bdl_mod_t cfg_mod(input bdl_cfg_t cfg, input mod_sel_t sel);
     return sel[1] ? cfg.curve[sel[0]].l : cfg.curve[sel[0]].p;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Scalar blinding and comb geometry
+  // --------------------------------------------------------------------------
+  // k' = k + rho * l is below 2^(bits of l + BLIND_W). The signed comb takes
+  // 24 * C bits of it and the odd-digit windows 4 * W bits, with W a multiple
+  // of the 16 groups that the l chain is spread over.
+  localparam int unsigned BLIND_MAX     = 128;
+  localparam int unsigned SCALAR_W      = 384;
+  localparam int unsigned BLIND_LAT     = 40;
+  localparam int unsigned COMB_TEETH    = 6;
+  localparam int unsigned COMB_TABLES   = 4;
+  localparam int unsigned TABLE_ENTRIES = 32;
+  localparam int unsigned MASK_W        = 5;
+  localparam int unsigned MAX_COLS      = 16;
+  localparam int unsigned COL_W         = 4;
+  localparam int unsigned VAR_ENTRIES   = 8;
+  localparam int unsigned VAR_MASK_W    = 3;
+  localparam int unsigned L_WINDOWS     = 64;
+  localparam int unsigned SPREAD_GROUPS = 16;
+  localparam int unsigned MAX_WINDOWS   = 96;
+  localparam int unsigned WINDOW_W      = 7;
+
+  typedef logic [SCALAR_W-1:0] scalar_t;
+  typedef logic [BLIND_MAX-1:0] rho_t;
+
+  // Masks of the four tables of a slot, one even-parity bit each
+  typedef struct packed {
+    logic [COMB_TABLES-1:0]             parity;
+    logic [COMB_TABLES-1:0][MASK_W-1:0] mask;
+  } table_mask_t;
+
+  function automatic int unsigned bit_length(input fe_t value);
+    int unsigned length;
+    length = 0;
+    for (int unsigned i = 0; i < FE_W; i++) begin
+      if (value[i]) begin
+        length = i + 1;
+      end
+    end
+    return length;
+  endfunction
+
+  function automatic int unsigned blinded_bits(input bdl_cfg_t cfg, input curve_e curve);
+    return bit_length(cfg.curve[curve].l.modulus) + int'(cfg.curve[curve].blind_w);
+  endfunction
+
+  function automatic int unsigned comb_cols(input bdl_cfg_t cfg, input curve_e curve);
+    return (blinded_bits(cfg, curve) + 4 * COMB_TEETH - 1) / (4 * COMB_TEETH);
+  endfunction
+
+  function automatic int unsigned var_windows(input bdl_cfg_t cfg, input curve_e curve);
+    return SPREAD_GROUPS *
+        ((blinded_bits(cfg, curve) + 4 * SPREAD_GROUPS - 1) / (4 * SPREAD_GROUPS));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -329,6 +388,28 @@ package bdl_pkg;
     endcase
   endfunction
 
+  // Scalars blinded by a job, in descriptor order
+  function automatic logic [3:0] blinded_scalars(input mode_e mode, input logic [3:0] num_bases);
+    unique case (mode)
+      MODE_COMMIT2: return 4'd2;
+      MODE_COMMITN: return num_bases;
+      MODE_VARMUL:  return 4'd1;
+      default:      return 4'd0;
+    endcase
+  endfunction
+
+  // Entropy words of a job: Z, then blind_w / 32 per blinded scalar, then the
+  // mask word of BUILD and VARMUL
+  function automatic logic [5:0] entropy_words(input bdl_cfg_t cfg, input mode_e mode,
+                                               input curve_e curve, input logic [3:0] num_bases);
+    logic [5:0] words;
+    words = 6'd1 + 6'(blinded_scalars(mode, num_bases)) * 6'(cfg.curve[curve].blind_w >> 5);
+    if (mode == MODE_BUILD || mode == MODE_VARMUL) begin
+      words = words + 6'd1;
+    end
+    return words;
+  endfunction
+
   // Mode and base count that the ring passes to a context
   function automatic logic job_shape_ok(input mode_e mode, input logic [3:0] num_bases);
     unique case (mode)
@@ -364,10 +445,10 @@ package bdl_pkg;
   localparam logic [11:0] REG_KEY_STRIDE  = 12'h040;
 
   localparam logic [31:0] BDL_ID_VALUE      = 32'h4244_4C45;
-  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0100;
 
   // Alarm causes, ALARM bit 4 + cause
-  localparam int unsigned FAULT_W     = 8;
+  localparam int unsigned FAULT_W     = 9;
   localparam int unsigned FAULT_CTX0  = 0;
   localparam int unsigned FAULT_CTX1  = 1;
   localparam int unsigned FAULT_COMB  = 2;
@@ -376,6 +457,7 @@ package bdl_pkg;
   localparam int unsigned FAULT_RING1 = 5;
   localparam int unsigned FAULT_AXI   = 6;
   localparam int unsigned FAULT_CSR   = 7;
+  localparam int unsigned FAULT_MASK  = 8;
 
   // --------------------------------------------------------------------------
   // Register interfaces of one context
@@ -466,9 +548,11 @@ package bdl_pkg;
     CLAIM_BUSY = 2'd2
   } claim_e;
 
+  // A successful BUILD hands its table masks over with the release
   typedef struct packed {
-    logic valid;
-    logic built_ok;
+    logic                               valid;
+    logic                               built_ok;
+    logic [COMB_TABLES-1:0][MASK_W-1:0] masks;
   } bdl_release_t;
 
   // --------------------------------------------------------------------------
@@ -550,12 +634,22 @@ package bdl_pkg;
     M_WR     = 5'd17,  // row at address mode imm[9:8], param imm[7:0] <- a
     M_SWAP   = 5'd18,  // swap entry buffer halves
     // Context units
-    S_SCL    = 5'd20,  // scalar register imm[2:0] <- a, plain
-    S_DIG    = 5'd21,  // flag = sign, digit[0] = |d| of window digit (imm[0]: 0 k, 1 l) at loop counter 0
+    S_SCL    = 5'd20,  // scalar register imm[2:0] (imm[3]: [loop 1]) <- a, plain
+    S_DIG    = 5'd21,  // flag and digit[0] of a digit or comb lookup, kind imm[9:8] (dig_kind_e)
     S_RES    = 5'd22,  // result buffer <- a with bit 255 = flag
     S_VERD   = 5'd23,  // invalid-point verdict |= flag
-    S_TB     = 5'd24   // table builder step, imm gives the action
+    S_TB     = 5'd24,  // table builder step, imm gives the action
+    S_BLND   = 5'd25   // start the blinding of scalar register imm[2:0] (imm[3]: [loop 1])
   } alu_op_e;
+
+  // Kinds of S_DIG. A window digit has index [loop 0] * group + imm[6:0], the
+  // group being W / 16 windows for k and 4 for l. The comb sign takes base,
+  // table and column as AM_COMB does.
+  typedef enum logic [1:0] {
+    DIG_K    = 2'd0,   // flag = negate, digit[0] = masked position of k' digit
+    DIG_L    = 2'd1,   // flag = negate, digit[0] = |digit| of l, 0..8
+    DIG_COMB = 2'd2    // flag = negate of the comb lookup, digit[0] = 0
+  } dig_kind_e;
 
   typedef enum logic [1:0] {
     FN_AND  = 2'd0,
@@ -566,10 +660,10 @@ package bdl_pkg;
 
   // Table RAM address modes of M_RD and M_WR
   typedef enum logic [1:0] {
-    AM_COMB = 2'd0,    // slot of base [loop 1], table imm[1:0], comb index at column [loop 0]
+    AM_COMB = 2'd0,    // slot of base imm[4:2] (imm[5]: [loop 1]), table imm[1:0], masked position at column [loop 0]
     AM_SCR  = 2'd1,    // scratch row imm[6:0]
     AM_SDIG = 2'd2,    // scratch row imm[6:0] + 4 * digit[0]
-    AM_TB   = 2'd3     // table builder address, imm[1:0] = coordinate
+    AM_TB   = 2'd3     // table builder address of kind imm[7:2], coordinate imm[1:0]
   } amode_e;
 
   typedef struct packed {
@@ -592,19 +686,23 @@ package bdl_pkg;
 
   // Operand fields each ALU op reads
   function automatic logic alu_reads_a(input alu_op_e op);
+    logic reads;
     unique case (op)
       A_ADD, A_SUB, A_CNEG, A_CSEL, A_MOV, A_CLR255, A_EQ, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL,
           S_RES:
-      return 1'b1;
-      default: return 1'b0;
+      reads = 1'b1;
+      default: reads = 1'b0;
     endcase
+    return reads;
   endfunction
 
   function automatic logic alu_reads_b(input alu_op_e op);
+    logic reads;
     unique case (op)
-      A_ADD, A_SUB, A_CSEL, A_EQ: return 1'b1;
-      default: return 1'b0;
+      A_ADD, A_SUB, A_CSEL, A_EQ: reads = 1'b1;
+      default: reads = 1'b0;
     endcase
+    return reads;
   endfunction
 
   typedef enum logic [2:0] {

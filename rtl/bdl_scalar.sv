@@ -1,5 +1,5 @@
 // ============================================================================
-// bdl_scalar.sv : scalar registers, comb index and window digits
+// bdl_scalar.sv : scalar registers, blinding, comb positions and digits
 // ============================================================================
 
 module bdl_scalar
@@ -7,57 +7,105 @@ module bdl_scalar
 #(
     parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
     localparam int unsigned ScalarIdxW = $clog2(MAX_BASES),
-    localparam int unsigned CombTeeth = 5,
-    localparam int unsigned NumWindows = 64,
-    localparam int unsigned WindowIdxW = $clog2(NumWindows),
+    localparam int unsigned TableIdxW = $clog2(COMB_TABLES),
     localparam int unsigned DigitW = 4
 ) (
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                    clear_i,
-    input  curve_e                  curve_i,
-    input  logic                    we_i,
-    input  logic   [ScalarIdxW-1:0] wr_idx_i,
-    input  fe_t                     wr_data_i,
-    input  logic   [ScalarIdxW-1:0] comb_base_i,
-    input  logic   [           1:0] comb_table_i,
-    input  logic   [           7:0] comb_column_i,
-    output logic   [ CombTeeth-1:0] comb_idx_o,
-    input  logic   [WindowIdxW-1:0] dig_idx_i,
-    input  logic                    dig_order_i,
-    output logic                    dig_sign_o,
-    output logic   [    DigitW-1:0] dig_abs_o
+    input  logic                         clear_i,
+    input  curve_e                       curve_i,
+    input  logic                         we_i,
+    input  logic        [ScalarIdxW-1:0] wr_idx_i,
+    input  fe_t                          wr_data_i,
+    input  rho_t        [ MAX_BASES-1:0] rho_i,
+    input  logic                         blind_i,
+    input  logic        [ScalarIdxW-1:0] blind_idx_i,
+    output logic                         blind_busy_o,
+    input  logic                         mask_load_i,
+    input  table_mask_t [ MAX_BASES-1:0] masks_i,
+    input  logic                         var_mask_load_i,
+    input  logic        [VAR_MASK_W-1:0] var_mask_i,
+    output logic        [ MAX_BASES-1:0] mask_bad_o,
+    output logic                         var_mask_bad_o,
+    input  logic        [ScalarIdxW-1:0] comb_base_i,
+    input  logic        [ TableIdxW-1:0] comb_table_i,
+    input  logic        [     COL_W-1:0] comb_column_i,
+    output logic        [    MASK_W-1:0] comb_pos_o,
+    output logic                         comb_neg_o,
+    input  logic        [  WINDOW_W-1:0] dig_idx_i,
+    input  logic                         dig_order_i,
+    output logic                         dig_sign_o,
+    output logic        [    DigitW-1:0] dig_abs_o
 );
 
   // --------------------------------------------------------------------------
-  // Types and widths
+  // Widths and blinding schedule
   // --------------------------------------------------------------------------
+  localparam int unsigned NumCurves = 2;
+  localparam int unsigned ScalarWords = SCALAR_W / WORD_W;
+  localparam int unsigned KeyWords = FE_W / WORD_W;
+  localparam int unsigned WordIdxW = $clog2(ScalarWords);
+  localparam int unsigned KeyWordIdxW = $clog2(KeyWords);
+  localparam int unsigned RhoDigitW = 4;
+  localparam int unsigned RhoRadix = 2 ** RhoDigitW;
+  localparam int unsigned RhoDigits = BLIND_MAX / RhoDigitW;
+  localparam int unsigned MultipleW = FE_W + RhoDigitW;
   localparam int unsigned NibbleW = 4;
-  localparam int unsigned GroupLen = 4;
-  localparam int unsigned NumGroups = NumWindows / GroupLen;
-  localparam int unsigned CombRowBits = 52;
-  localparam int unsigned CombBlockBits = 13;
-  localparam int unsigned CombPosW = 9;
-  localparam logic [NibbleW:0] RadixHalf = 5'd8;
-  localparam logic [NibbleW:0] Radix = 5'd16;
+  localparam int unsigned OddW = NibbleW - 1;
+  localparam int unsigned NumNibbles = 2 ** WINDOW_W;
+  localparam int unsigned OrderWindows = 64;
+  localparam int unsigned OrderWindowW = $clog2(OrderWindows);
+
+  // Step 0 is idle. The pulse registers the index and step 1 selects rho, so
+  // that the wide rho select stays off the micro-op decode path. Then come
+  // one rho digit per step and one word of the carry resolve per step.
+  localparam int unsigned StepW = $clog2(BLIND_LAT);
+  localparam int unsigned StepRho = 1;
+  localparam int unsigned StepDigit = StepRho + 1;
+  localparam int unsigned StepResolve = StepDigit + RhoDigits;
+  localparam int unsigned StepLast = StepResolve + ScalarWords - 1;
+
+  // --------------------------------------------------------------------------
+  // Curve constants
+  // --------------------------------------------------------------------------
+  typedef logic [MultipleW-1:0] multiple_t;
+  typedef multiple_t [RhoRadix-1:0] multiples_t;
 
   typedef struct packed {
     logic              sign;
     logic [DigitW-1:0] mag;
   } digit_t;
 
-  typedef digit_t [NumWindows-1:0] digits_t;
+  typedef digit_t [OrderWindows-1:0] digits_t;
 
-  // Signed digit of one nibble plus its incoming carry
+  function automatic rho_t rho_mask(input int unsigned width);
+    rho_t mask;
+    for (int unsigned i = 0; i < BLIND_MAX; i++) begin
+      mask[i] = (i < width);
+    end
+    return mask;
+  endfunction
+
+  // d * l for every rho digit d
+  function automatic multiples_t order_multiples(input fe_t order);
+    multiples_t multiple;
+    multiple[0] = '0;
+    for (int unsigned d = 1; d < RhoRadix; d++) begin
+      multiple[d] = multiple[d-1] + MultipleW'(order);
+    end
+    return multiple;
+  endfunction
+
+  // Signed radix-16 digit of one nibble of l plus its incoming carry
   function automatic digit_t window_digit(input logic [NibbleW-1:0] nibble, input logic carry);
     logic   [NibbleW:0] sum;
     digit_t             digit;
     sum = {1'b0, nibble} + (NibbleW + 1)'(carry);
-    if (sum >= RadixHalf) begin
-      digit.sign = (sum != Radix);
-      digit.mag  = DigitW'(Radix - sum);
+    if (sum >= (NibbleW + 1)'(8)) begin
+      digit.sign = (sum != (NibbleW + 1)'(16));
+      digit.mag  = DigitW'((NibbleW + 1)'(16) - sum);
     end else begin
       digit.sign = 1'b0;
       digit.mag  = DigitW'(sum);
@@ -65,13 +113,12 @@ module bdl_scalar
     return digit;
   endfunction
 
-  // Recoding of a constant, evaluated at elaboration
   function automatic digits_t recode(input fe_t value);
     digits_t               digits;
     logic                  carry;
     logic    [NibbleW-1:0] nibble;
     carry = 1'b0;
-    for (int unsigned i = 0; i < NumWindows; i++) begin
+    for (int unsigned i = 0; i < OrderWindows; i++) begin
       nibble = value[i*NibbleW+:NibbleW];
       digits[i] = window_digit(nibble, carry);
       carry = (nibble >= NibbleW'(8)) || ((nibble == NibbleW'(7)) && carry);
@@ -79,139 +126,311 @@ module bdl_scalar
     return digits;
   endfunction
 
-  localparam digits_t [1:0] OrderDigits = '{
+  localparam rho_t [NumCurves-1:0] RhoMask = '{
+      rho_mask(int'(Cfg.curve[CURVE_JUBJUB].blind_w)),
+      rho_mask(int'(Cfg.curve[CURVE_ED25519].blind_w))
+  };
+
+  localparam multiples_t [NumCurves-1:0] OrderMultiples = '{
+      order_multiples(Cfg.curve[CURVE_JUBJUB].l.modulus),
+      order_multiples(Cfg.curve[CURVE_ED25519].l.modulus)
+  };
+
+  localparam digits_t [NumCurves-1:0] OrderDigits = '{
       recode(Cfg.curve[CURVE_JUBJUB].l.modulus),
       recode(Cfg.curve[CURVE_ED25519].l.modulus)
   };
 
+  localparam logic [NumCurves-1:0][WINDOW_W-1:0] TopWindow = '{
+      WINDOW_W'(var_windows(Cfg, CURVE_JUBJUB) - 1),
+      WINDOW_W'(var_windows(Cfg, CURVE_ED25519) - 1)
+  };
+
+  // Elaboration checks
+  if (StepLast != BLIND_LAT - 1) begin : g_bad_schedule
+    $error("blinding schedule does not end at BLIND_LAT");
+  end
+
+  for (genvar c = 0; c < NumCurves; c++) begin : g_check
+    localparam int unsigned Bits = blinded_bits(Cfg, curve_e'(c));
+
+    if (int'(Cfg.curve[c].blind_w) > BLIND_MAX || Bits > SCALAR_W) begin : g_bad_blind
+      $error("blinded scalar does not fit its register");
+    end
+    if (comb_cols(Cfg, curve_e'(c)) > MAX_COLS) begin : g_bad_comb
+      $error("comb columns exceed MAX_COLS");
+    end
+    if (var_windows(Cfg, curve_e'(c)) > MAX_WINDOWS) begin : g_bad_windows
+      $error("window count exceeds MAX_WINDOWS");
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Blinding control
+  // --------------------------------------------------------------------------
+  logic [StepW-1:0] step_q;
+  logic [ScalarIdxW-1:0] blind_idx_q;
+  curve_e blind_curve_q;
+  logic rho_step;
+  logic digit_step;
+  logic resolve_step;
+  logic last_step;
+  logic [WordIdxW-1:0] resolve_word;
+
+  assign rho_step     = (step_q == StepW'(StepRho));
+  assign digit_step   = (step_q >= StepW'(StepDigit)) && (step_q < StepW'(StepResolve));
+  assign resolve_step = (step_q >= StepW'(StepResolve));
+  assign last_step    = (step_q == StepW'(StepLast));
+  assign resolve_word = WordIdxW'(step_q - StepW'(StepResolve));
+  assign blind_busy_o = (step_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q        <= '0;
+      blind_idx_q   <= '0;
+      blind_curve_q <= CURVE_ED25519;
+    end else if (clear_i) begin
+      step_q        <= '0;
+      blind_idx_q   <= '0;
+      blind_curve_q <= CURVE_ED25519;
+    end else if (blind_i) begin
+      step_q        <= StepW'(StepRho);
+      blind_idx_q   <= blind_idx_i;
+      blind_curve_q <= curve_i;
+    end else if (last_step) begin
+      step_q <= '0;
+    end else if (blind_busy_o) begin
+      step_q <= step_q + StepW'(1);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Scalar registers
   // --------------------------------------------------------------------------
-  fe_t [MAX_BASES-1:0] scalar_q;
+  word_t [MAX_BASES-1:0][ScalarWords-1:0] scalar_q;
+  word_t resolve_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scalar_q <= '0;
     end else if (clear_i) begin
       scalar_q <= '0;
-    end else if (we_i) begin
-      scalar_q[wr_idx_i] <= wr_data_i;
+    end else begin
+      if (we_i) begin
+        scalar_q[wr_idx_i] <= SCALAR_W'(wr_data_i);
+      end
+      if (resolve_step) begin
+        scalar_q[blind_idx_q][resolve_word] <= resolve_data;
+      end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Comb index
+  // Blinding datapath
   // --------------------------------------------------------------------------
-  // Bit positions past the register read as zero, so any column count is safe.
-  fe_t comb_scalar;
+  // Horner over the rho digits, most significant first, into a carry-save
+  // pair. Rho bits at and above the curve's width are zero, so both curves run
+  // all digits and take the same steps.
+  rho_t rho_q;
+  scalar_t sum_q;
+  scalar_t carry_q;
+  logic [1:0] word_carry_q;
+
+  // Bit 0 of rho is set to the complement of bit 0 of k rather than to one.
+  // Since l is odd, this makes k' odd for every k, as the signed recodings need.
+  rho_t rho_start;
+  logic key_odd;
+
+  assign key_odd = scalar_q[blind_idx_q][0][0];
+  assign rho_start = {
+    rho_i[blind_idx_q][BLIND_MAX-1:1] & RhoMask[blind_curve_q][BLIND_MAX-1:1], !key_odd
+  };
+
+  // Digit step
+  logic [RhoDigitW-1:0] rho_digit;
+  scalar_t addend;
+  scalar_t shifted_sum;
+  scalar_t shifted_carry;
+  scalar_t step_sum;
+  scalar_t step_majority;
+  scalar_t step_carry;
+
+  assign rho_digit = rho_q[BLIND_MAX-1-:RhoDigitW];
+  assign addend = SCALAR_W'(OrderMultiples[blind_curve_q][rho_digit]);
+  assign shifted_sum = sum_q << RhoDigitW;
+  assign shifted_carry = carry_q << RhoDigitW;
+  assign step_sum = shifted_sum ^ shifted_carry ^ addend;
+  assign step_majority = (shifted_sum & shifted_carry) | (shifted_sum & addend) |
+      (shifted_carry & addend);
+  assign step_carry = step_majority << 1;
+
+  // Resolve step: k enters here, one word per step
+  logic [KeyWords-1:0][WORD_W-1:0] key_words;
+  word_t key_word;
+  word_t part_sum;
+  word_t part_carry;
+  logic [WORD_W:0] word_total;
+
+  assign key_words = scalar_q[blind_idx_q][KeyWords-1:0];
+  assign key_word = (resolve_word < WordIdxW'(KeyWords)) ?
+      key_words[resolve_word[KeyWordIdxW-1:0]] : '0;
+  assign part_sum = sum_q[WORD_W-1:0] ^ carry_q[WORD_W-1:0] ^ key_word;
+  assign part_carry = (sum_q[WORD_W-1:0] & carry_q[WORD_W-1:0]) |
+      (sum_q[WORD_W-1:0] & key_word) | (carry_q[WORD_W-1:0] & key_word);
+  assign word_total = {1'b0, part_sum} + {1'b0, part_carry[WORD_W-2:0], word_carry_q[1]} +
+      (WORD_W + 1)'(word_carry_q[0]);
+  assign resolve_data = word_total[WORD_W-1:0];
+
+  // The shifts leave every register zero after the last step.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho_q        <= '0;
+      sum_q        <= '0;
+      carry_q      <= '0;
+      word_carry_q <= '0;
+    end else if (clear_i) begin
+      rho_q        <= '0;
+      sum_q        <= '0;
+      carry_q      <= '0;
+      word_carry_q <= '0;
+    end else if (rho_step) begin
+      rho_q <= rho_start;
+    end else if (digit_step) begin
+      rho_q   <= rho_q << RhoDigitW;
+      sum_q   <= step_sum;
+      carry_q <= step_carry;
+    end else if (resolve_step) begin
+      sum_q        <= sum_q >> WORD_W;
+      carry_q      <= carry_q >> WORD_W;
+      word_carry_q <= last_step ? 2'b00 : {part_carry[WORD_W-1], word_total[WORD_W]};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Mask copies
+  // --------------------------------------------------------------------------
+  table_mask_t [MAX_BASES-1:0] masks_q;
+  logic [VAR_MASK_W-1:0] var_mask_q;
+  logic var_parity_q;
+  logic [MAX_BASES-1:0] mask_bad_q;
+  logic var_mask_bad_q;
+  logic [MAX_BASES-1:0] mask_error;
+  logic var_mask_error;
+
+  always_comb begin
+    for (int unsigned b = 0; b < MAX_BASES; b++) begin
+      mask_error[b] = 1'b0;
+      for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+        mask_error[b] = mask_error[b] | ((^masks_q[b].mask[t]) != masks_q[b].parity[t]);
+      end
+    end
+  end
+
+  assign var_mask_error = (^var_mask_q) != var_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      masks_q        <= '0;
+      var_mask_q     <= '0;
+      var_parity_q   <= 1'b0;
+      mask_bad_q     <= '0;
+      var_mask_bad_q <= 1'b0;
+    end else if (clear_i) begin
+      masks_q        <= '0;
+      var_mask_q     <= '0;
+      var_parity_q   <= 1'b0;
+      mask_bad_q     <= '0;
+      var_mask_bad_q <= 1'b0;
+    end else begin
+      if (mask_load_i) begin
+        masks_q <= masks_i;
+      end
+      if (var_mask_load_i) begin
+        var_mask_q   <= var_mask_i;
+        var_parity_q <= ^var_mask_i;
+      end
+      mask_bad_q     <= mask_bad_q | mask_error;
+      var_mask_bad_q <= var_mask_bad_q | var_mask_error;
+    end
+  end
+
+  assign mask_bad_o     = mask_bad_q;
+  assign var_mask_bad_o = var_mask_bad_q;
+
+  // --------------------------------------------------------------------------
+  // Comb positions
+  // --------------------------------------------------------------------------
+  // Tooth i of table t at column j reads b[4Ci + Ct + j] = s[4Ci + Ct + j + 1],
+  // so each tooth selects a table block at a constant offset, then a column.
+  /* verilator lint_off UNUSEDSIGNAL */  // bit 0 of an odd scalar is never read
+  scalar_t comb_scalar;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumCurves-1:0][COMB_TEETH-1:0] curve_teeth;
+  logic [COMB_TEETH-1:0] teeth;
+  logic comb_sign;
+  logic [MASK_W-1:0] comb_entry;
 
   assign comb_scalar = scalar_q[comb_base_i];
 
-  always_comb begin
-    logic [CombPosW-1:0] pos;
-    for (int unsigned i = 0; i < CombTeeth; i++) begin
-      pos = CombPosW'(CombRowBits * i) + CombPosW'(CombBlockBits) * CombPosW'(comb_table_i) +
-          CombPosW'(comb_column_i);
-      comb_idx_o[i] = pos[CombPosW-1] ? 1'b0 : comb_scalar[pos[CombPosW-2:0]];
+  for (genvar c = 0; c < NumCurves; c++) begin : g_comb
+    localparam int unsigned Cols = comb_cols(Cfg, curve_e'(c));
+    localparam int unsigned CombBits = COMB_TEETH * COMB_TABLES * Cols;
+
+    logic [CombBits-1:0] bits;
+
+    assign bits = {1'b1, comb_scalar[CombBits-1:1]};
+
+    for (genvar i = 0; i < COMB_TEETH; i++) begin : g_tooth
+      logic [COMB_TABLES-1:0][Cols-1:0] blocks;
+      logic [MAX_COLS-1:0] block;
+
+      assign blocks = bits[i*COMB_TABLES*Cols+:COMB_TABLES*Cols];
+      assign block = MAX_COLS'(blocks[comb_table_i]);
+      assign curve_teeth[c][i] = block[comb_column_i];
     end
   end
+
+  assign teeth      = curve_teeth[curve_i];
+  assign comb_sign  = teeth[COMB_TEETH-1];
+  assign comb_entry = comb_sign ? teeth[MASK_W-1:0] : ~teeth[MASK_W-1:0];
+  assign comb_neg_o = ~comb_sign;
+  assign comb_pos_o = comb_entry ^ masks_q[comb_base_i].mask[comb_table_i];
 
   // --------------------------------------------------------------------------
-  // Window recoding of register 0
+  // Window digits
   // --------------------------------------------------------------------------
-  // Carry into nibble i+1 is set when nibble i is 8 or more (generate) or is 7
-  // with a carry in (propagate). Stage 1 reduces each group of four nibbles,
-  // stage 2 resolves the 16 group carries, stage 3 forms the digits.
-  fe_t key;
-  logic [NumWindows-1:0] gen;
-  logic [NumWindows-1:0] prop;
+  // Nibble j of b is s[4j+4:4j+1] on both curves except in the top window,
+  // whose top bit is the constant one of b.
+  logic [SCALAR_W:0] key;
+  logic [NumNibbles-1:0][NibbleW-1:0] nibbles;
+  logic [NibbleW-1:0] nibble;
+  logic [OddW-1:0] odd_entry;
+  digit_t key_digit;
+  digit_t order_digit;
 
-  assign key = scalar_q[0];
-
-  always_comb begin
-    for (int unsigned i = 0; i < NumWindows; i++) begin
-      gen[i]  = key[i*NibbleW+NibbleW-1];
-      prop[i] = (key[i*NibbleW+:NibbleW] == NibbleW'(7));
-    end
-  end
-
-  // Stage 1: group generate and propagate
-  logic [NumGroups-1:0] group_gen_d;
-  logic [NumGroups-1:0] group_prop_d;
-  logic [NumGroups-1:0] group_gen_q;
-  logic [NumGroups-1:0] group_prop_q;
+  assign key = {1'b0, scalar_q[0]};
 
   always_comb begin
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      group_gen_d[g]  = 1'b0;
-      group_prop_d[g] = 1'b1;
-      for (int unsigned k = 0; k < GroupLen; k++) begin
-        group_gen_d[g]  = gen[g*GroupLen+k] | (prop[g*GroupLen+k] & group_gen_d[g]);
-        group_prop_d[g] = group_prop_d[g] & prop[g*GroupLen+k];
-      end
+    nibbles = '0;
+    for (int unsigned j = 0; j < MAX_WINDOWS; j++) begin
+      nibbles[j] = key[NibbleW*j+1+:NibbleW];
     end
   end
-
-  // Stage 2: carry into every group, Kogge-Stone over the groups
-  logic [NumGroups-1:0] carry_out;
-  logic [NumGroups-1:0] span_prop;
-  logic [NumGroups-1:0] group_carry_d;
-  logic [NumGroups-1:0] group_carry_q;
 
   always_comb begin
-    carry_out = group_gen_q;
-    span_prop = group_prop_q;
-    for (int unsigned span = 1; span < NumGroups; span = span * 2) begin
-      for (int unsigned g = NumGroups - 1; g >= span; g--) begin
-        carry_out[g] = carry_out[g] | (span_prop[g] & carry_out[g-span]);
-        span_prop[g] = span_prop[g] & span_prop[g-span];
-      end
-    end
-    group_carry_d = {carry_out[NumGroups-2:0], 1'b0};
-  end
-
-  // Stage 3: digits
-  digits_t digits_d;
-  digits_t digits_q;
-
-  always_comb begin
-    logic carry;
-    for (int unsigned g = 0; g < NumGroups; g++) begin
-      carry = group_carry_q[g];
-      for (int unsigned k = 0; k < GroupLen; k++) begin
-        digits_d[g*GroupLen+k] = window_digit(key[(g*GroupLen+k)*NibbleW+:NibbleW], carry);
-        carry = gen[g*GroupLen+k] | (prop[g*GroupLen+k] & carry);
-      end
+    nibble = nibbles[dig_idx_i];
+    if (dig_idx_i == TopWindow[curve_i]) begin
+      nibble[NibbleW-1] = 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_gen_q   <= '0;
-      group_prop_q  <= '0;
-      group_carry_q <= '0;
-      digits_q      <= '0;
-    end else if (clear_i) begin
-      group_gen_q   <= '0;
-      group_prop_q  <= '0;
-      group_carry_q <= '0;
-      digits_q      <= '0;
-    end else begin
-      group_gen_q   <= group_gen_d;
-      group_prop_q  <= group_prop_d;
-      group_carry_q <= group_carry_d;
-      digits_q      <= digits_d;
-    end
-  end
+  assign odd_entry      = nibble[NibbleW-1] ? nibble[OddW-1:0] : ~nibble[OddW-1:0];
+  assign key_digit.sign = ~nibble[NibbleW-1];
+  assign key_digit.mag  = DigitW'(odd_entry ^ var_mask_q);
+  assign order_digit    = OrderDigits[curve_i][dig_idx_i[OrderWindowW-1:0]];
 
-  // --------------------------------------------------------------------------
-  // Digit read
-  // --------------------------------------------------------------------------
-  digit_t digit;
-
-  assign digit      = dig_order_i ? OrderDigits[curve_i][dig_idx_i] : digits_q[dig_idx_i];
-  assign dig_sign_o = digit.sign;
-  assign dig_abs_o  = digit.mag;
+  assign dig_sign_o     = dig_order_i ? order_digit.sign : key_digit.sign;
+  assign dig_abs_o      = dig_order_i ? order_digit.mag : key_digit.mag;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -219,14 +438,58 @@ module bdl_scalar
 `ifndef SYNTHESIS
   zeroized_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_i |=> (scalar_q == '0) && (digits_q == '0) && (group_gen_q == '0) &&
-      (group_prop_q == '0) && (group_carry_q == '0))
+      clear_i |=> (scalar_q == '0) && (rho_q == '0) && (sum_q == '0) && (carry_q == '0) &&
+      (word_carry_q == '0) && (step_q == '0) && (masks_q == '0) && (var_mask_q == '0) &&
+      !var_parity_q && (mask_bad_q == '0) && !var_mask_bad_q)
   else $error("scalar unit holds data after clear");
 
-  digit_range_a :
+  idle_clean_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dig_abs_o <= DigitW'(8)) && (dig_sign_o || dig_abs_o != DigitW'(8)))
-  else $error("window digit outside [-8, 8)");
+      !blind_busy_o |-> (rho_q == '0) && (sum_q == '0) && (carry_q == '0) &&
+      (word_carry_q == '0))
+  else $error("blinding state left after the last step");
+
+  blind_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blind_i |-> !blind_busy_o)
+  else $error("blinding started while busy");
+
+  blind_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      blind_busy_o && we_i |-> wr_idx_i != blind_idx_q)
+  else $error("scalar written while it is blinded");
+
+  blind_operand_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rho_step |-> scalar_q[blind_idx_q] < SCALAR_W'(Cfg.curve[blind_curve_q].l.modulus))
+  else $error("blinded scalar is not below l");
+
+  blind_odd_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_step && !clear_i |=> scalar_q[blind_idx_q][0][0])
+  else $error("blinded scalar is even");
+
+  // One property a base, with the default action: an action block inside a
+  // generate loop would be a line that coverage counts and never reaches.
+  for (genvar b = 0; b < MAX_BASES; b++) begin : g_mask_sticky
+    mask_bad_sticky_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mask_bad_o[b] && !clear_i |=> mask_bad_o[b]);
+  end
+
+  var_mask_bad_sticky_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      var_mask_bad_o && !clear_i |=> var_mask_bad_o)
+  else $error("k-table mask fault dropped without clear");
+
+  key_digit_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !dig_order_i |-> dig_abs_o < DigitW'(VAR_ENTRIES))
+  else $error("window digit entry outside the k table");
+
+  order_digit_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dig_order_i |-> (dig_abs_o <= DigitW'(8)) && (dig_sign_o || dig_abs_o != DigitW'(8)))
+  else $error("digit of l outside [-8, 8)");
 `endif
 
 endmodule

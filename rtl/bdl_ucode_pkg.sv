@@ -6,22 +6,22 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 1211;
+  localparam int unsigned UCODE_DEPTH = 4012;
   localparam int unsigned UCODE_AW = 12;
 
   localparam logic [UCODE_AW-1:0] ENTRY_NONE = 12'd0;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_ED25519 = 12'd1;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_JUBJUB = 12'd41;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_JUBJUB = 12'd39;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_ED25519 = 12'd6;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_JUBJUB = 12'd46;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_JUBJUB = 12'd44;
   localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 12'd11;
-  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 12'd51;
-  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 12'd21;
-  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 12'd61;
-  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 12'd33;
-  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 12'd73;
-  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 12'd38;
-  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 12'd78;
+  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 12'd49;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 12'd22;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 12'd60;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 12'd31;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 12'd69;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 12'd36;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 12'd74;
 
   function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,
                                                 input bdl_pkg::curve_e curve);

@@ -15,6 +15,9 @@ import ucode_sim as sim  # noqa: E402
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 ADDR_W = 12
 REP_MAX = 32
+SLACK = 6
+HALVES = True
+SPREAD_SLACK = (0, 1)
 
 ALU = sim.ALU
 CTL = sim.CTL
@@ -22,6 +25,8 @@ AM = sim.AM
 KC = sim.KC
 FLOP = sim.PK.enums["flag_fn_e"]
 TB = sim.TB_KINDS
+TBF = sim.TB_FLAGS
+DIG = sim.DIG
 
 
 # =============================================================================
@@ -70,6 +75,8 @@ class Op:
     def __init__(self, kind, fields, extra_reads=(), extra_writes=()):
         self.kind = kind
         self.fields = fields
+        self.blind = "SCL" in extra_reads or "SCL" in extra_writes
+        self.starts_blind = kind == "alu" and fields.get("op") == ALU["S_BLND"]
         word = blank()
         word[kind] = dict(word[kind], **fields)
         reads, writes, eb_rd, ram = sim.sb_view(word)
@@ -91,9 +98,10 @@ def make_word(ops):
 class Scheduler:
     """Orders a straight-line block for in-order issue and pairs fields."""
 
-    def __init__(self, ops, timing):
+    def __init__(self, ops, timing, slack=0):
         self.ops = ops
         self.timing = timing
+        self.slack = slack
         n = len(ops)
         self.preds = [dict() for _ in range(n)]
         self.succs = [dict() for _ in range(n)]
@@ -107,7 +115,8 @@ class Scheduler:
             for res in op.writes:
                 for i in readers.get(res, ()):
                     if i != j:
-                        self._edge(i, j, "strict" if res == "EB" else "war", 0)
+                        strict = isinstance(res, str) and res.startswith("EB")
+                        self._edge(i, j, "strict" if strict else "war", 0)
                 if res in last_write:
                     self._edge(last_write[res], j, "raw", 1)
             for res in op.reads:
@@ -128,42 +137,79 @@ class Scheduler:
         self.preds[j][i] = (kind, lat)
         self.succs[i][j] = (kind, lat)
 
-    def run(self):
-        done = set()
-        words = []
-        remaining = list(range(len(self.ops)))
-        while remaining:
-            ready = [j for j in remaining if all(i in done for i in self.preds[j])]
-            best = None
-            for j in ready:
-                t = self.timing.earliest(make_word([self.ops[j]]))
-                key = (t, -self.prio[j], j)
-                if best is None or key < best[0]:
-                    best = (key, j)
-            (t_best, _, _), chosen = best
-            group = [chosen]
-            partner = None
-            for j in remaining:
-                if j == chosen or self.ops[j].kind == self.ops[chosen].kind:
-                    continue
-                pending = [i for i in self.preds[j] if i not in done]
-                if pending and (pending != [chosen] or self.preds[j][chosen][0] != "war"):
-                    continue
-                if set(self.ops[j].writes) & set(self.ops[chosen].writes):
-                    continue
-                word = make_word([self.ops[chosen], self.ops[j]])
-                if self.timing.earliest(word) == t_best:
-                    key = (-self.prio[j], j)
-                    if partner is None or key < partner[0]:
-                        partner = (key, j)
-            if partner:
-                group.append(partner[1])
-            word = make_word([self.ops[k] for k in group])
-            self.timing.commit(word, self.timing.earliest(word))
+    def _earliest(self, j, timing=None):
+        """Issue cycle of op j alone, after any running blinding for scalar-unit ops."""
+        timing = timing or self.timing
+        t = timing.earliest(make_word([self.ops[j]]))
+        if self.ops[j].blind:
+            t = max(t, timing.blind_ready)
+        return t
+
+    def _pad(self, words, until, timing=None):
+        """Empty words so that the next word issues no earlier than cycle until."""
+        timing = timing or self.timing
+        while timing.last + 1 < until:
+            word = blank()
+            run = min(until - timing.last - 1, REP_MAX)
+            word["ctl"]["rep"] = run - 1
+            for _ in range(run):
+                timing.commit(word, timing.earliest(word))
             words.append(word)
-            for k in group:
-                done.add(k)
-                remaining.remove(k)
+
+    def _ranked(self, state):
+        """Ready ops by earliest issue, then by critical path."""
+        timing, done, remaining = state
+        ranked = []
+        for j in remaining:
+            if all(i in done for i in self.preds[j]):
+                ranked.append((self._earliest(j, timing), -self.prio[j], j))
+        ranked.sort()
+        return ranked
+
+    def _step(self, state, words, chosen, t_best):
+        """Issue op chosen with the best partner field that fits its cycle."""
+        timing, done, remaining = state
+        if self.ops[chosen].blind and timing.earliest(make_word([self.ops[chosen]])) < t_best:
+            self._pad(words, t_best, timing)
+        group = [chosen]
+        partner = None
+        for j in remaining:
+            if j == chosen or self.ops[j].kind == self.ops[chosen].kind:
+                continue
+            pending = [i for i in self.preds[j] if i not in done]
+            if pending and (pending != [chosen] or self.preds[j][chosen][0] != "war"):
+                continue
+            if set(self.ops[j].writes) & set(self.ops[chosen].writes):
+                continue
+            word = make_word([self.ops[chosen], self.ops[j]])
+            t_pair = timing.earliest(word)
+            if self.ops[j].blind and t_pair < timing.blind_ready:
+                continue
+            # An ALU field may wait a few cycles for a multiply to share its
+            # word, which keeps the ROM small at almost no cost in cycles.
+            wait = self.slack if self.ops[chosen].kind == "alu" else 0
+            if t_pair <= t_best + wait:
+                key = (t_pair, -self.prio[j], j)
+                if partner is None or key < partner[0]:
+                    partner = (key, j)
+        if partner:
+            group.append(partner[1])
+        word = make_word([self.ops[k] for k in group])
+        t_issue = timing.earliest(word)
+        timing.commit(word, t_issue)
+        if any(self.ops[k].starts_blind for k in group):
+            timing.blind_ready = t_issue + sim.BLIND_LAT
+        words.append(word)
+        for k in group:
+            done.add(k)
+            remaining.remove(k)
+
+    def run(self):
+        state = (self.timing, set(), list(range(len(self.ops))))
+        words = []
+        while state[2]:
+            t_best, _, chosen = self._ranked(state)[0]
+            self._step(state, words, chosen, t_best)
         return words
 
 
@@ -177,12 +223,34 @@ class Asm:
         self.fixups = []
         self.block = []
         self.timing = sim.Timing()
+        self.timing.blind_ready = 0
+        self.slack = SLACK
+        self.halves = HALVES
+        self.half = 0
         self.barrier = 0
         self.loop_starts = []
 
     # fields
     def _op(self, kind, fields, extra_reads=(), extra_writes=()):
-        self.block.append(Op(kind, fields, extra_reads, extra_writes))
+        op = Op(kind, fields, extra_reads, extra_writes)
+        if self.halves and ("EB" in op.reads or "EB" in op.writes):
+            # Track the two entry-buffer halves apart. A read fills the idle
+            # half after the last swap, and a swap follows every field that
+            # reads the current half, so a lookup need not wait for the
+            # fields of the other chain's entry.
+            name = sim.OP_NAME[fields["op"]] if kind == "alu" else None
+            op.reads.discard("EB")
+            op.writes.pop("EB", None)
+            if name == "M_RD":
+                op.reads.add("EBSW")
+                op.writes["EBH%d" % (self.half ^ 1)] = 1
+            elif name == "M_SWAP":
+                op.reads.add("EBH%d" % (self.half ^ 1))
+                op.writes["EBSW"] = 1
+                self.half ^= 1
+            else:
+                op.reads.update(("EBSW", "EBH%d" % self.half))
+        self.block.append(op)
 
     def mul(self, dst, a, b, order=0):
         self._op("mul", {"en": 1, "order": order, "dst": dst, "a": a, "b": b})
@@ -231,6 +299,12 @@ class Asm:
         reads = ["SCL"] if mode in ("AM_COMB",) else []
         self.alu("M_RD", imm=(AM[mode] << 8) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
 
+    def mrd_tb(self, kind, index=0):
+        self.mrd("AM_TB", (TB[kind] + index) << 2)
+
+    def mwr_tb(self, kind, coord, src, index=0):
+        self.mwr("AM_TB", ((TB[kind] + index) << 2) + coord, src)
+
     def mwr(self, mode, param, src):
         self.alu("M_WR", a=src, imm=(AM[mode] << 8) | param, writes=["MEM"])
 
@@ -238,10 +312,29 @@ class Asm:
         self.alu("M_SWAP", writes=["EB"])
 
     def scl(self, reg, src, by_counter=False):
-        self.alu("S_SCL", a=src, imm=8 if by_counter else reg, writes=["SCL"])
+        self.alu("S_SCL", a=src, imm=8 if by_counter else reg, writes=["SCLW"])
 
-    def dig(self, flag, of_order):
-        self.alu("S_DIG", flag=flag, imm=int(of_order), reads=["SCL"])
+    def blnd(self, reg, by_counter=False):
+        self.alu("S_BLND", imm=8 if by_counter else reg, reads=["SCL", "SCLW"], writes=["SCL"])
+
+    def dig_k(self, flag, offset):
+        self.alu("S_DIG", flag=flag, imm=(DIG["DIG_K"] << 8) | offset, reads=["SCL"])
+
+    def dig_l(self, flag, offset):
+        self.alu("S_DIG", flag=flag, imm=(DIG["DIG_L"] << 8) | offset)
+
+    def dig_comb(self, flag, select):
+        self.alu("S_DIG", flag=flag, imm=(DIG["DIG_COMB"] << 8) | select, reads=["SCL"])
+
+    def wait_blind(self):
+        """Empty words until the running blinding has ended."""
+        self.flush()
+        Scheduler([], self.timing)._pad(self.words, self.timing.blind_ready)
+
+    def assume_blind(self):
+        """Schedule the next block as if a blinding started in the last word."""
+        self.flush()
+        self.timing.blind_ready = self.timing.last + sim.BLIND_LAT
 
     def res(self, src, flag):
         self.alu("S_RES", a=src, flag=flag, writes=["RES"])
@@ -251,6 +344,9 @@ class Asm:
 
     def tb(self, action, flag):
         self.alu("S_TB", flag=flag, imm=action, writes=["TB"])
+
+    def tb_flag(self, flag, source, index=0):
+        self.alu("S_TB", flag=flag, imm=(index << 5) | (TBF[source] << 2), writes=["TB"])
 
     # squaring runs
     def sqr(self, dst, src, count, order=0):
@@ -275,7 +371,7 @@ class Asm:
     # control
     def flush(self):
         if self.block:
-            self.words.extend(Scheduler(self.block, self.timing).run())
+            self.words.extend(Scheduler(self.block, self.timing, self.slack).run())
             self.block = []
 
     def label(self, name):
@@ -283,6 +379,7 @@ class Asm:
         assert name not in self.labels, name
         self.labels[name] = len(self.words)
         self.barrier = len(self.words)
+        self.timing.blind_ready = 0
 
     def _control(self, op, **fields):
         self.flush()
@@ -394,6 +491,14 @@ def select_entry(a, flag, temps):
     return (temps[0], temps[1], EB(2), EB(3))
 
 
+def negated_entry(a, flag, temps):
+    """Cached entry negated under flag, 2dT negated off the accumulator's path."""
+    a.csel(temps[0], EB(1), EB(0), flag)
+    a.csel(temps[1], EB(0), EB(1), flag)
+    a.cneg(temps[2], EB(3), flag)
+    return (temps[0], temps[1], EB(2), temps[2])
+
+
 def to_extended(a, pt):
     x, y, z, t, _ = pt
     a.mul(t, x, y)
@@ -402,14 +507,23 @@ def to_extended(a, pt):
     a.mul(z, z, z)
 
 
-def store_cached(a, pt, mode, param, temps):
+def store_cached(a, pt, mode, param, temps, kind=None, index=0):
+    """(Y+X, Y-X, 2Z, 2dT) written coordinate by coordinate; temps may repeat."""
     x, y, z, t, _ = pt
-    a.add(temps[0], y, x)
-    a.sub(temps[1], y, x)
-    a.add(temps[2], z, z)
-    a.mul(temps[3], t, K("K_D2"))
     for coord in range(4):
-        a.mwr(mode, param + coord, temps[coord])
+        dst = temps[coord]
+        if coord == 0:
+            a.add(dst, y, x)
+        elif coord == 1:
+            a.sub(dst, y, x)
+        elif coord == 2:
+            a.add(dst, z, z)
+        else:
+            a.mul(dst, t, K("K_D2"))
+        if kind:
+            a.mwr_tb(kind, coord, dst, index=index)
+        else:
+            a.mwr(mode, param + coord, dst)
 
 
 def identity(a, pt, zm):
@@ -480,13 +594,14 @@ def windows(exponent, width):
 
 
 def pow_window(a, out, base, exponent, temps, width):
+    # odd powers by levels: x^(2^k + v) = x^v x^(2^k), with x^(2^k) squared in place
     square = temps[0]
     odd = {1: base}
-    if width > 1:
-        a.mul(square, base, base)
-        for value in range(3, 1 << width, 2):
+    for level in range(1, width):
+        a.mul(square, square if level > 1 else base, square if level > 1 else base)
+        for value in range((1 << level) + 1, 1 << (level + 1), 2):
             odd[value] = temps[value // 2]
-            a.mul(odd[value], odd[value - 2], square)
+            a.mul(odd[value], odd[value - (1 << level)], square)
     runs, tail = windows(exponent, width)
     first = True
     for squares, value in runs:
@@ -515,7 +630,8 @@ def best_width(exponent, temps):
 A_PT = (0, 1, 2, 3, 4)
 B_PT = (5, 6, 7, 8, 9)
 ZM = 14
-TBL = 80
+KTBL = 0
+TBL = sim.LTBL_ROW
 SAVE = 116
 CURVE_TAGS = ["ed", "jj"]
 
@@ -539,11 +655,10 @@ def sqrt_ratio(a, curve):
     u, v = 3, 4
     if curve.index == 0:
         a.mul(5, v, v)
-        a.mul(5, 5, v)
         a.mul(6, 5, 5)
-        a.mul(6, 6, v)
+        a.mul(5, 5, v)
         a.mul(5, u, 5)
-        a.mul(6, u, 6)
+        a.mul(6, 5, 6)
         pow_2k1(a, 7, 6, (8, 9, 10, 11))
         a.sqr(7, 7, 2)
         a.mul(7, 7, 6)
@@ -647,72 +762,287 @@ def decompress(a, curve):
     a.ret()
 
 
-def var_pairs(a):
-    """k P and l P for P = (r0, r1); k P left in r0..r3, both checks recorded."""
-    a.label("var_pairs")
-    a.fset(FONE, 1)
-    a.mul(ZM, ENTROPY, K("K_R2"))
+def comb_select(table, base=None):
+    """imm of AM_COMB and S_DIG comb: table, and base imm or [loop 1]."""
+    return table | (0x20 if base is None else base << 2)
 
-    # multiples 0..8 of P, cached, in scratch
-    a.add(2, MONE, MONE)
-    for coord, src in enumerate((MONE, MONE, 2, ZERO)):
+
+def comb_entry(a, flag, temps):
+    """Affine-Niels entry of a comb lookup, negated under flag."""
+    a.csel(temps[0], EB(1), EB(0), flag)
+    a.csel(temps[1], EB(0), EB(1), flag)
+    a.cneg(temps[2], EB(2), flag)
+    return tuple(temps)
+
+
+def load_affine(a, pt, x, y):
+    """Extended point (x, y, 1, x y) from affine coordinates."""
+    if pt[0] != x:
+        a.mov(pt[0], x)
+    if pt[1] != y:
+        a.mov(pt[1], y)
+    a.mov(pt[2], MONE)
+    a.mul(pt[3], x, y)
+
+
+def cached_to_projective(a, pt):
+    """(2X, 2Y, 2Z) of the cached entry in the current half."""
+    a.sub(pt[0], EB(0), EB(1))
+    a.add(pt[1], EB(0), EB(1))
+    a.mov(pt[2], EB(2))
+
+
+def save_point(a):
+    a.mwr("AM_SCR", SAVE, 0)
+    a.mwr("AM_SCR", SAVE + 1, 1)
+    a.mwr("AM_SCR", SAVE + 2, ZERO)
+    a.mwr("AM_SCR", SAVE + 3, ZERO)
+
+
+def tables(a):
+    """Multiples 0 P to 8 P at rows 80 to 115 and the masked k table.
+
+    The doubling chain P, 2P, 4P, 8P runs in A, then A takes P again for 3P,
+    6P, 7P and 5P. B starts from P, adds the mask-selected 2P, 4P and 8P and
+    walks the odd multiples in Gray-code order. A walk step shares Y+X and
+    Y-X with the store of the entry before it and negates the 2dT of its
+    entry.
+    """
+    two = 14
+    a.add(two, MONE, MONE)
+    for coord, src in enumerate((MONE, MONE, two, ZERO)):
         a.mwr("AM_SCR", TBL + coord, src)
-    a.mul(3, 0, 1)
-    a.mov(2, MONE)
-    temps = (10, 11, 12, 13)
-    store_cached(a, A_PT, "AM_SCR", TBL + 4, temps)
-    dbl(a, A_PT)
-    store_cached(a, A_PT, "AM_SCR", TBL + 8, temps)
-    a.mrd("AM_SCR", TBL + 4)
-    a.swap()
+    load_affine(a, A_PT, 0, 1)
+    store_a = (A_PT[4], 15, A_PT[4], 15)
+    store_cached(a, A_PT, "AM_SCR", TBL + 4, store_a)
     for k in range(4):
         a.mov(B_PT[k], A_PT[k])
-    add_cached(a, B_PT, (EB(0), EB(1), EB(2), EB(3)))
-    store_cached(a, B_PT, "AM_SCR", TBL + 12, temps)
-    dbl(a, A_PT)
-    store_cached(a, A_PT, "AM_SCR", TBL + 16, temps)
-    dbl(a, B_PT)
-    store_cached(a, B_PT, "AM_SCR", TBL + 24, temps)
-    add_cached(a, B_PT, (EB(0), EB(1), EB(2), EB(3)))
-    store_cached(a, B_PT, "AM_SCR", TBL + 28, temps)
-    for k in range(4):
-        a.mov(B_PT[k], A_PT[k])
-    add_cached(a, B_PT, (EB(0), EB(1), EB(2), EB(3)))
-    store_cached(a, B_PT, "AM_SCR", TBL + 20, temps)
-    dbl(a, A_PT)
-    store_cached(a, A_PT, "AM_SCR", TBL + 32, temps)
+
+    def k_select(bit, row):
+        a.tb_flag(0, "VBIT", bit)
+        a.mrd("AM_SCR", row)
+        a.swap()
+        temps = (10, 11, 12, 13)
+        for coord, ident in enumerate((MONE, MONE, two, ZERO)):
+            a.csel(temps[coord], EB(coord), ident, 0)
+        add_cached(a, B_PT, temps)
+
+    # 2P, 4P, 8P, with the start of the k walk
+    for bit, row in enumerate((TBL + 8, TBL + 16, TBL + 32)):
+        dbl(a, A_PT)
+        store_cached(a, A_PT, "AM_SCR", row, store_a)
+        k_select(bit, row)
 
     # small order: 8P is the identity
-    a.eq(0, A_PT[0], ZERO)
-    a.verd(0)
+    a.eq(2, A_PT[0], ZERO)
+    a.verd(2)
 
-    identity(a, A_PT, ZM)
-    identity(a, B_PT, ZM)
+    def l_add(row, negate=False):
+        a.mrd("AM_SCR", row)
+        a.swap()
+        if negate:
+            add_cached(a, A_PT, (EB(1), EB(0), EB(2), EB(3)), neg=FONE)
+        else:
+            add_cached(a, A_PT, (EB(0), EB(1), EB(2), EB(3)))
 
-    # window pairs, k P in A and l P in B
-    a.loop(0, 64)
-    a.dig(0, False)
-    a.mrd("AM_SDIG", TBL)
+    def k_read(step):
+        bit = (step & -step).bit_length() - 1
+        flag = step & 1
+        a.tb_flag(flag, "VSTEP", step)
+        a.mrd("AM_SCR", TBL + (8 << bit))
+        a.swap()
+        temps = (10, 11, 12, 13)
+        select_entry(a, flag, temps)
+        a.mov(temps[2], EB(2))
+        a.cneg(temps[3], EB(3), flag)
+
+    def k_add(step):
+        # The sums Y+X and Y-X were formed by the previous store. T times
+        # 2dT of the step goes to entry 14, so T lasts until 2dT of the
+        # previous entry is written.
+        x, y, z, t, u = B_PT
+        row = 4 * ((step - 1) ^ ((step - 1) >> 1))
+        a.mul(x, u, 11)
+        a.mul(14, t, 13)
+        a.mul(y, y, 10)
+        a.add(10, z, z)
+        a.mwr("AM_SCR", row + 2, 10)
+        a.mul(13, t, K("K_D2"))
+        a.mwr("AM_SCR", row + 3, 13)
+        a.mul(z, z, 12)
+        a.sub(u, y, x)
+        a.add(y, y, x)
+        a.sub(x, z, 14)
+        a.add(z, z, 14)
+        a.mul(t, u, y)
+        a.mul(y, z, y)
+        a.mul(z, x, z)
+        a.mul(x, u, x)
+
+    def k_store(step):
+        row = 4 * (step ^ (step >> 1))
+        if step == sim.VAR_ENTRIES - 1:
+            store_cached(a, B_PT, "AM_SCR", row, (B_PT[4], 10, 11, 12))
+            return
+        # 2Z and 2dT are written by the next step
+        x, y, _, _, u = B_PT
+        a.sub(u, y, x)
+        a.add(y, y, x)
+        a.mwr("AM_SCR", row, y)
+        a.mwr("AM_SCR", row + 1, u)
+
+    # the rest of the l table, then the k walk with each read ahead of the
+    # previous store, since memory operations keep their program order
+    a.mrd("AM_SCR", SAVE)
     a.swap()
-    a.dig(1, True)
-    a.mrd("AM_SDIG", TBL)
-    entry_k = select_entry(a, 0, (10, 11))
-    for n in range(4):
-        dbl(a, A_PT, need_t=n == 3)
-        dbl(a, B_PT, need_t=n == 3)
-    add_cached(a, A_PT, entry_k, need_t=False, neg=0)
-    a.swap()
-    entry_l = select_entry(a, 1, (12, 13))
-    add_cached(a, B_PT, entry_l, need_t=False, neg=1)
-    a.endl(0)
+    load_affine(a, A_PT, EB(0), EB(1))
+    for kind, arg in PLAN:
+        if kind == "l":
+            row, negate, dst = arg
+            if row is None:
+                dbl(a, A_PT)
+            else:
+                l_add(row, negate)
+            # the last entry of A takes free entries, so its 2dT product
+            # does not wait for the writes of the others
+            last = (kind, arg) == PLAN[-2]
+            store_cached(a, A_PT, "AM_SCR", dst, (A_PT[4], 15, 13, 14) if last else store_a)
+        else:
+            {"read": k_read, "add": k_add, "store": k_store}[kind](arg)
 
-    # subgroup: l P is the identity
-    to_extended(a, A_PT)
+
+SPREAD_SHIFT = (((0.0, 0.0), (0.5, 0.5)), ((0.0, 0.0), (0.0, 0.0)))
+
+PLAN = ([("l", (TBL + 8, False, TBL + 12)), ("store", 0), ("read", 1), ("add", 1), ("read", 2),
+         ("l", (None, False, TBL + 24)), ("store", 1), ("add", 2), ("read", 3),
+         ("l", (TBL + 4, False, TBL + 28))] +
+        [item for step in range(2, 7) for item in [("store", step), ("add", step + 1)] +
+         ([("read", step + 2)] if step < 6 else [])] +
+        [("l", (TBL + 8, True, TBL + 20)), ("store", 7)])
+
+
+def l_window(a, pt, flag, offset, temps, add=True, need_t=False, doubles=4):
+    """Four doublings and the addition of the l-table entry of one l window."""
+    if add:
+        a.dig_l(flag, offset)
+        a.mrd("AM_SDIG", TBL)
+    for n in range(doubles):
+        dbl(a, pt, need_t=add and n == 3)
+    if add:
+        a.swap()
+        if doubles == 0 and not need_t:
+            identity_sum(a, pt, flag, temps)
+            return
+        add_cached(a, pt, negated_entry(a, flag, temps), need_t=need_t)
+
+
+def identity_sum(a, pt, flag, temps):
+    """Entry scaled by Z, three products in place of an addition to the identity."""
+    yp, ym = select_entry(a, flag, temps)[:2]
+    x, y, z, _, u = pt
+    a.sub(u, yp, ym)
+    a.add(y, yp, ym)
+    a.mul(x, u, ZM)
+    a.mul(y, y, ZM)
+    a.mul(z, EB(2), ZM)
+
+
+def k_window(a, pt, flag, offset, temps, need_t=False, doubles=4):
+    a.dig_k(flag, offset)
+    a.mrd("AM_SDIG", KTBL)
+    for n in range(doubles):
+        dbl(a, pt, need_t=n == 3)
+    a.swap()
+    if doubles == 0 and not need_t:
+        # the accumulator is still the randomized identity
+        identity_sum(a, pt, flag, temps)
+        return
+    add_cached(a, pt, negated_entry(a, flag, temps), need_t=need_t)
+
+
+def l_segments(curve):
+    """(first group, groups, additions of windows 0..3) with zero digits of l skipped."""
+    digits = sim.recode(curve.l)
+    per = sim.L_WINDOWS // sim.SPREAD_GROUPS
+    plan = []
+    for g in range(sim.SPREAD_GROUPS - 1, -1, -1):
+        adds = tuple(digits[per * g + i] != 0 for i in range(per))
+        if sum(adds) > 1:
+            adds = (True,) * per
+        if plan and plan[-1][2] == adds:
+            plan[-1] = (g, plan[-1][1] + 1, adds)
+        else:
+            plan.append((g, 1, adds))
+    return plan
+
+
+def l_check(a):
+    """l P in B must be the identity."""
     a.eq(2, B_PT[0], ZERO)
     a.eq(3, B_PT[1], B_PT[2])
     a.flop(2, "FN_AND", 2, 3)
     negate_flag(a, 2)
     a.verd(2)
+
+
+def var_spread(a, curve):
+    """k P in A and l P in B from the tables, k windows spread with l windows."""
+    tag = CURVE_TAGS[curve.index]
+    a.label("var_" + tag)
+    a.fset(FONE, 1)
+    a.call("vtable")
+    a.mul(ZM, ENTROPY, K("K_R2"))
+    identity(a, A_PT, ZM)
+    identity(a, B_PT, ZM)
+    per_k = curve.windows // sim.SPREAD_GROUPS
+    per_l = sim.L_WINDOWS // sim.SPREAD_GROUPS
+    # ALU fields of the spread wait less for a multiply to share their word,
+    # since the k chain is latency-bound
+    a.slack = SPREAD_SLACK[curve.index]
+    for first, count, adds in l_segments(curve):
+        a.loop(0, count)
+        # windows in the order of their share of the group, l shifted by a
+        # fraction of a window found by trial per curve
+        k_shift, l_shift = SPREAD_SHIFT[curve.index][all(adds)]
+        order = [((n + k_shift) / per_k, 0, per_k - 1 - n) for n in range(per_k)]
+        order += [((n + l_shift) / per_l, 1, per_l - 1 - n) for n in range(per_l)]
+        # The top windows of a group run once start from the identity, whose
+        # doublings are left out.
+        top = first + count == sim.SPREAD_GROUPS and count == 1
+        for _, chain, i in sorted(order):
+            if chain == 0:
+                doubles = 0 if top and i == per_k - 1 else 4
+                k_window(a, A_PT, 0, per_k * first + i, (10, 11, 14), doubles=doubles)
+            else:
+                doubles = 0 if top and i == per_l - 1 else 4
+                l_window(a, B_PT, 1, per_l * first + i, (12, 13, 15), add=adds[i], doubles=doubles)
+        a.endl(0)
+    a.slack = SLACK
+    to_extended(a, A_PT)
+    l_check(a)
+    a.ret()
+
+
+def vtable(a):
+    a.label("vtable")
+    save_point(a)
+    tables(a)
+    a.ret()
+
+
+def l_point(a):
+    """l P and 8 P checks for P = (r0, r1), without a k chain."""
+    a.label("lp")
+    a.fset(FONE, 1)
+    a.call("vtable")
+    a.mul(ZM, ENTROPY, K("K_R2"))
+    identity(a, B_PT, ZM)
+    a.loop(0, sim.SPREAD_GROUPS)
+    a.loop(2, sim.L_WINDOWS // sim.SPREAD_GROUPS)
+    l_window(a, B_PT, 1, 0, (12, 13, 15))
+    a.endl(2)
+    a.endl(0)
+    l_check(a)
     a.ret()
 
 
@@ -759,37 +1089,23 @@ def encode(a):
     a.ret()
 
 
-def commit2(a):
-    a.label("commit2")
+def commit2(a, curve):
+    tag = CURVE_TAGS[curve.index]
+    a.label("commit2_" + tag)
     a.fset(FONE, 1)
     for base in range(2):
         reduce_scalar(a, 10 + base, OPL(base), OPH(base), 12 + base)
+    for base in range(2):
         a.scl(base, 10 + base)
+    for base in range(2):
+        a.blnd(base)
     a.mul(ZM, ENTROPY, K("K_R2"))
     identity(a, A_PT, ZM)
     identity(a, B_PT, ZM)
+    a.wait_blind()
 
-    def fetch(table):
-        a.loop(1, 2)
-        a.mrd("AM_COMB", table)
-        a.swap()
-        a.endl(1)
-
-    def first(pt):
-        madd_first(a, pt, EB(0), EB(1), EB(2))
-
-    a.loop(0, 13)
-    fetch(0)
-    dbl(a, A_PT)
-    dbl(a, B_PT)
-    for table in range(4):
-        first(A_PT)
-        a.swap()
-        first(B_PT)
-        if table < 3:
-            fetch(table + 1)
-        madd_second(a, A_PT, need_t=table < 3)
-        madd_second(a, B_PT, need_t=table < 3)
+    a.loop(0, curve.cols)
+    a.call("commit2_column")
     a.endl(0)
 
     # join the two accumulators
@@ -804,35 +1120,61 @@ def commit2(a):
     a.ret()
 
 
-def commitn(a):
-    a.label("commitn")
+def commitn(a, curve):
+    tag = CURVE_TAGS[curve.index]
+    a.label("commitn_" + tag)
     a.fset(FONE, 1)
     a.loop(1, nbase=True)
+    a.assume_blind()
     reduce_scalar(a, 10, OPLI, OPHI, 11)
     a.scl(0, 10, by_counter=True)
+    a.blnd(0, by_counter=True)
     a.endl(1)
     a.mul(ZM, ENTROPY, K("K_R2"))
     identity(a, A_PT, ZM)
+    a.wait_blind()
 
-    a.loop(0, 13)
-    dbl(a, A_PT)
-    a.loop(1, nbase=True)
-    a.mrd("AM_COMB", 0)
-    a.swap()
-    for table in range(4):
-        if table < 3:
-            a.mrd("AM_COMB", table + 1)
-        madd(a, A_PT, (EB(0), EB(1), EB(2)))
-        if table < 3:
-            a.swap()
-    a.endl(1)
+    a.loop(0, curve.cols)
+    a.call("commitn_column")
     a.endl(0)
     a.ret()
 
 
-def build(a):
-    """Chain, Gray walk and normalization of the slot from P = (r0, r1)."""
-    a.label("build_walk")
+def comb_columns(a):
+    """One column of the comb, two accumulators (COMMIT2) or one (COMMITN)."""
+    a.label("commit2_column")
+    # the two accumulators' lookups pack better in strict buffer order
+    a.halves = False
+    lookups = ((1, B_PT, 1, (12, 13, 14)), (0, A_PT, 0, (10, 11, 15)))
+    dbl(a, A_PT)
+    dbl(a, B_PT)
+    for table in range(4):
+        for base, pt, flag, temps in lookups:
+            a.dig_comb(flag, comb_select(table, base))
+            a.mrd("AM_COMB", comb_select(table, base))
+            a.swap()
+            madd(a, pt, comb_entry(a, flag, temps), need_t=table < 3)
+    a.halves = HALVES
+    a.ret()
+
+    a.label("commitn_column")
+    temps = ((10, 11, 12), (13, 5, 6))
+    dbl(a, A_PT)
+    a.loop(1, nbase=True)
+    for table in range(4):
+        flag = table & 1
+        a.dig_comb(flag, comb_select(table))
+        a.mrd("AM_COMB", comb_select(table))
+        a.swap()
+        madd(a, A_PT, comb_entry(a, flag, temps[table & 1]))
+    a.endl(1)
+    a.ret()
+
+
+def build(a, curve):
+    """Chain, masked Gray walk and forward pass of the slot from P = (r0, r1)."""
+    tag = CURVE_TAGS[curve.index]
+    a.label("build_walk_" + tag)
     a.fset(FONE, 1)
     a.mul(ZM, ENTROPY, K("K_R2"))
     x, y, z, t, u = A_PT
@@ -842,64 +1184,86 @@ def build(a):
     a.mul(y, y, ZM)
     a.mov(z, ZM)
 
-    # bases 2^(13m) P
-    a.loop(1, 20)
-    store_cached(a, A_PT, "AM_TB", TB["CHAIN"] << 2, (5, 6, 7, 8))
-    a.loop(0, 12)
+    # bases 2^(C m) P, m = 0 to 23
+    store_cached(a, A_PT, "AM_SCR", 0, (5, 6, 7, 8))
+    a.loop(1, sim.CHAIN_BASES - 1)
+    a.loop(0, curve.cols - 1)
     dbl(a, A_PT, need_t=False)
     a.endl(0)
     dbl(a, A_PT)
+    store_cached(a, A_PT, "AM_TB", 0, (5, 6, 7, 8), kind="CHAIN")
     a.endl(1)
+    a.call("build_tables")
+    a.ret()
 
-    # Gray-code walk
+
+def build_tables(a):
+    """Masked Gray walk of tables 3 to 0 and the forward pass."""
+    a.label("build_tables")
     a.loop(1, 4)
-    a.mwr("AM_TB", TB["IDENT"] << 2, MONE)
-    a.mwr("AM_TB", (TB["IDENT"] << 2) + 1, MONE)
-    a.mwr("AM_TB", (TB["IDENT"] << 2) + 2, ZERO)
+
+    # doubled teeth in B, start entry m_t in A
     identity(a, A_PT, ZM)
+    a.mrd_tb("TOOTH", sim.COMB_TEETH - 1)
+    a.swap()
+    add_cached(a, A_PT, (EB(0), EB(1), EB(2), EB(3)))
+    for i in range(sim.COMB_TEETH - 1):
+        a.tb_flag(0, "TOOTH", i)
+        a.mrd_tb("TOOTH", i)
+        a.swap()
+        cached_to_projective(a, B_PT)
+        add_cached(a, A_PT, select_entry(a, 0, (10, 11)), neg=0)
+        dbl(a, B_PT)
+        store_cached(a, B_PT, "AM_TB", 0, (12, 13, 12, 13), kind="TWICE", index=i)
+    for coord in range(3):
+        a.mwr_tb("START", coord, A_PT[coord])
+
+    # Gray walk over the doubled teeth
     a.loop(0, 31)
-    a.tb(0, 0)
-    a.mrd("AM_TB", TB["BASE"] << 2)
+    a.tb_flag(0, "GRAY")
+    a.mrd_tb("STEP")
     a.swap()
     add_cached(a, A_PT, select_entry(a, 0, (10, 11)), neg=0)
     for coord in range(3):
-        a.mwr("AM_TB", (TB["GRAY"] << 2) + coord, A_PT[coord])
+        a.mwr_tb("GRAY", coord, A_PT[coord])
     a.endl(0)
     a.endl(1)
 
     # forward pass of Montgomery's trick
     a.mov(4, MONE)
     a.loop(1, 4)
-    a.loop(0, 31)
-    a.mrd("AM_TB", TB["FWD"] << 2)
+    a.loop(0, 32)
+    a.mrd_tb("FWD")
     a.swap()
     a.mul(0, EB(0), 4)
     a.mul(1, EB(1), 4)
     a.mul(4, 4, EB(2))
-    a.mwr("AM_TB", TB["FWD"] << 2, 0)
-    a.mwr("AM_TB", (TB["FWD"] << 2) + 1, 1)
+    a.mwr_tb("FWD", 0, 0)
+    a.mwr_tb("FWD", 1, 1)
     a.endl(0)
     a.endl(1)
     a.mov(2, 4)
     a.ret()
 
+
+def build_back(a):
     a.label("build_back")
     a.fset(FONE, 1)
     a.add(9, MONE, MONE)
     a.loop(1, 4)
-    a.loop(0, 31)
-    a.mrd("AM_TB", TB["BWD"] << 2)
+    a.loop(0, 32)
+    a.mrd_tb("BWD")
     a.swap()
     a.mul(0, EB(0), 4)
     a.mul(1, EB(1), 4)
     a.mul(4, 4, EB(2))
     a.add(2, 1, 0)
     a.sub(3, 1, 0)
-    a.mwr("AM_TB", TB["BWD"] << 2, 2)
-    a.mwr("AM_TB", (TB["BWD"] << 2) + 1, 3)
+    a.mwr_tb("BWD", 0, 2)
+    a.mwr_tb("BWD", 1, 3)
     a.mul(5, 0, 1)
     a.mul(6, 5, K("K_D2"))
-    a.mwr("AM_TB", (TB["BWD"] << 2) + 2, 6)
+    a.mwr_tb("BWD", 2, 6)
     a.mul(7, 2, 3)
     a.mul(8, 6, 5)
     a.add(7, 7, 7)
@@ -937,12 +1301,18 @@ class Program:
                 getattr(self, "_" + mode.lower())(a, tag)
 
         # shared subroutines
-        commit2(a)
-        commitn(a)
-        var_pairs(a)
+        for curve in sim.CURVES:
+            commit2(a, curve)
+            commitn(a, curve)
+            var_spread(a, curve)
+            build(a, curve)
+        vtable(a)
+        comb_columns(a)
+        build_tables(a)
+        l_point(a)
         release_checks(a)
         encode(a)
-        build(a)
+        build_back(a)
         for curve in sim.CURVES:
             inversion(a, curve)
             decompress(a, curve)
@@ -960,43 +1330,35 @@ class Program:
         a.end()
 
     def _mode_commit2(self, a, tag):
-        a.call("commit2")
+        a.call("commit2_" + tag)
         self._finish(a, tag)
 
     def _mode_commitn(self, a, tag):
-        a.call("commitn")
+        a.call("commitn_" + tag)
         self._finish(a, tag)
 
     def _mode_varmul(self, a, tag):
         a.fset(FONE, 1)
         reduce_scalar(a, 10, OPL(0), OPH(0), 11)
         a.scl(0, 10)
+        a.blnd(0)
         a.call("decomp_" + tag)
-        a.call("var_pairs")
+        a.call("var_" + tag)
         self._finish(a, tag)
 
-    @staticmethod
-    def _check_point(a, tag):
-        a.scl(0, ZERO)
-        a.call("decomp_" + tag)
-
     def _mode_validate(self, a, tag):
-        self._check_point(a, tag)
-        a.call("var_pairs")
+        a.call("decomp_" + tag)
+        a.call("lp")
         a.end()
 
     def _mode_build(self, a, tag):
-        self._check_point(a, tag)
-        a.mwr("AM_SCR", SAVE, 0)
-        a.mwr("AM_SCR", SAVE + 1, 1)
-        a.mwr("AM_SCR", SAVE + 2, ZERO)
-        a.mwr("AM_SCR", SAVE + 3, ZERO)
-        a.call("var_pairs")
+        a.call("decomp_" + tag)
+        a.call("lp")
         a.mrd("AM_SCR", SAVE)
         a.swap()
         a.mov(0, EB(0))
         a.mov(1, EB(1))
-        a.call("build_walk")
+        a.call("build_walk_" + tag)
         a.call("inv_" + tag)
         a.call("build_back")
         a.end()
@@ -1265,10 +1627,29 @@ def schedule_report():
         ("dbl", "both", lambda a: dbl(a, A_PT)),
         ("add", "both", lambda a: add_cached(a, A_PT, cached)),
     ]
+    rows.append(("k window", "both", lambda a: k_window(a, A_PT, 0, 0, (10, 11, 14))))
+    rows.append(("tables of P", "both", tables))
+
+    def group(a, curve, adds):
+        a.slack = SPREAD_SLACK[curve.index]
+        per_k = curve.windows // sim.SPREAD_GROUPS
+        per_l = sim.L_WINDOWS // sim.SPREAD_GROUPS
+        k_shift, l_shift = SPREAD_SHIFT[curve.index][all(adds)]
+        order = [((n + k_shift) / per_k, 0, per_k - 1 - n) for n in range(per_k)]
+        order += [((n + l_shift) / per_l, 1, per_l - 1 - n) for n in range(per_l)]
+        for _, chain, i in sorted(order):
+            if chain == 0:
+                k_window(a, A_PT, 0, i, (10, 11, 14))
+            else:
+                l_window(a, B_PT, 1, i, (12, 13, 15), add=adds[i])
+
     for curve in sim.CURVES:
         tag = curve.name
         rows.append(("inv", tag, lambda a, c=curve: inversion(a, c)))
         rows.append(("sqrt", tag, lambda a, c=curve: sqrt_ratio(a, c)))
+        rows.append(("spread group", tag, lambda a, c=curve: group(a, c, (True,) * 4)))
+        if any(not all(adds) for _, _, adds in l_segments(curve)):
+            rows.append(("group, no l adds", tag, lambda a, c=curve: group(a, c, (False,) * 4)))
     for name, tag, emit in rows:
         print("%-18s %-8s %8d" % (name, tag, schedule_cycles(emit)))
 

@@ -98,7 +98,7 @@ class Package:
         start = text.index("localparam bdl_curve_t %s" % name)
         block = text[start:text.index("};", start)]
         values = [(m.group(1), _int(m.group(2))) for m in
-                  re.finditer(r"(\w+):\s*(\d+'h[0-9a-fA-F_]+|'0)", block.replace("'0", "0'h0"))]
+                  re.finditer(r"(\w+):\s*(\d+'[hd][0-9a-fA-F_]+|'0)", block.replace("'0", "0'h0"))]
         keys = ["p", "p_r1", "p_r2", "p_r3", "p_ninv", "l", "l_r1", "l_r2", "l_r3", "l_ninv"]
         curve = dict(zip(keys, [v for _, v in values[:10]]))
         for key, value in values[10:]:
@@ -118,6 +118,14 @@ MUL_SLOT = PK.consts["MUL_SLOT"]
 RAM_RD_LAT = PK.consts["RAM_RD_LAT"]
 SLOT_ROWS = PK.consts["SLOT_ENTRIES"] * PK.consts["ENTRY_ROWS"]
 SCRATCH_ROWS = PK.consts["SCRATCH_ROWS"]
+BLIND_LAT = PK.consts["BLIND_LAT"]
+COMB_TEETH = PK.consts["COMB_TEETH"]
+COMB_TABLES = PK.consts["COMB_TABLES"]
+TABLE_ENTRIES = PK.consts["TABLE_ENTRIES"]
+SPREAD_GROUPS = PK.consts["SPREAD_GROUPS"]
+L_WINDOWS = PK.consts["L_WINDOWS"]
+VAR_ENTRIES = PK.consts["VAR_ENTRIES"]
+DIG = PK.enums["dig_kind_e"]
 OP_NAME = {v: k for k, v in ALU.items()}
 CTL_NAME = {v: k for k, v in CTL.items()}
 
@@ -141,7 +149,24 @@ READS_B = {"A_ADD", "A_SUB", "A_CSEL", "A_EQ"}
 READS_FLAG = {"A_CNEG", "A_CSEL", "S_RES", "S_VERD"}
 WRITES_BANK = {"A_ADD", "A_SUB", "A_CNEG", "A_CSEL", "A_MOV", "A_CLR255", "A_LUT"}
 WRITES_FLAG = {"A_EQ", "A_LTM", "A_BIT", "A_FLOP", "A_FSET", "A_ROOT16", "S_DIG"}
-TB_KINDS = {"GRAY": 0, "FWD": 1, "BWD": 2, "BASE": 3, "CHAIN": 4, "IDENT": 5}
+TB_KINDS = {"GRAY": 0, "FWD": 1, "BWD": 2, "STEP": 3, "CHAIN": 4, "START": 5, "TOOTH": 8, "TWICE": 16}
+TB_FLAGS = {"GRAY": 0, "TOOTH": 1, "VSTEP": 2, "VBIT": 3}
+TB_QUAD = {"STEP", "CHAIN", "TOOTH", "TWICE"}
+CHAIN_BASES = COMB_TEETH * COMB_TABLES
+TWICE_ROW = 96
+LTBL_ROW = 80
+
+
+def tb_kind(kind):
+    """Name and index of a table-builder address kind."""
+    if 8 <= kind < 8 + COMB_TEETH:
+        return "TOOTH", kind - 8
+    if 16 <= kind < 16 + COMB_TEETH - 1:
+        return "TWICE", kind - 16
+    for name, value in TB_KINDS.items():
+        if value == kind and name not in ("TOOTH", "TWICE"):
+            return name, 0
+    return None, 0
 
 
 # =============================================================================
@@ -240,7 +265,7 @@ def rd_rows(alu):
     mode = alu["imm"] >> 8
     if mode == AM["AM_COMB"]:
         return 3
-    if mode == AM["AM_TB"] and (alu["imm"] >> 2) & 0x3F not in (TB_KINDS["BASE"], TB_KINDS["CHAIN"]):
+    if mode == AM["AM_TB"] and tb_kind((alu["imm"] >> 2) & 0x3F)[0] not in TB_QUAD:
         return 3
     return 4
 
@@ -259,7 +284,6 @@ class Timing:
         self.half_ready = [0, 0]
         self.cur = 0
         self.last = 0
-        self.scl0 = -100
 
     def earliest(self, word, view=None):
         reads, writes, eb_rd, ram = view or sb_view(word)
@@ -299,8 +323,6 @@ class Timing:
             self.ram_free = last
         elif name == "M_WR":
             self.ram_free = self._first_port(t)
-        elif name == "S_SCL" and not (alu["imm"] & 8) and (alu["imm"] & 7) == 0:
-            self.scl0 = t
 
 
 # =============================================================================
@@ -316,6 +338,10 @@ class Curve:
         self.l = cfg["l"]
         self.d = cfg["d"]
         self.g = (cfg["gx"], cfg["gy"])
+        self.blind_w = cfg["blind_w"]
+        blinded = self.l.bit_length() + self.blind_w
+        self.cols = (blinded + 4 * COMB_TEETH - 1) // (4 * COMB_TEETH)
+        self.windows = SPREAD_GROUPS * ((blinded + 4 * SPREAD_GROUPS - 1) // (4 * SPREAD_GROUPS))
         p = self.p
         assert (-self.g[0] ** 2 + self.g[1] ** 2 - 1 - self.d * self.g[0] ** 2 * self.g[1] ** 2) % p == 0
         for mod, pre in ((self.p, "p"), (self.l, "l")):
@@ -418,18 +444,54 @@ class Curve:
 CURVES = [Curve(0), Curve(1)]
 
 
-def comb_table(curve, pt):
-    """The 128 entries (y+x, y-x, 2dxy) of one slot, Montgomery form."""
-    entries = []
-    for t in range(4):
-        bases = [curve.mul(1 << (52 * i + 13 * t), pt) for i in range(5)]
-        for e in range(32):
-            acc = (0, 1)
-            for i in range(5):
-                if e >> i & 1:
-                    acc = curve.add(acc, bases[i])
-            entries.append(curve.niels(acc))
+def neg(curve, pt):
+    return ((-pt[0]) % curve.p, pt[1])
+
+
+def comb_table(curve, pt, masks=(0, 0, 0, 0)):
+    """The 128 entries (y+x, y-x, 2dxy) of one slot by position, Montgomery form."""
+    cols = curve.cols
+    entries = [None] * (COMB_TABLES * TABLE_ENTRIES)
+    for t in range(COMB_TABLES):
+        teeth = [curve.mul(1 << (4 * cols * i + cols * t), pt) for i in range(COMB_TEETH)]
+        for e in range(TABLE_ENTRIES):
+            acc = teeth[COMB_TEETH - 1]
+            for i in range(COMB_TEETH - 1):
+                acc = curve.add(acc, teeth[i] if e >> i & 1 else neg(curve, teeth[i]))
+            entries[TABLE_ENTRIES * t + (e ^ masks[t])] = curve.niels(acc)
     return entries
+
+
+def blind(curve, k, rho):
+    """k' = k + rho l, bit 0 of rho being the complement of bit 0 of k, so k' is odd."""
+    rho = (rho & ((1 << curve.blind_w) - 2)) | (~k & 1)
+    return k + rho * curve.l
+
+
+def comb_lookup(curve, s, t, j, mask):
+    """Masked position and negate flag of table t at column j for scalar s."""
+    cols = curve.cols
+    n = COMB_TEETH * 4 * cols
+    if not (s & 1 and s < 1 << n):
+        raise SimError("comb scalar not odd or too wide")
+    b = (s >> 1) | (1 << (n - 1))
+    bits = [(b >> (4 * cols * i + cols * t + j)) & 1 for i in range(COMB_TEETH)]
+    e = sum(bit << i for i, bit in enumerate(bits[:COMB_TEETH - 1]))
+    if bits[COMB_TEETH - 1]:
+        return e ^ mask, 0
+    return (~e & (TABLE_ENTRIES - 1)) ^ mask, 1
+
+
+def var_digit(curve, s, j, mask):
+    """Masked position and negate flag of odd window digit j of s."""
+    n = 4 * curve.windows
+    if not (s & 1 and s < 1 << n):
+        raise SimError("window scalar not odd or too wide")
+    b = (s >> 1) | (1 << (n - 1))
+    nib = (b >> (4 * j)) & 15
+    if nib & 8:
+        return (nib & 7) ^ mask, 0
+    return (~nib & 7) ^ mask, 1
 
 
 def recode(k):
@@ -451,7 +513,7 @@ class SimError(Exception):
 
 class Job:
     def __init__(self, mode, curve, num_bases=1, slots=None, build_slot=0, opl=None, oph=None,
-                 pt=0, z=1, num_slots=8, ctx=0):
+                 pt=0, z=1, num_slots=8, ctx=0, rho=None, masks=None, mask_word=0):
         self.mode = mode
         self.curve = curve
         self.num_bases = num_bases
@@ -463,6 +525,9 @@ class Job:
         self.z = z
         self.num_slots = num_slots
         self.ctx = ctx
+        self.rho = (rho or []) + [0] * (8 - len(rho or []))
+        self.masks = (masks or []) + [(0, 0, 0, 0)] * (8 - len(masks or []))
+        self.mask_word = mask_word
 
 
 class Machine:
@@ -476,6 +541,10 @@ class Machine:
         self.flags = [0] * 8
         self.digits = [0] * 8
         self.scalars = [0] * 8
+        self.blinded = [None] * 8
+        self.blind_until = 0
+        self.blind_reg = None
+        self.rows = []
         self.eb = [[None] * 4, [None] * 4]
         self.cur = 0
         self.counters = [0, 0, 0]
@@ -552,9 +621,22 @@ class Machine:
         assert 0 <= t < 4 and 0 <= e < 32
         return self.slot_row(self.job.build_slot) + (32 * t + e) * 3
 
-    def comb_index(self, base, t, j):
-        scalar = self.scalars[base]
-        return sum(((scalar >> (52 * i + 13 * t + j)) & 1) << i for i in range(5))
+    def blinded_scalar(self, reg, t):
+        if t < self.blind_until:
+            raise SimError("scalar unit read while a blinding runs")
+        if self.blinded[reg] is None:
+            raise SimError("scalar register %d read before its blinding" % reg)
+        return self.blinded[reg]
+
+    def comb_select(self, imm, t):
+        """Masked position and negate flag of the comb lookup named by imm."""
+        base = self.counters[1] % 8 if imm & 0x20 else (imm >> 2) & 7
+        table, column = imm & 3, self.counters[0]
+        if not 0 <= column < self.curve.cols:
+            raise SimError("comb column out of range")
+        s = self.blinded_scalar(base, t)
+        pos, negate = comb_lookup(self.curve, s, table, column, self.job.masks[base][table])
+        return base, table, pos, negate
 
     def tb_gray(self):
         s = 31 - self.counters[0]
@@ -563,7 +645,10 @@ class Machine:
             raise SimError("table-builder counters out of range")
         return s, t, s ^ (s >> 1), (s & -s).bit_length() - 1
 
-    def address(self, alu, write):
+    def table_mask(self, t):
+        return (self.job.mask_word >> (5 * t)) & 31
+
+    def address(self, alu, write, t_issue):
         """First row of a memory op and the number of rows."""
         imm = alu["imm"]
         mode, param = imm >> 8, imm & 0xFF
@@ -571,37 +656,48 @@ class Machine:
         if mode == AM["AM_COMB"]:
             if write:
                 raise SimError("AM_COMB write")
-            base = c1 % 8
-            t = param & 3
-            if not 0 <= c0 < 13:
-                raise SimError("comb column out of range")
-            e = self.comb_index(base, t, c0)
-            return self.slot_row(self.job.slots[base]) + (32 * t + e) * 3, 3
+            base, t, pos, _ = self.comb_select(param, t_issue)
+            return self.slot_row(self.job.slots[base]) + (32 * t + pos) * 3, 3
         if mode == AM["AM_SCR"]:
             return self.scratch(param & 0x7F), 1 if write else 4
         if mode == AM["AM_SDIG"]:
             if write:
                 raise SimError("AM_SDIG write")
             return self.scratch((param & 0x7F) + 4 * self.digits[0]), 4
-        kind, coord = param >> 2, param & 3
-        if kind == TB_KINDS["GRAY"]:
+        kind, index = tb_kind(param >> 2)
+        coord = param & 3
+        if kind == "GRAY":
+            if not write:
+                raise SimError("GRAY read")
             s, t, g, b = self.tb_gray()
             row, rows = self.entry_row(t, g), 3
-        elif kind == TB_KINDS["FWD"]:
+        elif kind == "FWD":
+            if c1 > 3:
+                raise SimError("table-builder counters out of range")
             row, rows = self.entry_row(3 - c1, 31 - c0), 3
-        elif kind == TB_KINDS["BWD"]:
-            row, rows = self.entry_row(c1, c0 + 1), 3
-        elif kind == TB_KINDS["BASE"]:
+        elif kind == "BWD":
+            row, rows = self.entry_row(c1, c0), 3
+        elif kind == "STEP":
             if write:
-                raise SimError("BASE write")
+                raise SimError("STEP write")
             s, t, g, b = self.tb_gray()
-            return self.scratch(4 * (4 * b + t)), 4
-        elif kind == TB_KINDS["CHAIN"]:
-            return self.scratch(4 * (19 - c1) + (coord if write else 0)), 1 if write else 4
-        elif kind == TB_KINDS["IDENT"]:
+            return self.scratch(TWICE_ROW + 4 * b), 4
+        elif kind == "CHAIN":
+            if not c1 < CHAIN_BASES - 1:
+                raise SimError("chain counter out of range")
+            return self.scratch(4 * (CHAIN_BASES - 1 - c1) + (coord if write else 0)), 1 if write else 4
+        elif kind == "START":
+            if not write:
+                raise SimError("START read")
             row, rows = self.entry_row(c1, 0), 3
+        elif kind == "TOOTH":
+            if write or c1 > 3:
+                raise SimError("TOOTH write or table out of range")
+            return self.scratch(4 * (4 * index + c1)), 4
+        elif kind == "TWICE":
+            return self.scratch(TWICE_ROW + 4 * index + (coord if write else 0)), 1 if write else 4
         else:
-            raise SimError("undefined table-builder kind %d" % kind)
+            raise SimError("undefined table-builder kind %d" % (param >> 2))
         if write:
             if coord > 2:
                 raise SimError("slot coordinate 3 written")
@@ -618,8 +714,6 @@ class Machine:
             raise SimError("swap and entry-buffer read in one word")
         view = sb_view(word)
         t = self.timing.earliest(word, view)
-        if name == "S_DIG" and t < self.timing.scl0 + 4:
-            raise SimError("S_DIG within 4 cycles of S_SCL")
         self.timing.commit(word, t, view)
         self.issues += 1
 
@@ -684,7 +778,8 @@ class Machine:
         elif name == "A_LUT":
             bank_write(self.ts_lut[(imm >> 4) & 15][self.digits[imm & 7]])
         elif name == "M_RD":
-            row, rows = self.address(alu, False)
+            row, rows = self.address(alu, False, t)
+            self.rows.append((row, rows, 0))
             half = self.eb[self.cur ^ 1]
             for c in range(4):
                 if c < rows:
@@ -694,31 +789,75 @@ class Machine:
                 else:
                     half[c] = 0
         elif name == "M_WR":
-            row, _ = self.address(alu, True)
+            row, _ = self.address(alu, True, t)
+            self.rows.append((row, 1, 1))
             self.ram[row] = a
         elif name == "M_SWAP":
             self.cur ^= 1
         elif name == "S_SCL":
-            if a >= 1 << 253:
-                raise SimError("scalar register value too wide")
-            self.scalars[self.counters[1] % 8 if imm & 8 else imm & 7] = a
+            if a >= self.curve.l:
+                raise SimError("scalar register value not reduced")
+            reg = self.counters[1] % 8 if imm & 8 else imm & 7
+            if t < self.blind_until and reg == self.blind_reg:
+                raise SimError("scalar register written while it is blinded")
+            self.scalars[reg] = a
+            self.blinded[reg] = None
+        elif name == "S_BLND":
+            if t < self.blind_until:
+                raise SimError("blinding started while one runs")
+            reg = self.counters[1] % 8 if imm & 8 else imm & 7
+            self.blinded[reg] = blind(self.curve, self.scalars[reg], self.job.rho[reg])
+            self.blind_until = t + BLIND_LAT
+            self.blind_reg = reg
         elif name == "S_DIG":
-            index = self.counters[0]
-            if not 0 <= index < 64:
-                raise SimError("window index out of range")
-            value = self.scalars[0] if not imm & 1 else self.curve.l
-            digit = recode(value)[index]
-            fl[f] = int(digit < 0)
-            self.digits[0] = abs(digit)
+            kind = (imm >> 8) & 3
+            if kind == DIG["DIG_COMB"]:
+                _, _, _, negate = self.comb_select(imm & 0xFF, t)
+                fl[f] = negate
+                self.digits[0] = 0
+            else:
+                group = self.curve.windows // SPREAD_GROUPS if kind == DIG["DIG_K"] else L_WINDOWS // SPREAD_GROUPS
+                index = (self.counters[0] & 15) * group + self.counters[2] + (imm & 0x7F)
+                if kind == DIG["DIG_K"]:
+                    if not index < self.curve.windows:
+                        raise SimError("window index out of range")
+                    s = self.blinded_scalar(0, t)
+                    pos, negate = var_digit(self.curve, s, index, self.job.mask_word & (VAR_ENTRIES - 1))
+                    fl[f] = negate
+                    self.digits[0] = pos
+                elif kind == DIG["DIG_L"]:
+                    if not index < L_WINDOWS:
+                        raise SimError("window index out of range")
+                    digit = recode(self.curve.l)[index]
+                    fl[f] = int(digit < 0)
+                    self.digits[0] = abs(digit)
+                else:
+                    raise SimError("undefined S_DIG kind")
         elif name == "S_RES":
             self.result = (a & ((1 << 255) - 1)) | (fl[f] << 255)
         elif name == "S_VERD":
             self.verdict |= fl[f]
         elif name == "S_TB":
             action = imm & 3
-            if action == 0:
-                s, t, g, b = self.tb_gray()
-                fl[f] = int(not (g >> b) & 1)
+            source, index = (imm >> 2) & 7, (imm >> 5) & 7
+            if action == 0 and source == TB_FLAGS["GRAY"]:
+                s, table, g, b = self.tb_gray()
+                fl[f] = int(not ((g ^ self.table_mask(table)) >> b) & 1)
+            elif action == 0 and source == TB_FLAGS["TOOTH"]:
+                if index >= COMB_TEETH - 1 or self.counters[1] > 3:
+                    raise SimError("tooth out of range")
+                fl[f] = int(not (self.table_mask(self.counters[1]) >> index) & 1)
+            elif action == 0 and source == TB_FLAGS["VSTEP"]:
+                if not 1 <= index < VAR_ENTRIES:
+                    raise SimError("k-table step out of range")
+                g, b = index ^ (index >> 1), (index & -index).bit_length() - 1
+                fl[f] = int(not ((g ^ self.job.mask_word) >> b) & 1)
+            elif action == 0 and source == TB_FLAGS["VBIT"]:
+                if index >= 3:
+                    raise SimError("k-table mask bit out of range")
+                fl[f] = (self.job.mask_word >> index) & 1
+            elif action == 0:
+                raise SimError("undefined S_TB flag source")
             elif action == 1:
                 self.build_failed |= fl[f]
             elif action == 2:
@@ -839,21 +978,32 @@ class Checker:
             self.fail(name, "release check raised a fault")
         return machine
 
-    def slot_ram(self, curve, bases):
+    def slot_ram(self, curve, bases, masks):
         ram = {}
         for slot, pt in enumerate(bases):
-            for n, entry in enumerate(comb_table(curve, pt)):
+            for n, entry in enumerate(comb_table(curve, pt, masks[slot])):
                 for c in range(3):
                     ram[slot * SLOT_ROWS + 3 * n + c] = entry[c]
         return ram
 
+    def entropy(self, curve, count):
+        """Blinding factors of count scalars, at most blind_w bits each."""
+        rng = self.rng
+        rho = [rng.getrandbits(curve.blind_w) for _ in range(count)]
+        if count and rng.getrandbits(1):
+            rho[0] = (1 << curve.blind_w) - 1
+        return rho
+
     def check_commit(self, curve, count, mode):
         rng = self.rng
         bases = [curve.mul(rng.randrange(1, curve.l), curve.g) for _ in range(count)]
-        ram = self.slot_ram(curve, bases)
+        masks = [tuple(rng.getrandbits(5) for _ in range(4)) for _ in range(count)]
+        ram = self.slot_ram(curve, bases, masks)
         scalars = [random_scalar(rng, rng.getrandbits(1)) for _ in range(count)]
         if rng.getrandbits(1):
             scalars[0] = (curve.l - 1, 0)
+        if count > 1 and rng.getrandbits(1):
+            scalars[1] = (0, 0)
         expect = (0, 1)
         for pt, (low, high) in zip(bases, scalars):
             expect = curve.add(expect, curve.mul(((high << 256) + low) % curve.l, pt))
@@ -866,7 +1016,8 @@ class Checker:
             for n in range(SLOT_ROWS):
                 ram2[slot * SLOT_ROWS + n] = ram[base * SLOT_ROWS + n]
         job = Job(MODES[mode], curve.index, num_bases=count, slots=slots,
-                  opl=[s[0] for s in scalars], oph=[s[1] for s in scalars], z=rng.getrandbits(256))
+                  opl=[s[0] for s in scalars], oph=[s[1] for s in scalars], z=rng.getrandbits(256),
+                  rho=self.entropy(curve, count), masks=masks)
         name = mode if mode == "MODE_COMMIT2" else "%s_%d" % (mode, count)
         machine = self.run(name, job, ram2)
         if machine and machine.result != curve.encode(expect):
@@ -908,14 +1059,23 @@ class Checker:
         if mode == "MODE_VARMUL":
             cases += [cases[0]] * 3
             scalars += [(0, 0), (curve.l, 0), ((1 << 256) - 1, (1 << 256) - 1)]
+        writes = {}
         for (label, enc, pt), (low, high) in zip(cases, scalars):
-            job = Job(MODES[mode], curve.index, opl=[low], oph=[high], pt=enc, z=rng.getrandbits(256))
+            job = Job(MODES[mode], curve.index, opl=[low], oph=[high], pt=enc, z=rng.getrandbits(256),
+                      rho=self.entropy(curve, 1), mask_word=rng.getrandbits(32))
             ram = {}
             if mode == "MODE_BUILD":
                 job.build_slot = rng.randrange(8)
             machine = self.run(mode, job, ram)
             if not machine:
                 continue
+
+            # the rows written, and for BUILD every row, do not depend on the masks
+            moved = [(row - (machine.slot_row(job.build_slot) if row < job.num_slots * SLOT_ROWS else 0),
+                      rows, write) for row, rows, write in machine.rows
+                     if write or mode == "MODE_BUILD"]
+            if writes.setdefault("rows", moved) != moved:
+                self.fail(mode, "%s %s row sequence depends on the data" % (curve.name, label))
             if machine.verdict != (pt is None):
                 self.fail(mode, "%s %s verdict %d" % (curve.name, label, machine.verdict))
                 continue
@@ -929,8 +1089,9 @@ class Checker:
             if mode == "MODE_BUILD":
                 if machine.build_failed:
                     self.fail(mode, "%s on-curve check failed on a valid table" % curve.name)
+                masks = [machine.table_mask(t) for t in range(4)]
                 base = job.build_slot * SLOT_ROWS
-                for n, entry in enumerate(comb_table(curve, pt)):
+                for n, entry in enumerate(comb_table(curve, pt, masks)):
                     got = [ram.get(base + 3 * n + c) for c in range(3)]
                     if got != entry:
                         self.fail(mode, "%s entry %d differs" % (curve.name, n))

@@ -54,7 +54,7 @@
  * ----------------------------------------------------------------------------
  */
 #define BDL_ID_VALUE            0x42444C45u
-#define BDL_VERSION_VALUE       0x00010000u
+#define BDL_VERSION_VALUE       0x00010100u
 
 #define BDL_CONFIG_SLOTS_SHIFT  0u
 #define BDL_CONFIG_SLOTS_MASK   0x0000000Fu
@@ -70,17 +70,18 @@
 #define BDL_IRQ_ALL             0x0000001Fu
 
 /* ALARM: write BDL_ALARM_ACTIVE to clear */
-#define BDL_ALARM_ACTIVE        (1u << 0)
-#define BDL_ALARM_CAUSE_SHIFT   4u
-#define BDL_ALARM_CAUSE_MASK    0x00000FF0u
-#define BDL_ALARM_CAUSE_CTX0    (1u << 4)
-#define BDL_ALARM_CAUSE_CTX1    (1u << 5)
-#define BDL_ALARM_CAUSE_COMB    (1u << 6)
-#define BDL_ALARM_CAUSE_CONTROL (1u << 7)
-#define BDL_ALARM_CAUSE_RING0   (1u << 8)
-#define BDL_ALARM_CAUSE_RING1   (1u << 9)
-#define BDL_ALARM_CAUSE_AXI     (1u << 10)
-#define BDL_ALARM_CAUSE_REGS    (1u << 11)
+#define BDL_ALARM_ACTIVE           (1u << 0)
+#define BDL_ALARM_CAUSE_SHIFT      4u
+#define BDL_ALARM_CAUSE_MASK       0x00001FF0u
+#define BDL_ALARM_CAUSE_CTX0       (1u << 4)
+#define BDL_ALARM_CAUSE_CTX1       (1u << 5)
+#define BDL_ALARM_CAUSE_COMB       (1u << 6)
+#define BDL_ALARM_CAUSE_CONTROL    (1u << 7)
+#define BDL_ALARM_CAUSE_RING0      (1u << 8)
+#define BDL_ALARM_CAUSE_RING1      (1u << 9)
+#define BDL_ALARM_CAUSE_AXI        (1u << 10)
+#define BDL_ALARM_CAUSE_REGS       (1u << 11)
+#define BDL_ALARM_CAUSE_TABLE_MASK (1u << 12)
 
 /* SLOT_STATE: four bits per table slot */
 #define BDL_SLOT_SHIFT(slot)    (4u * (slot))

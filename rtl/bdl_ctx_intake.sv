@@ -1,0 +1,287 @@
+// ============================================================================
+// bdl_ctx_intake.sv : operand, key and entropy intake of a context
+// ============================================================================
+
+module bdl_ctx_intake
+  import bdl_pkg::*;
+#(
+    parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
+    localparam int unsigned KeySelects = 2,
+    localparam int unsigned EntropyW = 32
+) (
+    input  logic                                      clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
+    input  logic                                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Job
+    input  mode_e                                     mode_i,
+    input  curve_e                                    curve_i,
+    input  logic           [           3:0]           num_bases_i,
+    input  key_sel_t       [KeySelects-1:0]           key_sel_i,
+    input  logic                                      point_i,
+    input  logic                                      fetch_i,
+    input  logic                                      key_load_i,
+    input  logic                                      wipe_i,
+    input  logic                                      mask_wipe_i,
+    // Operand beats and key slots
+    input  bdl_opnd_beat_t                            opnd_i,
+    input  key_t           [KeySelects-1:0]           key_data_i,
+    // Entropy
+    input  logic                                      entropy_valid_i,
+    input  logic           [  EntropyW-1:0]           entropy_i,
+    output logic                                      entropy_ready_o,
+    output logic                                      entropy_in_o,
+    // Job secrets
+    output fe_t            [ MAX_BASES-1:0]           opl_o,
+    output fe_t                                       pt_o,
+    output logic           [KeySelects-1:0][FE_W-1:0] key_hi_o,
+    output logic           [  EntropyW-1:0]           z_o,
+    output rho_t           [ MAX_BASES-1:0]           rho_o,
+    output logic           [  EntropyW-1:0]           mask_word_o
+);
+
+  // --------------------------------------------------------------------------
+  // Widths
+  // --------------------------------------------------------------------------
+  localparam int unsigned BeatW = WORD_W;
+  localparam int unsigned FeBeats = FE_W / BeatW;
+  localparam int unsigned RhoWords = BLIND_MAX / EntropyW;
+  localparam int unsigned RhoWordW = $clog2(RhoWords);
+  localparam int unsigned ScalarW = $clog2(MAX_BASES);
+
+  typedef logic [5:0] word_count_t;
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  fe_t         [ MAX_BASES-1:0]              opl_q;
+  fe_t                                       pt_q;
+  fe_t         [KeySelects-1:0]              key_hi_q;
+  logic        [  EntropyW-1:0]              z_q;
+  rho_t        [ MAX_BASES-1:0]              rho_q;
+  logic        [  EntropyW-1:0]              mask_word_q;
+  word_count_t                               taken_q;
+  logic        [   ScalarW-1:0]              rho_scalar_q;
+  logic        [  RhoWordW-1:0]              rho_word_q;
+
+  // --------------------------------------------------------------------------
+  // Operand beats
+  // --------------------------------------------------------------------------
+  logic        [           5:0]              beat_count;
+  logic        [ MAX_BASES-1:0]              keyed;
+  logic                                      beat_take;
+  logic        [           3:0]              beat_group;
+  logic        [           1:0]              beat_word;
+  logic        [   FeBeats-1:0]              pt_we;
+  logic        [ MAX_BASES-1:0][FeBeats-1:0] opl_we;
+
+  assign beat_count = opnd_beats(mode_i, num_bases_i);
+  assign beat_take  = fetch_i & opnd_i.valid & (opnd_i.idx < beat_count);
+  assign beat_group = opnd_i.idx[5:2];
+  assign beat_word  = opnd_i.idx[1:0];
+
+  always_comb begin
+    keyed = '0;
+    for (int k = 0; k < KeySelects; k++) begin
+      if (key_sel_i[k].en) begin
+        keyed[key_sel_i[k].scalar] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pt_we  = '0;
+    opl_we = '0;
+    if (beat_take) begin
+      if (point_i) begin
+        if (beat_group == 4'd0) begin
+          pt_we[beat_word] = 1'b1;
+        end else if ((beat_group == 4'd1) && !keyed[0]) begin
+          opl_we[0][beat_word] = 1'b1;
+        end
+      end else if (!keyed[beat_group[2:0]]) begin
+        opl_we[beat_group[2:0]][beat_word] = 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Operand buffer and key copies
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opl_q <= '0;
+    end else if (wipe_i) begin
+      opl_q <= '0;
+    end else begin
+      for (int s = 0; s < MAX_BASES; s++) begin
+        for (int w = 0; w < FeBeats; w++) begin
+          if (opl_we[s][w]) begin
+            opl_q[s][w*BeatW+:BeatW] <= opnd_i.data;
+          end
+        end
+      end
+      if (key_load_i) begin
+        for (int k = 0; k < KeySelects; k++) begin
+          if (key_sel_i[k].en) begin
+            opl_q[key_sel_i[k].scalar] <= key_data_i[k][FE_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pt_q <= '0;
+    end else if (wipe_i) begin
+      pt_q <= '0;
+    end else begin
+      for (int w = 0; w < FeBeats; w++) begin
+        if (pt_we[w]) begin
+          pt_q[w*BeatW+:BeatW] <= opnd_i.data;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_hi_q <= '0;
+    end else if (wipe_i) begin
+      key_hi_q <= '0;
+    end else if (key_load_i) begin
+      for (int k = 0; k < KeySelects; k++) begin
+        if (key_sel_i[k].en) begin
+          key_hi_q[k] <= key_data_i[k][KEY_W-1:FE_W];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entropy words
+  // --------------------------------------------------------------------------
+  // Word 0 is the Z word, then the rho words of each blinded scalar, least
+  // significant first, then the mask word of BUILD and VARMUL.
+  word_count_t                words;
+  word_count_t                rho_end;
+  logic        [RhoWordW-1:0] rho_last_word;
+  logic                       has_mask_word;
+  logic                       entropy_take;
+  logic                       z_take;
+  logic                       rho_take;
+  logic                       mask_take;
+
+  assign words           = entropy_words(Cfg, mode_i, curve_i, num_bases_i);
+  assign has_mask_word   = (mode_i == MODE_BUILD) || (mode_i == MODE_VARMUL);
+  assign rho_end         = has_mask_word ? words - word_count_t'(1) : words;
+  assign rho_last_word   = RhoWordW'((Cfg.curve[curve_i].blind_w >> 5) - 8'd1);
+
+  assign entropy_ready_o = fetch_i & (taken_q != words);
+  assign entropy_in_o    = (taken_q == words);
+  assign entropy_take    = entropy_valid_i & entropy_ready_o;
+  assign z_take          = entropy_take & (taken_q == '0);
+  assign rho_take        = entropy_take & (taken_q != '0) & (taken_q < rho_end);
+  assign mask_take       = entropy_take & has_mask_word & (taken_q == rho_end);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q      <= '0;
+      rho_scalar_q <= '0;
+      rho_word_q   <= '0;
+    end else if (wipe_i) begin
+      taken_q      <= '0;
+      rho_scalar_q <= '0;
+      rho_word_q   <= '0;
+    end else begin
+      if (entropy_take) begin
+        taken_q <= taken_q + word_count_t'(1);
+      end
+      if (rho_take) begin
+        rho_word_q <= (rho_word_q == rho_last_word) ? '0 : rho_word_q + RhoWordW'(1);
+        if (rho_word_q == rho_last_word) begin
+          rho_scalar_q <= rho_scalar_q + ScalarW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      z_q <= '0;
+    end else if (wipe_i) begin
+      z_q <= '0;
+    end else if (z_take) begin
+      z_q <= entropy_i | EntropyW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho_q <= '0;
+    end else if (wipe_i) begin
+      rho_q <= '0;
+    end else begin
+      for (int s = 0; s < MAX_BASES; s++) begin
+        for (int w = 0; w < RhoWords; w++) begin
+          if (rho_take && (rho_scalar_q == ScalarW'(s)) && (rho_word_q == RhoWordW'(w))) begin
+            rho_q[s][w*EntropyW+:EntropyW] <= entropy_i;
+          end
+        end
+      end
+    end
+  end
+
+  // BUILD hands its masks over with the release at the end of the clearing
+  // cycles, so the mask word is cleared at that point and not with the rest.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_word_q <= '0;
+    end else if (mask_wipe_i) begin
+      mask_word_q <= '0;
+    end else if (mask_take) begin
+      mask_word_q <= entropy_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign opl_o       = opl_q;
+  assign pt_o        = pt_q;
+  assign key_hi_o    = key_hi_q;
+  assign z_o         = z_q;
+  assign rho_o       = rho_q;
+  assign mask_word_o = mask_word_q;
+
+`ifndef SYNTHESIS
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+  a_words_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) taken_q <= words);
+
+  a_entropy_in_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entropy_ready_o |-> fetch_i);
+
+  // Nothing is held before the first word of a job
+  a_entropy_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    entropy_ready_o && (taken_q == '0) |-> (z_q == '0) && (rho_q == '0) && (mask_word_q == '0));
+
+  a_rho_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rho_take |-> (32'(rho_scalar_q) < 32'(blinded_scalars(
+      mode_i, num_bases_i
+  ))));
+
+  a_wipe_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wipe_i |=> (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0) && (rho_q == '0));
+
+  a_mask_wipe_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_wipe_i |=> (mask_word_q == '0));
+`endif
+
+endmodule
