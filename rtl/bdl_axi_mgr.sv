@@ -487,18 +487,8 @@ module bdl_axi_mgr
   end
 
   // Readies low in reset and high out of it
-  // A simulation from a random start state holds random flops until the
-  // first edge, where a reset that starts low takes effect, so that edge is
-  // not checked. The flag exists for this check only, so its start value is
-  // wanted.
-  /* verilator lint_off PROCASSINIT */
-  logic past_first_edge = 1'b0;
-  always @(posedge clk_i) past_first_edge <= 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
   a_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && past_first_edge |->
-                   !axi_req_o.r_ready && !axi_req_o.b_ready);
+  assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.r_ready && !axi_req_o.b_ready);
   a_ready_after_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni

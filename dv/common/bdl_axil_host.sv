@@ -172,17 +172,8 @@ module bdl_axil_host
       axil_rsp_i.rresp
   ));
 
-  // From a random start the block's synchronized reset can be low with no
-  // falling edge, so its flops take reset only at the first clock edge. That
-  // edge is skipped, also because $past has no earlier sample there.
-  logic first_edge_seen = 1'b0;
-
-  always @(posedge clk_i) first_edge_seen <= 1'b1;
-
   a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && first_edge_seen && $past(
-      !rst_ni
-  ) |-> !axil_rsp_i.awready && !axil_rsp_i.wready && !axil_rsp_i.arready && !axil_rsp_i.bvalid &&
-      !axil_rsp_i.rvalid);
+  assert property (@(posedge clk_i) !rst_ni |-> !axil_rsp_i.awready && !axil_rsp_i.wready &&
+                   !axil_rsp_i.arready && !axil_rsp_i.bvalid && !axil_rsp_i.rvalid);
 
 endmodule

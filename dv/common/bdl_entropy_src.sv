@@ -1,5 +1,5 @@
 // ============================================================================
-// bdl_entropy_src.sv : entropy word source with random gaps
+// bdl_entropy_src.sv : scripted and recorded entropy word source
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -13,12 +13,23 @@ module bdl_entropy_src (
 );
 
   // Gap after each word, drawn from 0 .. max_gap cycles
-  int unsigned max_gap = 8;
-  int unsigned words_taken = 0;
-  int unsigned gap_count;
+  int unsigned     max_gap = 8;
+  int unsigned     words_taken = 0;
+  int unsigned     gap_count;
 
   // Words still to be offered, negative for no limit
-  int          words_left = -1;
+  int              words_left = -1;
+
+  // Scripted words go out first, in order, then the seeded stream
+  logic     [31:0] script           [$];
+  logic     [31:0] stream_state = 32'h2545_f491;
+
+  // Every word taken, with the cycle it was taken in
+  logic     [31:0] taken            [$];
+  longint unsigned taken_cycle      [$];
+  longint unsigned cycle = 0;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
 
   task automatic set_max_gap(input int unsigned cycles);
     max_gap = cycles;
@@ -29,8 +40,41 @@ module bdl_entropy_src (
     words_left = words;
   endtask
 
+  task automatic set_seed(input int unsigned value);
+    stream_state = (value == 0) ? 32'h2545_f491 : value;
+  endtask
+
+  task automatic clear_script();
+    script.delete();
+  endtask
+
+  // Words of one job, Z first. A word already on offer will be that job's
+  // Z word, so the script then starts with the word after Z.
+  task automatic push_job_words(input logic [31:0] words[$]);
+    for (int i = valid_o ? 1 : 0; i < words.size(); i++) script.push_back(words[i]);
+  endtask
+
+  // Words taken from index first on
+  function automatic int unsigned words_since(input int unsigned first, ref logic [31:0] words[$]);
+    words.delete();
+    for (int unsigned i = first; i < taken.size(); i++) words.push_back(taken[i]);
+    return taken.size() - first;
+  endfunction
+
+  function automatic logic [31:0] next_word();
+    if (script.size() != 0) return script.pop_front();
+    stream_state ^= stream_state << 13;
+    stream_state ^= stream_state >> 17;
+    stream_state ^= stream_state << 5;
+    return stream_state;
+  endfunction
+
   function automatic int unsigned draw_gap();
     return (max_gap == 0) ? 0 : $urandom_range(0, max_gap);
+  endfunction
+
+  function automatic bit may_offer();
+    return words_left != 0;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -40,14 +84,22 @@ module bdl_entropy_src (
       gap_count = 0;
     end else if (valid_o && ready_i) begin
       words_taken++;
+      taken.push_back(data_o);
+      taken_cycle.push_back(cycle);
       if (words_left > 0) words_left--;
       gap_count = draw_gap();
-      valid_o <= (gap_count == 0) && (words_left != 0);
-      data_o  <= $urandom();
+      if (gap_count == 0 && may_offer()) begin
+        valid_o <= 1'b1;
+        data_o  <= next_word();
+      end else begin
+        valid_o <= 1'b0;
+      end
     end else if (!valid_o) begin
       if (gap_count == 0) begin
-        valid_o <= (words_left != 0);
-        data_o  <= $urandom();
+        if (may_offer()) begin
+          valid_o <= 1'b1;
+          data_o  <= next_word();
+        end
       end else begin
         gap_count--;
       end
@@ -60,14 +112,7 @@ module bdl_entropy_src (
       data_o
   ));
 
-  // From a random start the block's synchronized reset can be low with no
-  // falling edge, so its flops take reset only at the first clock edge,
-  // which is skipped.
-  logic first_edge_seen = 1'b0;
-
-  always @(posedge clk_i) first_edge_seen <= 1'b1;
-
   a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && first_edge_seen |-> !ready_i);
+  assert property (@(posedge clk_i) !rst_ni |-> !ready_i);
 
 endmodule

@@ -27,6 +27,10 @@ module bdl_engine
     input  fe_t          [MAX_BASES-1:0]      oph_i,
     input  fe_t                               pt_i,
     input  fe_t                               z_i,
+    input  rho_t         [MAX_BASES-1:0]      rho_i,
+    input  logic         [         31:0]      mask_word_i,
+    input  logic                              mask_load_i,
+    input  table_mask_t  [MAX_BASES-1:0]      masks_i,
     input  logic                              clear_i,
     input  logic                              abort_i,
     output logic                              busy_o,
@@ -36,6 +40,8 @@ module bdl_engine
     output fe_t                               result_o,
     output logic                              result_we_o,
     output logic                              build_ok_o,
+    output logic                              mask_fault_o,
+    output logic         [MAX_BASES-1:0]      mask_bad_o,
     output bdl_sb_req_t                       sb_o,
     output logic                              eb_busy_o,
     output logic                              ram_busy_o,
@@ -52,20 +58,22 @@ module bdl_engine
     input  logic                              rom_illegal_i
 );
 
-  assign busy_o      = bdl_zero_ctx_env.eng_busy_i;
-  assign done_o      = bdl_zero_ctx_env.eng_done_i;
-  assign invalid_o   = bdl_zero_ctx_env.eng_invalid_i;
-  assign fault_o     = bdl_zero_ctx_env.eng_fault_i;
-  assign result_o    = bdl_zero_ctx_env.eng_result_i;
-  assign result_we_o = bdl_zero_ctx_env.eng_result_we_i;
-  assign build_ok_o  = bdl_zero_ctx_env.eng_build_ok_i;
-  assign sb_o        = bdl_zero_ctx_env.eng_sb_i;
-  assign eb_busy_o   = bdl_zero_ctx_env.eng_eb_busy_i;
-  assign ram_busy_o  = bdl_zero_ctx_env.eng_ram_busy_i;
-  assign mul_o       = bdl_zero_ctx_env.eng_mul_i;
-  assign ram_req_o   = bdl_zero_ctx_env.eng_ram_req_i;
-  assign cycles_o    = bdl_zero_ctx_env.eng_cycles_i;
-  assign rom_addr_o  = bdl_zero_ctx_env.eng_rom_addr_i;
+  assign busy_o       = bdl_zero_ctx_env.eng_busy_i;
+  assign done_o       = bdl_zero_ctx_env.eng_done_i;
+  assign invalid_o    = bdl_zero_ctx_env.eng_invalid_i;
+  assign fault_o      = bdl_zero_ctx_env.eng_fault_i;
+  assign result_o     = bdl_zero_ctx_env.eng_result_i;
+  assign result_we_o  = bdl_zero_ctx_env.eng_result_we_i;
+  assign build_ok_o   = bdl_zero_ctx_env.eng_build_ok_i;
+  assign mask_fault_o = bdl_zero_ctx_env.eng_mask_fault_i;
+  assign mask_bad_o   = bdl_zero_ctx_env.eng_mask_bad_i;
+  assign sb_o         = bdl_zero_ctx_env.eng_sb_i;
+  assign eb_busy_o    = bdl_zero_ctx_env.eng_eb_busy_i;
+  assign ram_busy_o   = bdl_zero_ctx_env.eng_ram_busy_i;
+  assign mul_o        = bdl_zero_ctx_env.eng_mul_i;
+  assign ram_req_o    = bdl_zero_ctx_env.eng_ram_req_i;
+  assign cycles_o     = bdl_zero_ctx_env.eng_cycles_i;
+  assign rom_addr_o   = bdl_zero_ctx_env.eng_rom_addr_i;
 
 endmodule
 /* verilator lint_on UNUSEDPARAM */

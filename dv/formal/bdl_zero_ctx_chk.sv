@@ -4,9 +4,9 @@
 
 // A job end or an abort must reach, within ZEROIZE_MAX cycles, a cycle in
 // which the context is idle or offers its done, the operand buffer, the key
-// copies and the entropy word are zero and the engine has been cleared since
-// its last start. The result buffer must be
-// zero too, except after a clean end with a result, which the buffer holds
+// copies, the Z word, the rho words and the mask word are zero and the engine
+// has been cleared since its last start or mask load. The result buffer must
+// be zero too, except after a clean end with a result, which the buffer holds
 // until the ring has written it. The engine proof shows that a cleared engine
 // holds only zeros.
 module bdl_zero_ctx_chk
@@ -22,6 +22,7 @@ module bdl_zero_ctx_chk
     input logic done_take_i,
     input logic eng_clear_i,
     input logic eng_start_i,
+    input logic eng_load_i,
     input logic idle_i,
 
     // Secret registers
@@ -29,6 +30,8 @@ module bdl_zero_ctx_chk
     input fe_t                  pt_i,
     input fe_t  [          1:0] key_hi_i,
     input logic [         31:0] z_i,
+    input rho_t [MAX_BASES-1:0] rho_i,
+    input logic [         31:0] mask_word_i,
     input fe_t                  result_i,
     input logic                 has_result_i,
 
@@ -39,14 +42,14 @@ module bdl_zero_ctx_chk
   localparam int unsigned CountW = $clog2(ZEROIZE_MAX + 1);
 
   // --------------------------------------------------------------------------
-  // Engine cleared since its last start
+  // Engine cleared since its last start or mask load
   // --------------------------------------------------------------------------
   logic eng_clean_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_clean_q <= 1'b1;
-    end else if (eng_start_i) begin
+    end else if (eng_start_i || eng_load_i) begin
       eng_clean_q <= 1'b0;
     end else if (eng_clear_i) begin
       eng_clean_q <= 1'b1;
@@ -66,12 +69,18 @@ module bdl_zero_ctx_chk
   assign abort_event = abort_i && job_active_i && !done_take_i;
 
 `ifdef FORMAL
-  // The proof reads bit 0 of every 64-bit word, and bits 1:0 of the entropy
-  // word, whose bit 0 is forced high. Each such bit stands for its word, whose
-  // bits share one write enable, one clear and a free data source.
+  // The proof reads bit 0 of every 64-bit word and of every 32-bit entropy
+  // word, and bits 1:0 of the Z word, whose bit 0 is forced high. Each such
+  // bit stands for its word, whose bits share one write enable, one clear and
+  // a free data source.
   always_comb begin
-    operands_zero = (z_i[1:0] == '0);
+    operands_zero = (z_i[1:0] == '0) && !mask_word_i[0];
     result_zero   = 1'b1;
+    for (int word = 0; word < BLIND_MAX / 32; word++) begin
+      for (int base = 0; base < MAX_BASES; base++) begin
+        operands_zero &= !rho_i[base][word*32];
+      end
+    end
     for (int word = 0; word < FE_W / WORD_W; word++) begin
       for (int base = 0; base < MAX_BASES; base++) begin
         operands_zero &= !opl_i[base][word*WORD_W];
@@ -84,8 +93,9 @@ module bdl_zero_ctx_chk
     end
   end
 `else
-  assign operands_zero = (opl_i == '0) && (pt_i == '0) && (key_hi_i == '0) && (z_i == '0);
-  assign result_zero   = (result_i == '0);
+  assign operands_zero = (opl_i == '0) && (pt_i == '0) && (key_hi_i == '0) && (z_i == '0) &&
+      (rho_i == '0) && (mask_word_i == '0);
+  assign result_zero = (result_i == '0);
 `endif
 
   assign zero_strict = idle_i && eng_clean_q && operands_zero && result_zero;

@@ -2,19 +2,24 @@
 // bdl_zero_eng_chk.sv : cleared engine holds only zeros
 // ============================================================================
 
-// From the cycle after a clear until the next start, the register bank, the
-// entry buffer, the ALU, the scalar unit, the table builder, the memory-op
-// latches and the engine result hold zero, and the sequencer is idle.
+// From the cycle after a clear until the next start or the next load of the
+// slot-mask copies, the register bank, the entry buffer, the ALU, the scalar
+// unit with its blinding state and mask copies, the table builder, the
+// memory-op latches and the engine result hold zero, and the sequencer is
+// idle. The mask copies are loaded in the claim cycle, which comes before the
+// start, so the load ends the window as well.
 module bdl_zero_eng_chk (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
     input logic start_i,
+    input logic load_i,
     input logic busy_i,
     input logic bank_zero_i,
     input logic eb_zero_i,
     input logic alu_zero_i,
     input logic scalar_zero_i,
+    input logic mask_zero_i,
     input logic tbuild_zero_i,
     input logic memop_zero_i,
     input logic result_zero_i
@@ -26,15 +31,15 @@ module bdl_zero_eng_chk (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clean_q <= 1'b1;
-    end else if (start_i) begin
+    end else if (start_i || load_i) begin
       clean_q <= 1'b0;
     end else if (clear_i) begin
       clean_q <= 1'b1;
     end
   end
 
-  assign all_zero = bank_zero_i && eb_zero_i && alu_zero_i && scalar_zero_i && tbuild_zero_i &&
-      memop_zero_i && result_zero_i;
+  assign all_zero = bank_zero_i && eb_zero_i && alu_zero_i && scalar_zero_i && mask_zero_i &&
+      tbuild_zero_i && memop_zero_i && result_zero_i;
 
 `ifdef FORMAL
   always_comb begin

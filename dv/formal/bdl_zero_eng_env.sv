@@ -3,7 +3,8 @@
 // ============================================================================
 
 // The multipliers, the microcode ROM, the table RAM, the slot scheduler and
-// the context are free inputs, held only to the rules below. The checker is
+// the context are free inputs, held only to the rules below. The rho words,
+// the mask word and the slot masks are free in every cycle. The checker is
 // bound in by bdl_zero_eng_bind.sv.
 module bdl_zero_eng_env
   import bdl_pkg::*;
@@ -20,6 +21,10 @@ module bdl_zero_eng_env
     input fe_t          [MAX_BASES-1:0]      oph_i,
     input fe_t                               pt_i,
     input fe_t                               z_i,
+    input rho_t         [MAX_BASES-1:0]      rho_i,
+    input logic         [         31:0]      mask_word_i,
+    input logic                              mask_load_i,
+    input table_mask_t  [MAX_BASES-1:0]      masks_i,
     input logic                              clear_i,
     input logic                              abort_i,
     input logic                              issue_i,
@@ -27,6 +32,7 @@ module bdl_zero_eng_env
     input phase_t                            phase_i,
     input bdl_ram_rsp_t                      ram_rsp_i,
     input uop_t                              rom_word_i,
+    input bdl_sb_req_t                       rom_sb_i,
     input logic                              rom_illegal_i
 );
 
@@ -46,6 +52,10 @@ module bdl_zero_eng_env
       .oph_i        (oph_i),
       .pt_i         (pt_i),
       .z_i          (z_i),
+      .rho_i        (rho_i),
+      .mask_word_i  (mask_word_i),
+      .mask_load_i  (mask_load_i),
+      .masks_i      (masks_i),
       .clear_i      (clear_i),
       .abort_i      (abort_i),
       .busy_o       (),
@@ -55,6 +65,8 @@ module bdl_zero_eng_env
       .result_o     (),
       .result_we_o  (),
       .build_ok_o   (),
+      .mask_fault_o (),
+      .mask_bad_o   (),
       .sb_o         (sb),
       .eb_busy_o    (),
       .ram_busy_o   (),
@@ -67,6 +79,7 @@ module bdl_zero_eng_env
       .cycles_o     (),
       .rom_addr_o   (),
       .rom_word_i   (rom_word_i),
+      .rom_sb_i     (rom_sb_i),
       .rom_illegal_i(rom_illegal_i)
   );
 

@@ -22,7 +22,8 @@ module tb_slot_iso;
 
   always #5 clk = ~clk;
 
-  initial rst_n = 1'b0;
+  // Reset falls after time 0, so the flops take it before the first edge
+  initial #1 rst_n = 1'b0;
 
   bdl_slot_iso u_iso (
       .clk_i           (clk),

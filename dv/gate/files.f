@@ -1,3 +1,4 @@
++incdir+dv/common
 rtl/bdl_pkg.sv
 dv/model/bdl_ref_pkg.sv
 dv/common/bdl_axil_host.sv

@@ -26,6 +26,9 @@ module tb_gate;
 
   localparam logic [63:0] Poison = 64'hdead_beef_0bad_f00d;
 
+  localparam string TbName = "tb_gate";
+  localparam longint unsigned WatchdogCycles = 200_000;
+
   // ==========================================================================
   // Clock, reset and the block
   // ==========================================================================
@@ -104,28 +107,9 @@ module tb_gate;
       .ready_i(source_ready)
   );
 
-  // ==========================================================================
-  // Run control
-  // ==========================================================================
-  string test_name = "none";
-  int unsigned seed = 1;
-  longint unsigned watchdog_limit = 200_000;
+  `include "bdl_tb_control.svh"
+
   int unsigned unknown_cycles = 4;
-
-  task automatic fail(input string msg);
-    $fatal(1, "FAIL tb_gate %s: %s (cycle %0d)", test_name, msg, cycle);
-  endtask
-
-  task automatic measured(input string name, input longint value);
-    $display("MEASURED %s %0d", name, value);
-  endtask
-
-  initial begin
-    longint unsigned limit;
-    if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
-    wait (cycle >= watchdog_limit);
-    fail($sformatf("watchdog expired after %0d cycles", watchdog_limit));
-  end
 
   // ==========================================================================
   // Control outputs
@@ -193,31 +177,6 @@ module tb_gate;
       end
     end
   end
-
-  // ==========================================================================
-  // Register access
-  // ==========================================================================
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    bit ok;
-    u_host.write({20'd0, addr}, data, 4'hf, resp, ok);
-    if (!ok || resp != AXI_RESP_OKAY) begin
-      fail($sformatf("register write %h got response %0d", addr, resp));
-    end
-  endtask
-
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-    logic [1:0] resp;
-    bit ok;
-    u_host.read({20'd0, addr}, data, resp, ok);
-    if (!ok || resp != AXI_RESP_OKAY) begin
-      fail($sformatf("register read %h got response %0d", addr, resp));
-    end
-  endtask
-
-  function automatic logic [11:0] ctx_reg(input int k, input logic [11:0] offset);
-    return REG_CTX_BASE + REG_CTX_STRIDE * 12'(k) + offset;
-  endfunction
 
   // ==========================================================================
   // Jobs

@@ -58,11 +58,51 @@ package bdl_ref_pkg;
 
   localparam bdl_cfg_t CFG = BDL_CFG_DEFAULT;
 
-  // Comb geometry
-  localparam int unsigned COMB_TEETH = 5;
-  localparam int unsigned COMB_TABLES = 4;
+  // Unsigned comb of release 1.0; the signed comb takes its geometry from bdl_pkg
+  localparam int unsigned UNSIGNED_TEETH = 5;
   localparam int unsigned COMB_COLUMNS = 13;
   localparam int unsigned COMB_ROW_BITS = 52;
+
+  // Rows of one VARMUL k-table entry
+  localparam int unsigned VAR_ROWS = 4;
+
+  // Entropy words in the order a job took them, word 0 first
+  typedef logic [31:0] entropy_seq_t[$];
+
+  // Table-RAM rows in the order a job reads them
+  typedef row_t row_seq_t[$];
+
+  // Masks m_t of the four tables of a slot, m_t at [t]
+  typedef logic [COMB_TABLES-1:0][MASK_W-1:0] comb_masks_t;
+
+  // Entropy of one job, split
+  typedef struct packed {
+    logic [31:0]           z;
+    rho_t [MAX_BASES-1:0]  rho;
+    comb_masks_t           build_masks;
+    logic [VAR_MASK_W-1:0] var_mask;
+  } job_entropy_t;
+
+  // Signed comb lookup of one table and column
+  typedef struct packed {
+    logic              neg;
+    logic [MASK_W-1:0] index;
+    logic [MASK_W-1:0] pos;
+  } comb_lookup_t;
+
+  // Odd digit of one VARMUL window
+  typedef struct packed {
+    logic signed [4:0]     digit;
+    logic                  neg;
+    logic [2:0]            index;
+    logic [VAR_MASK_W-1:0] pos;
+  } var_digit_t;
+
+  // Stored entry (y + x, y - x, 2dxy), Montgomery form
+  typedef logic [ENTRY_ROWS-1:0][FE_W-1:0] niels_t;
+
+  // Rows of one slot, row 384 s + offset at [offset]
+  typedef fe_t slot_image_t[SLOT_ROWS];
 
   // --------------------------------------------------------------------------
   // Curve constants
@@ -161,6 +201,11 @@ package bdl_ref_pkg;
   function automatic fe_t to_mont(input fe_t a, input fe_t m);
     /*verilator no_inline_task*/
     return mod_reduce({a, 256'b0}, m);
+  endfunction
+
+  function automatic fe_t from_mont(input fe_t a, input fe_t m);
+    /*verilator no_inline_task*/
+    return mod_mul(a, mod_inv(mod_reduce({255'b0, 1'b1, 256'b0}, m), m), m);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -398,7 +443,7 @@ package bdl_ref_pkg;
     /*verilator no_inline_task*/
     logic [  4:0] e;
     logic [259:0] kk = 260'(k);
-    for (int unsigned i = 0; i < COMB_TEETH; i++) e[i] = kk[COMB_ROW_BITS*i+COMB_COLUMNS*t+j];
+    for (int unsigned i = 0; i < UNSIGNED_TEETH; i++) e[i] = kk[COMB_ROW_BITS*i+COMB_COLUMNS*t+j];
     return e;
   endfunction
 
@@ -407,7 +452,7 @@ package bdl_ref_pkg;
     /*verilator no_inline_task*/
     fe_t r = k;
     for (int unsigned t = 0; t < COMB_TABLES; t++) begin
-      for (int unsigned i = 0; i < COMB_TEETH; i++) begin
+      for (int unsigned i = 0; i < UNSIGNED_TEETH; i++) begin
         if (COMB_ROW_BITS * i + COMB_COLUMNS * t + j < FE_W) begin
           r[COMB_ROW_BITS*i+COMB_COLUMNS*t+j] = 1'b0;
         end
@@ -421,10 +466,10 @@ package bdl_ref_pkg;
   // Entry e of table t: sum over set bits i of 2^(52i + 13t) P
   function automatic comb_table_t comb_table(input curve_e c, input point_t base);
     /*verilator no_inline_task*/
-    point_t [COMB_TEETH*COMB_TABLES-1:0] teeth;
+    point_t [UNSIGNED_TEETH*COMB_TABLES-1:0] teeth;
     point_t acc = base;
     comb_table_t table_entries;
-    for (int unsigned m = 0; m < COMB_TEETH * COMB_TABLES; m++) begin
+    for (int unsigned m = 0; m < UNSIGNED_TEETH * COMB_TABLES; m++) begin
       teeth[m] = acc;
       for (int unsigned j = 0; j < COMB_COLUMNS; j++) acc = pt_dbl(c, acc);
     end
@@ -700,6 +745,568 @@ package bdl_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Entropy and blinding
+  // --------------------------------------------------------------------------
+  function automatic rho_t blind_factor(input curve_e c, input rho_t raw);
+    /*verilator no_inline_task*/
+    rho_t keep = (rho_t'(1) << CFG.curve[c].blind_w) - rho_t'(1);
+    rho_t rho = raw & keep;
+    rho[0] = 1'b1;
+    return rho;
+  endfunction
+
+  // Word 0 is Z, then blind_w / 32 words per blinded scalar (low word first),
+  // then the mask word of BUILD or VARMUL
+  function automatic job_entropy_t split_entropy(
+      input mode_e mode, input curve_e c, input logic [3:0] num_bases, input entropy_seq_t words);
+    /*verilator no_inline_task*/
+    job_entropy_t res = '0;
+    int unsigned per_scalar = int'(CFG.curve[c].blind_w) / 32;
+    int unsigned scalars = int'(blinded_scalars(mode, num_bases));
+    int unsigned needed;
+    int unsigned mask_at;
+    logic [31:0] mask_word;
+    rho_t raw;
+
+    if (scalars > MAX_BASES) scalars = MAX_BASES;
+    needed  = 1 + scalars * per_scalar + ((mode inside {MODE_BUILD, MODE_VARMUL}) ? 1 : 0);
+    mask_at = 1 + scalars * per_scalar;
+    if (needed != int'(entropy_words(CFG, mode, c, num_bases))) begin
+      $error("MODEL entropy word count %0d disagrees with the package's %0d", needed,
+             entropy_words(CFG, mode, c, num_bases));
+    end
+    if (words.size() < needed) begin
+      $error("MODEL job took %0d entropy words, needs %0d", words.size(), needed);
+      return res;
+    end
+
+    res.z = words[0];
+    for (int unsigned j = 0; j < scalars; j++) begin
+      raw = '0;
+      for (int unsigned q = 0; q < per_scalar; q++) raw[32*q+:32] = words[1+j*per_scalar+q];
+      res.rho[j] = blind_factor(c, raw);
+    end
+    mask_word = (mode inside {MODE_BUILD, MODE_VARMUL}) ? words[mask_at] : '0;
+    if (mode == MODE_BUILD) begin
+      for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+        res.build_masks[t] = mask_word[MASK_W*t+:MASK_W];
+      end
+    end
+    if (mode == MODE_VARMUL) res.var_mask = mask_word[VAR_MASK_W-1:0];
+    return res;
+  endfunction
+
+  // Multiple of l added to k. Bit 0 of the factor is the complement of k[0],
+  // because an odd factor times the odd l leaves an odd k even.
+  function automatic rho_t blind_multiple(input curve_e c, input fe_t k, input rho_t rho);
+    /*verilator no_inline_task*/
+    fe_t  kr = reduce_scalar(c, k);
+    rho_t factor = blind_factor(c, rho);
+    factor[0] = !kr[0];
+    return factor;
+  endfunction
+
+  // k' = (k mod l) + multiple l, odd
+  function automatic scalar_t blind(input curve_e c, input fe_t k, input rho_t rho);
+    /*verilator no_inline_task*/
+    scalar_t kr = scalar_t'(reduce_scalar(c, k));
+    return kr + scalar_t'(blind_multiple(c, k, rho)) * scalar_t'(order_l(c));
+  endfunction
+
+  function automatic scalar_t job_blinded(input bdl_desc_t desc, input opnd_t opnd,
+                                          input int unsigned index, input key_t [7:0] keys,
+                                          input rho_t rho);
+    /*verilator no_inline_task*/
+    return blind(desc.curve, reduce_wide(desc.curve, job_scalar(desc, opnd, index, keys)), rho);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Signed comb
+  // --------------------------------------------------------------------------
+  function automatic int unsigned comb_columns(input curve_e c);
+    /*verilator no_inline_task*/
+    return comb_cols(CFG, c);
+  endfunction
+
+  // Digits b of an odd s below 2^n, n = 24 C: s = sum (2 b_p - 1) 2^p
+  function automatic scalar_t comb_recode(input curve_e c, input scalar_t s);
+    /*verilator no_inline_task*/
+    int unsigned n = COMB_TEETH * COMB_TABLES * comb_columns(c);
+    scalar_t b = s >> 1;
+    if (!s[0] || (s >> n) != '0) $error("MODEL comb recoding needs an odd scalar below 2^%0d", n);
+    b[n-1] = 1'b1;
+    return b;
+  endfunction
+
+  // Tooth i of table t at column j is digit 4Ci + Ct + j; tooth 5 picks the sign
+  function automatic comb_lookup_t comb_lookup(input curve_e c, input scalar_t s,
+                                               input int unsigned t, input int unsigned j,
+                                               input logic [MASK_W-1:0] mask);
+    /*verilator no_inline_task*/
+    int unsigned cols = comb_columns(c);
+    scalar_t b = comb_recode(c, s);
+    logic [COMB_TEETH-1:0] teeth;
+    comb_lookup_t res;
+    for (int unsigned i = 0; i < COMB_TEETH; i++) teeth[i] = b[COMB_TABLES*cols*i+cols*t+j];
+    res.neg   = !teeth[COMB_TEETH-1];
+    res.index = res.neg ? ~teeth[MASK_W-1:0] : teeth[MASK_W-1:0];
+    res.pos   = res.index ^ mask;
+    return res;
+  endfunction
+
+  function automatic row_t comb_row(input logic [2:0] slot, input int unsigned t,
+                                    input logic [MASK_W-1:0] pos, input int unsigned coord);
+    /*verilator no_inline_task*/
+    return slot_row(slot) + row_t'(ENTRY_ROWS * (TABLE_ENTRIES * t + int'(pos)) + coord);
+  endfunction
+
+  // Three rows of one lookup, in coordinate order
+  function automatic void push_comb_lookup(
+      inout row_seq_t rows, input curve_e c, input logic [2:0] slot, input scalar_t s,
+      input comb_masks_t masks, input int unsigned t, input int unsigned j);
+    /*verilator no_inline_task*/
+    comb_lookup_t lookup = comb_lookup(c, s, t, j, masks[t]);
+    for (int unsigned coord = 0; coord < ENTRY_ROWS; coord++) begin
+      rows.push_back(comb_row(slot, t, lookup.pos, coord));
+    end
+  endfunction
+
+  // Lookup rows of COMMIT2 (bases 1 then 0 per table) and COMMITN (bases
+  // n-1 down to 0, tables inside), columns from the top
+  function automatic row_seq_t commit_rows(
+      input mode_e mode, input curve_e c, input int unsigned num_bases,
+      input logic [7:0][2:0] slots, input scalar_t [MAX_BASES-1:0] s,
+      input comb_masks_t [MAX_SLOTS-1:0] slot_masks);
+    /*verilator no_inline_task*/
+    row_seq_t rows;
+    int cols = int'(comb_columns(c));
+    int bases = (mode == MODE_COMMIT2) ? 2 : int'(num_bases);
+    if (!(mode inside {MODE_COMMIT2, MODE_COMMITN})) return rows;
+    if (bases > int'(MAX_BASES)) bases = int'(MAX_BASES);
+    for (int j = cols - 1; j >= 0; j--) begin
+      if (mode == MODE_COMMIT2) begin
+        for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+          for (int b = 1; b >= 0; b--) begin
+            push_comb_lookup(rows, c, slots[b], s[b], slot_masks[slots[b]], t, j);
+          end
+        end
+      end else begin
+        for (int b = bases - 1; b >= 0; b--) begin
+          for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+            push_comb_lookup(rows, c, slots[b], s[b], slot_masks[slots[b]], t, j);
+          end
+        end
+      end
+    end
+    return rows;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // VARMUL odd digits
+  // --------------------------------------------------------------------------
+  function automatic int unsigned var_window_count(input curve_e c);
+    /*verilator no_inline_task*/
+    return var_windows(CFG, c);
+  endfunction
+
+  // Nibbles of b with n = 4W: s = sum (2 nib_j - 15) 16^j
+  function automatic scalar_t var_recode(input curve_e c, input scalar_t s);
+    /*verilator no_inline_task*/
+    int unsigned n = 4 * var_window_count(c);
+    scalar_t b = s >> 1;
+    if (!s[0] || (s >> n) != '0) $error("MODEL window recoding needs an odd scalar below 2^%0d", n);
+    b[n-1] = 1'b1;
+    return b;
+  endfunction
+
+  function automatic var_digit_t var_digit(input curve_e c, input scalar_t s, input int unsigned j,
+                                           input logic [VAR_MASK_W-1:0] mask);
+    /*verilator no_inline_task*/
+    scalar_t b = var_recode(c, s);
+    logic [3:0] nib = b[4*j+:4];
+    var_digit_t res;
+    res.digit = 5'(2 * int'(nib) - 15);
+    res.neg   = !nib[3];
+    res.index = res.neg ? ~nib[2:0] : nib[2:0];
+    res.pos   = res.index ^ mask;
+    return res;
+  endfunction
+
+  function automatic row_t scratch_base(input int unsigned num_slots, input logic ctx);
+    /*verilator no_inline_task*/
+    return row_t'(num_slots * SLOT_ROWS + (ctx ? SCRATCH_ROWS : 0));
+  endfunction
+
+  // k-table rows of the k chain, windows from the top
+  function automatic row_seq_t varmul_rows(input curve_e c, input scalar_t s,
+                                           input logic [VAR_MASK_W-1:0] mask,
+                                           input int unsigned num_slots, input logic ctx);
+    /*verilator no_inline_task*/
+    row_seq_t rows;
+    row_t base = scratch_base(num_slots, ctx);
+    var_digit_t digit;
+    for (int j = int'(var_window_count(c)) - 1; j >= 0; j--) begin
+      digit = var_digit(c, s, j, mask);
+      for (int unsigned coord = 0; coord < VAR_ROWS; coord++) begin
+        rows.push_back(base + row_t'(VAR_ROWS * int'(digit.pos) + coord));
+      end
+    end
+    return rows;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Lookup rows of one job
+  // --------------------------------------------------------------------------
+  // Valid only for a job that computes: its descriptor, key and slot checks
+  // passed. BUILD, REDUCE and VALIDATE read no secret-indexed row.
+  function automatic row_seq_t job_lookup_rows(
+      input bdl_desc_t desc, input opnd_t opnd, input key_t [7:0] keys, input entropy_seq_t words,
+      input comb_masks_t [MAX_SLOTS-1:0] slot_masks, input int unsigned num_slots, input logic ctx);
+    /*verilator no_inline_task*/
+    row_seq_t rows;
+    job_entropy_t entropy = split_entropy(desc.mode, desc.curve, desc.num_bases, words);
+    scalar_t [MAX_BASES-1:0] s = '0;
+    int unsigned n = int'(blinded_scalars(desc.mode, desc.num_bases));
+    if (n > MAX_BASES) n = MAX_BASES;
+    for (int unsigned i = 0; i < n; i++) s[i] = job_blinded(desc, opnd, i, keys, entropy.rho[i]);
+    unique case (desc.mode)
+      MODE_COMMIT2, MODE_COMMITN: begin
+        rows = commit_rows(desc.mode, desc.curve, n, desc.slots, s, slot_masks);
+      end
+      MODE_VARMUL: rows = varmul_rows(desc.curve, s[0], entropy.var_mask, num_slots, ctx);
+      default: ;
+    endcase
+    return rows;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // BUILD contents
+  // --------------------------------------------------------------------------
+  // Entry e of table t: Q_t(e) = sum_i (2 e_i - 1) B_(4i+t) + B_(20+t), with
+  // B_m = 2^(Cm) P and i = 0..4
+  function automatic comb_table_t signed_comb_table(input curve_e c, input point_t base);
+    /*verilator no_inline_task*/
+    int unsigned cols = comb_columns(c);
+    point_t [COMB_TEETH*COMB_TABLES-1:0] bases;
+    point_t [(COMB_TEETH-1)*COMB_TABLES-1:0] steps;
+    point_t acc = base;
+    comb_table_t entries;
+    int unsigned low;
+    for (int unsigned m = 0; m < COMB_TEETH * COMB_TABLES; m++) begin
+      bases[m] = acc;
+      if (m < (COMB_TEETH - 1) * COMB_TABLES) steps[m] = pt_dbl(c, acc);
+      for (int unsigned j = 0; j < cols; j++) acc = pt_dbl(c, acc);
+    end
+    for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+      entries[t][0] = bases[COMB_TABLES*(COMB_TEETH-1)+t];
+      for (int unsigned i = 0; i < COMB_TEETH - 1; i++) begin
+        entries[t][0] = pt_sub(c, entries[t][0], bases[COMB_TABLES*i+t]);
+      end
+      for (int unsigned e = 1; e < TABLE_ENTRIES; e++) begin
+        low = 0;
+        while (!e[low]) low++;
+        entries[t][e] = pt_add(c, entries[t][e&~(1<<low)], steps[COMB_TABLES*low+t]);
+      end
+    end
+    return entries;
+  endfunction
+
+  // Position pos of table t holds entry pos ^ m_t
+  function automatic slot_image_t slot_image(input curve_e c, input comb_table_t entries,
+                                             input comb_masks_t masks);
+    /*verilator no_inline_task*/
+    slot_image_t image;
+    niels_t entry;
+    for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+      for (int unsigned pos = 0; pos < TABLE_ENTRIES; pos++) begin
+        entry = comb_niels(c, entries[t][MASK_W'(pos)^masks[t]]);
+        for (int unsigned coord = 0; coord < ENTRY_ROWS; coord++) begin
+          image[ENTRY_ROWS*(TABLE_ENTRIES*t+pos)+coord] = entry[coord];
+        end
+      end
+    end
+    return image;
+  endfunction
+
+  function automatic slot_image_t build_image(input curve_e c, input point_t base,
+                                              input comb_masks_t masks);
+    /*verilator no_inline_task*/
+    return slot_image(c, signed_comb_table(c, base), masks);
+  endfunction
+
+  // Swap y + x and y - x, negate 2dxy
+  function automatic niels_t niels_negate(input curve_e c, input niels_t entry);
+    /*verilator no_inline_task*/
+    niels_t res;
+    res[0] = entry[1];
+    res[1] = entry[0];
+    res[2] = f_neg(c, entry[2]);
+    return res;
+  endfunction
+
+  function automatic point_t niels_point(input curve_e c, input niels_t entry);
+    /*verilator no_inline_task*/
+    fe_t p = field_p(c);
+    fe_t sum = from_mont(entry[0], p);
+    fe_t diff = from_mont(entry[1], p);
+    fe_t half = f_inv(c, fe_t'(2));
+    point_t res;
+    res.x = f_mul(c, f_sub(c, sum, diff), half);
+    res.y = f_mul(c, f_add(c, sum, diff), half);
+    return res;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Recoding check
+  // --------------------------------------------------------------------------
+  typedef logic signed [SCALAR_W+1:0] signed_sum_t;
+
+  // Signed comb digits summed as integers, for one lookup
+  function automatic signed_sum_t comb_lookup_value(input curve_e c, input comb_lookup_t lookup,
+                                                    input int unsigned t, input int unsigned j);
+    /*verilator no_inline_task*/
+    int unsigned cols = comb_columns(c);
+    signed_sum_t value = signed_sum_t'(1) <<< (COMB_TABLES * cols * (COMB_TEETH - 1) + cols * t);
+    for (int unsigned i = 0; i < COMB_TEETH - 1; i++) begin
+      if (lookup.index[i]) value += signed_sum_t'(1) <<< (COMB_TABLES * cols * i + cols * t);
+      else value -= signed_sum_t'(1) <<< (COMB_TABLES * cols * i + cols * t);
+    end
+    value = value <<< j;
+    return lookup.neg ? -value : value;
+  endfunction
+
+  // Integer sums of both recodings against k', many scalars
+  function automatic int unsigned check_recoding_sums(input curve_e c, input fe_t k,
+                                                      input rho_t rho);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    scalar_t s = blind(c, k, rho);
+    signed_sum_t sum = '0;
+    comb_masks_t masks;
+    logic [VAR_MASK_W-1:0] var_mask = VAR_MASK_W'($urandom());
+    comb_lookup_t lookup;
+    var_digit_t digit;
+    int value;
+    wide_t expected;
+
+    for (int unsigned t = 0; t < COMB_TABLES; t++) masks[t] = MASK_W'($urandom());
+    expected = wide_t'(blind_multiple(c, k, rho)) * wide_t'(order_l(c));
+    expected += wide_t'(reduce_scalar(c, k));
+    if (wide_t'(s) != expected || !s[0] || (s >> blinded_bits(CFG, c)) != '0) begin
+      $display("MODEL blinding of k %h by rho %h is wrong", k, rho);
+      errors++;
+    end
+    for (int j = int'(comb_columns(c)) - 1; j >= 0; j--) begin
+      for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+        lookup = comb_lookup(c, s, t, j, masks[t]);
+        if ((lookup.pos ^ masks[t]) != lookup.index) begin
+          $display("MODEL comb position of %h is not its index under the mask", s);
+          errors++;
+        end
+        sum += comb_lookup_value(c, lookup, t, j);
+      end
+    end
+    if (sum != signed_sum_t'(s)) begin
+      $display("MODEL signed comb digits of %h do not sum to it", s);
+      errors++;
+    end
+    sum = '0;
+    for (int j = int'(var_window_count(c)) - 1; j >= 0; j--) begin
+      digit = var_digit(c, s, j, var_mask);
+      value = int'($signed(digit.digit));
+      if (digit.neg != (value < 0) || (digit.pos ^ var_mask) != digit.index ||
+          value != (digit.neg ? -1 : 1) * (2 * int'(digit.index) + 1)) begin
+        $display("MODEL odd digit %0d of %h is wrong", j, s);
+        errors++;
+      end
+      sum += signed_sum_t'(value) <<< (4 * j);
+    end
+    if (sum != signed_sum_t'(s)) begin
+      $display("MODEL odd window digits of %h do not sum to it", s);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // Signed comb through a masked slot image, and the odd-digit windows
+  // through a masked k table, against k P and k' P
+  function automatic int unsigned check_recoding_points(
+      input curve_e c, input slot_image_t image, input comb_masks_t masks, input point_t base,
+      input fe_t k, input rho_t rho);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    scalar_t s = blind(c, k, rho);
+    point_t expected = pt_mul(c, reduce_scalar(c, k), base);
+    point_t acc = identity();
+    point_t [VAR_ENTRIES-1:0] var_table;
+    logic [VAR_MASK_W-1:0] var_mask = VAR_MASK_W'($urandom());
+    comb_lookup_t lookup;
+    var_digit_t digit;
+    niels_t entry;
+    point_t odd;
+
+    if (!pt_equal(pt_mul_wide(c, wide_t'(s), base), expected)) begin
+      $display("MODEL k' P differs from k P");
+      errors++;
+    end
+
+    // Comb
+    for (int j = int'(comb_columns(c)) - 1; j >= 0; j--) begin
+      if (j != int'(comb_columns(c)) - 1) acc = pt_dbl(c, acc);
+      for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+        lookup = comb_lookup(c, s, t, j, masks[t]);
+        for (int unsigned coord = 0; coord < ENTRY_ROWS; coord++) begin
+          entry[coord] = image[ENTRY_ROWS*(TABLE_ENTRIES*t+int'(lookup.pos))+coord];
+        end
+        if (lookup.neg) entry = niels_negate(c, entry);
+        acc = pt_add(c, acc, niels_point(c, entry));
+      end
+    end
+    if (!pt_equal(acc, expected)) begin
+      $display("MODEL signed comb of k %h, rho %h misses k P", k, rho);
+      errors++;
+    end
+
+    // Odd-digit windows, entry e = (2e + 1) P at position e ^ m
+    odd = base;
+    for (int unsigned e = 0; e < VAR_ENTRIES; e++) begin
+      var_table[VAR_MASK_W'(e)^var_mask] = odd;
+      odd = pt_add(c, odd, pt_dbl(c, base));
+    end
+    acc = identity();
+    for (int j = int'(var_window_count(c)) - 1; j >= 0; j--) begin
+      for (int d = 0; d < 4; d++) acc = pt_dbl(c, acc);
+      digit = var_digit(c, s, j, var_mask);
+      acc = digit.neg ? pt_sub(c, acc, var_table[digit.pos]) : pt_add(c, acc, var_table[digit.pos]);
+    end
+    if (!pt_equal(acc, expected)) begin
+      $display("MODEL odd window digits of k %h, rho %h miss k P", k, rho);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // Contract figures of the geometry and the entropy counts
+  function automatic int unsigned check_geometry(
+      input string name, input curve_e c, input int unsigned cols, input int unsigned windows,
+      input int unsigned per_scalar);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    int unsigned comb_bits = COMB_TEETH * COMB_TABLES * cols;
+    int unsigned window_bits = 4 * windows;
+    int unsigned needed = blinded_bits(CFG, c);
+    logic [5:0] commit2 = entropy_words(CFG, MODE_COMMIT2, c, 4'd2);
+    logic [5:0] varmul = entropy_words(CFG, MODE_VARMUL, c, 4'd1);
+    logic [5:0] build = entropy_words(CFG, MODE_BUILD, c, 4'd1);
+    logic [5:0] reduce = entropy_words(CFG, MODE_REDUCE, c, 4'd1);
+    logic [5:0] validate = entropy_words(CFG, MODE_VALIDATE, c, 4'd1);
+
+    if (comb_columns(c) != cols || var_window_count(c) != windows) begin
+      $display("MODEL %s: comb columns or window count are wrong", name);
+      errors++;
+    end
+    if (comb_bits > SCALAR_W || window_bits > SCALAR_W || needed > comb_bits ||
+        needed > window_bits) begin
+      $display("MODEL %s: blinded scalars do not fit the recodings", name);
+      errors++;
+    end
+    if (commit2 != 6'(1 + 2 * per_scalar) || varmul != 6'(2 + per_scalar) || build != 6'd2 ||
+        reduce != 6'd1 || validate != 6'd1) begin
+      $display("MODEL %s: entropy word counts are wrong", name);
+      errors++;
+    end
+    for (int unsigned n = 1; n <= MAX_BASES; n++) begin
+      if (entropy_words(CFG, MODE_COMMITN, c, 4'(n)) != 6'(1 + n * per_scalar)) begin
+        $display("MODEL %s: COMMITN entropy word count is wrong for %0d bases", name, n);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
+  function automatic int unsigned check_recoding_curve(input string name, input curve_e c);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    fe_t l = order_l(c);
+    rho_t rho_max = '1;
+    point_t base = rand_point(c);
+    comb_masks_t masks;
+    comb_table_t entries = signed_comb_table(c, base);
+    slot_image_t image;
+    rho_t rho;
+    int unsigned cols = comb_columns(c);
+    wide_t coefficient;
+
+    // Integer sums
+    for (int i = 0; i < 64; i++) begin
+      rho = rho_t'(rand_fe());
+      errors += check_recoding_sums(c, rand_scalar(c), rho);
+    end
+    errors += check_recoding_sums(c, '0, '0);
+    errors += check_recoding_sums(c, l - fe_t'(1), rho_max);
+    errors += check_recoding_sums(c, l - fe_t'(1), '0);
+    errors += check_recoding_sums(c, '0, rho_max);
+    errors += check_recoding_sums(c, fe_t'(1), '0);
+    errors += check_recoding_sums(c, l - fe_t'(2), rho_max);
+
+    // No entry is the identity for any base of order l
+    for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
+      coefficient = wide_t'(1) << (COMB_TABLES * cols * (COMB_TEETH - 1));
+      for (int unsigned i = 0; i < COMB_TEETH - 1; i++) begin
+        if (e[i]) coefficient += wide_t'(1) << (COMB_TABLES * cols * i);
+        else coefficient -= wide_t'(1) << (COMB_TABLES * cols * i);
+      end
+      if (coefficient % wide_t'(l) == '0) begin
+        $display("MODEL %s: comb entry %0d is a multiple of l", name, e);
+        errors++;
+      end
+    end
+
+    // Table entries and their image
+    for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+      masks[t] = MASK_W'($urandom());
+      for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
+        if (is_identity(entries[t][e]) || !on_curve(c, entries[t][e])) begin
+          $display("MODEL %s: comb entry %0d of table %0d is the identity or off the curve", name,
+                   e, t);
+          errors++;
+        end
+      end
+    end
+    image = slot_image(c, entries, masks);
+    for (int unsigned row = 0; row < SLOT_ROWS; row++) begin
+      for (int unsigned w = 0; w < FE_W / WORD_W; w++) begin
+        if (image[row][WORD_W*w+:WORD_W] == '0) begin
+          $display("MODEL %s: word %0d of slot row %0d is zero", name, w, row);
+          errors++;
+        end
+      end
+    end
+    if (!pt_equal(niels_point(c, comb_niels(c, entries[1][7])), entries[1][7])) begin
+      $display("MODEL %s: stored entry does not decode to its point", name);
+      errors++;
+    end
+
+    // Points: random, then k' = l and the largest k'
+    rho = rho_t'(rand_fe());
+    errors += check_recoding_points(c, image, masks, base, rand_scalar(c), rho);
+    errors += check_recoding_points(c, image, masks, base, '0, '0);
+    errors += check_recoding_points(c, image, masks, base, l - fe_t'(1), rho_max);
+    return errors;
+  endfunction
+
+  function automatic int unsigned check_recoding();
+    /*verilator no_inline_task*/
+    int unsigned errors;
+    errors = check_geometry("Ed25519", CURVE_ED25519, 16, 96, 4) +
+        check_geometry("Jubjub", CURVE_JUBJUB, 14, 80, 2);
+    if (errors != 0) return errors;
+    errors = check_recoding_curve("Ed25519", CURVE_ED25519) +
+        check_recoding_curve("Jubjub", CURVE_JUBJUB);
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Constant check
   // --------------------------------------------------------------------------
   function automatic int unsigned check_modulus(input string name, input bdl_mod_t m);
@@ -791,7 +1398,7 @@ package bdl_ref_pkg;
     return errors;
   endfunction
 
-  // Stops the run before any test trusts a wrong constant
+  // Stops the run before any test trusts a wrong constant or recoding
   task automatic check_constants();
     /*verilator no_inline_task*/
     int unsigned errors;
@@ -802,6 +1409,9 @@ package bdl_ref_pkg;
     end
     if (errors != 0) $fatal(1, "MODEL constant check failed with %0d errors", errors);
     $display("MODEL constants checked");
+    errors = check_recoding();
+    if (errors != 0) $fatal(1, "MODEL recoding check failed with %0d errors", errors);
+    $display("MODEL recodings checked");
   endtask
 
 endpackage

@@ -12,7 +12,9 @@ module bdl_cover
     input bdl_axil_req_t axil_req_i,
     input bdl_axil_rsp_t axil_rsp_i,
     input bdl_axi_req_t  axi_req_i,
-    input bdl_axi_rsp_t  axi_rsp_i
+    input bdl_axi_rsp_t  axi_rsp_i,
+    input logic          entropy_valid_i,
+    input logic          entropy_ready_i
 );
 
   // ==========================================================================
@@ -145,7 +147,10 @@ module bdl_cover
   claim_outcome_e     cov_claim;
   logic       cov_select;
   logic [2:0] cov_position;
-  logic [2:0] cov_cause;
+  logic [3:0] cov_cause;
+  int unsigned cov_stall;
+  logic       cov_stall_both;
+  int unsigned stall_run;
   logic [1:0] cov_wrap;
   logic [1:0] cov_busy;
   logic [1:0] cov_compute;
@@ -262,14 +267,42 @@ module bdl_cover
   // Cause bits of the ALARM register, from bit 4 up
   covergroup cg_fault_cause;
     cp_cause: coverpoint cov_cause {
-      bins ctx0 = {3'd0};
-      bins ctx1 = {3'd1};
-      bins table_ram = {3'd2};
-      bins other = {3'd3};
-      bins ring0 = {3'd4};
-      bins ring1 = {3'd5};
-      bins axi_manager = {3'd6};
-      bins register_port = {3'd7};
+      bins ctx0 = {4'd0};
+      bins ctx1 = {4'd1};
+      bins table_ram = {4'd2};
+      bins other = {4'd3};
+      bins ring0 = {4'd4};
+      bins ring1 = {4'd5};
+      bins axi_manager = {4'd6};
+      bins register_port = {4'd7};
+      bins mask_parity = {4'd8};
+    }
+  endgroup
+
+  // Blinded and masked jobs that end with OK
+  covergroup cg_hardened;
+    cp_mode: coverpoint cov_mode {
+      bins commit2 = {MODE_COMMIT2};
+      bins commitn = {MODE_COMMITN};
+      bins varmul = {MODE_VARMUL};
+      bins build = {MODE_BUILD};
+    }
+    cp_curve: coverpoint cov_curve {
+      bins ed25519 = {CURVE_ED25519};
+      bins jubjub = {CURVE_JUBJUB};
+    }
+    x_mode_curve: cross cp_mode, cp_curve;
+  endgroup
+
+  // Cycles a context asked for entropy and got none, while a job held it
+  covergroup cg_entropy_stall;
+    cp_stall: coverpoint cov_stall {
+      bins short_stall = {[1 : 15]};
+      bins long_stall = {[16 : 32'hffff_ffff]};
+    }
+    cp_both: coverpoint cov_stall_both {
+      bins one_context = {1'b0};
+      bins both_contexts = {1'b1};
     }
   endgroup
 
@@ -282,6 +315,8 @@ module bdl_cover
   cg_ring_wrap   ring_wrap_cov = new;
   cg_both_busy   both_busy_cov = new;
   cg_fault_cause fault_cause_cov = new;
+  cg_hardened    hardened_cov = new;
+  cg_entropy_stall entropy_stall_cov = new;
 
   // ==========================================================================
   // Sampling
@@ -299,6 +334,9 @@ module bdl_cover
     cov_mode  = mode;
     cov_curve = curve_e'(raw[8]);
     if (code == ST_OK) mode_curve_cov.sample();
+    if (code == ST_OK && mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD}) begin
+      hardened_cov.sample();
+    end
 
     if (mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD} && code != ST_KEY) begin
       cov_claim = (code == ST_SLOT) ? OUTCOME_SLOT : (code == ST_BUSY) ? OUTCOME_BUSY : OUTCOME_OK;
@@ -370,6 +408,7 @@ module bdl_cover
     w_order.delete();
     aw_taken = 1'b0;
     w_taken  = 1'b0;
+    stall_run = 0;
   endtask
 
   initial clear_state();
@@ -397,9 +436,9 @@ module bdl_cover
       end
       if (axil_req_i.arvalid && axil_rsp_i.arready) ar_offset = axil_req_i.araddr[11:0];
       if (axil_rsp_i.rvalid && axil_req_i.rready && ar_offset == REG_ALARM) begin
-        for (int c = 0; c < 8; c++) begin
+        for (int c = 0; c < FAULT_W; c++) begin
           if (axil_rsp_i.rdata[4+c]) begin
-            cov_cause = 3'(c);
+            cov_cause = 4'(c);
             fault_cause_cov.sample();
           end
         end
@@ -493,6 +532,16 @@ module bdl_cover
         cov_compute[k] = ctx_state(k) == CTX_COMPUTE;
       end
       if (cov_busy != 2'b00) both_busy_cov.sample();
+
+      // Entropy stalls, sampled when the word comes
+      if (entropy_ready_i && !entropy_valid_i && (job_active[0] || job_active[1])) begin
+        stall_run++;
+      end else if (entropy_ready_i && entropy_valid_i && stall_run != 0) begin
+        cov_stall      = stall_run;
+        cov_stall_both = job_active[0] && job_active[1];
+        entropy_stall_cov.sample();
+        stall_run = 0;
+      end
     end
   end
 

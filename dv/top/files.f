@@ -1,4 +1,5 @@
 +incdir+dv/top
++incdir+dv/common
 -f rtl/bdl.f
 dv/model/bdl_ref_pkg.sv
 dv/common/bdl_axil_host.sv

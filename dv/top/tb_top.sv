@@ -29,6 +29,9 @@ module tb_top;
   localparam longint VarmulTarget = 36000;
   localparam longint AbortTarget = 64;
 
+  localparam string TbName = "tb_top";
+  localparam longint unsigned WatchdogCycles = 6_000_000;
+
   // ==========================================================================
   // Clock, reset and the block
   // ==========================================================================
@@ -38,8 +41,15 @@ module tb_top;
 
   always #6.25 clk = ~clk;
 
-  // Reset is asserted by an edge at time 0, as the flops reset on the edge
-  initial rst_n = 1'b0;
+  // Reset falls after time 0, so the flops take it before the first edge.
+  // The synchronized reset is held high until then, because from a two-state
+  // random start it can sit low with no falling edge, and the flops behind it
+  // would keep their start values until the first clock edge.
+  initial begin
+    force dut.rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #1 release dut.rst_n;
+  end
   always @(posedge clk) cycle <= cycle + 1;
 
   bdl_axil_req_t        axil_req;
@@ -102,30 +112,12 @@ module tb_top;
       .axil_req_i(axil_req),
       .axil_rsp_i(axil_rsp),
       .axi_req_i (axi_req),
-      .axi_rsp_i (axi_rsp)
+      .axi_rsp_i (axi_rsp),
+      .entropy_valid_i(entropy_valid),
+      .entropy_ready_i(entropy_ready)
   );
 
-  // ==========================================================================
-  // Run control
-  // ==========================================================================
-  string test_name = "none";
-  int unsigned seed = 1;
-  longint unsigned watchdog_limit = 6_000_000;
-
-  task automatic fail(input string msg);
-    $fatal(1, "FAIL tb_top %s: %s (cycle %0d)", test_name, msg, cycle);
-  endtask
-
-  task automatic measured(input string name, input longint value);
-    $display("MEASURED %s %0d", name, value);
-  endtask
-
-  initial begin
-    longint unsigned limit;
-    if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
-    wait (cycle >= watchdog_limit);
-    fail($sformatf("watchdog expired after %0d cycles", watchdog_limit));
-  end
+  `include "bdl_tb_control.svh"
 
   // ==========================================================================
   // Port monitor
@@ -268,6 +260,40 @@ module tb_top;
   end
 
   // ==========================================================================
+  // Table RAM monitor
+  // ==========================================================================
+  // Every request of the table RAM while logging is on, by owning context
+  typedef struct {
+    int unsigned     row;
+    bit              write;
+    longint unsigned cycle;
+  } ram_access_t;
+
+  ram_access_t ram_log        [2][$];
+  bit          ram_log_on = 1'b0;
+  int unsigned ram_slot_writes[2];
+
+  task automatic ram_log_start();
+    ram_log[0].delete();
+    ram_log[1].delete();
+    ram_slot_writes = '{0, 0};
+    ram_log_on = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && ram_log_on && dut.u_comb.u_ram.req_i) begin
+      ram_log[dut.u_comb.owner].push_back('{
+          row: int'(dut.u_comb.u_ram.addr_i),
+          write: dut.u_comb.u_ram.we_i,
+          cycle: cycle
+      });
+      if (dut.u_comb.u_ram.we_i && int'(dut.u_comb.u_ram.addr_i) < NumSlots * SLOT_ROWS) begin
+        ram_slot_writes[dut.u_comb.owner]++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Port assertions
   // ==========================================================================
   a_ar_held :
@@ -292,13 +318,12 @@ module tb_top;
       axi_req.w_last
   ));
 
-  // The first edge is skipped: from a random start the block takes reset there
   a_no_request_in_reset :
-  assert property (@(posedge clk) !rst_n && cycle != 0 |-> !axi_req.ar_valid && !axi_req.aw_valid &&
+  assert property (@(posedge clk) !rst_n |-> !axi_req.ar_valid && !axi_req.aw_valid &&
                    !axi_req.w_valid);
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n && cycle != 0 |-> !axi_req.r_ready && !axi_req.b_ready);
+  assert property (@(posedge clk) !rst_n |-> !axi_req.r_ready && !axi_req.b_ready);
 
   a_ar_burst :
   assert property (@(posedge clk) disable iff (!rst_n) axi_req.ar_valid |->
@@ -312,72 +337,12 @@ module tb_top;
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 4);
 
   a_entropy_ready_in_reset :
-  assert property (@(posedge clk) !rst_n && cycle != 0 |-> !entropy_ready);
+  assert property (@(posedge clk) !rst_n |-> !entropy_ready);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid, irq_done, irq_error, alarm}
   ));
-
-  // ==========================================================================
-  // Register access
-  // ==========================================================================
-  bit reg_lock = 1'b0;
-  longint unsigned reg_start = 0;
-
-  task automatic reg_access_begin();
-    while (reg_lock) @(posedge clk);
-    reg_lock  = 1'b1;
-    reg_start = cycle;
-  endtask
-
-  // A register port that never answers ends the test early
-  always @(posedge clk) begin
-    if (reg_lock && rst_n && cycle - reg_start > 5000) fail("register port gave no response");
-  end
-
-  task automatic reg_write_resp(input logic [11:0] addr, input logic [31:0] data,
-                                input logic [3:0] strb, output logic [1:0] resp);
-    bit ok;
-    reg_access_begin();
-    u_host.write({20'd0, addr}, data, strb, resp, ok);
-    reg_lock = 1'b0;
-    if (!ok) fail($sformatf("register write %h cut by reset", addr));
-  endtask
-
-  task automatic reg_read_resp(input logic [11:0] addr, output logic [31:0] data,
-                               output logic [1:0] resp);
-    bit ok;
-    reg_access_begin();
-    u_host.read({20'd0, addr}, data, resp, ok);
-    reg_lock = 1'b0;
-    if (!ok) fail($sformatf("register read %h cut by reset", addr));
-  endtask
-
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    reg_write_resp(addr, data, 4'hf, resp);
-    if (resp != AXI_RESP_OKAY) fail($sformatf("register write %h got response %0d", addr, resp));
-  endtask
-
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
-    logic [1:0] resp;
-    reg_read_resp(addr, data, resp);
-    if (resp != AXI_RESP_OKAY) fail($sformatf("register read %h got response %0d", addr, resp));
-  endtask
-
-  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] value,
-                            input logic [31:0] mask = '1);
-    logic [31:0] data;
-    reg_read(addr, data);
-    if ((data & mask) != (value & mask)) begin
-      fail($sformatf("register %h reads %h, expected %h under mask %h", addr, data, value, mask));
-    end
-  endtask
-
-  function automatic logic [11:0] ctx_reg(input int k, input logic [11:0] offset);
-    return REG_CTX_BASE + REG_CTX_STRIDE * 12'(k) + offset;
-  endfunction
 
   // ==========================================================================
   // Model state
@@ -819,6 +784,13 @@ module tb_top;
     dut.u_comb.u_ram.flip_bit(row, bit_index);
   endtask
 
+  // One bit in every entry of a table, so that any lookup of it reads a bad
+  // row whatever the blinding and the table's mask
+  task automatic flip_table_column(input int slot, input int table_index, input int coord,
+                                   input int bit_index);
+    for (int e = 0; e < 32; e++) flip_table_bit(slot, table_index, e, coord, bit_index);
+  endtask
+
   task automatic wait_accept(input int k, input longint unsigned after);
     longint unsigned start = cycle;
     while (desc_accept[k] <= after) begin
@@ -1217,6 +1189,14 @@ module tb_top;
     end
   endtask
 
+  // Every span is measured before a missed target ends the test
+  string missed_targets[$];
+
+  task automatic target_missed(input string what);
+    $display("INFO target missed: %s", what);
+    missed_targets.push_back(what);
+  endtask
+
   task automatic test_timing();
     curve_e curve;
     string name;
@@ -1224,6 +1204,7 @@ module tb_top;
     fe_t [7:0] s;
     longint span_ref;
     longint span_max;
+    longint unsigned last_word;
 
     build_random(CURVE_ED25519, 0, 2);
     build_random(CURVE_JUBJUB, 2, 2);
@@ -1240,7 +1221,10 @@ module tb_top;
         s[0] = rand_fe();
         s[1] = rand_fe();
         j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
+        // rho at either extreme in the later runs
+        if (i != 0) u_entropy.push_job_words(job_script(j, (i == 1) ? 32'h0 : '1, $urandom()));
         run_job(j);
+        u_entropy.clear_script();
         if (i == 0) span_ref = j.span;
         else if (j.span != span_ref) begin
           fail($sformatf("COMMIT2 %s span %0d, earlier %0d", name, j.span, span_ref));
@@ -1248,18 +1232,7 @@ module tb_top;
       end
       measured({"commit2_", name, "_cycles"}, longint'(ref_cycles[cycle_key(j)]));
       measured({"commit2_", name, "_span_idle"}, span_ref);
-      if (span_ref > Commit2Target) fail($sformatf("COMMIT2 %s span %0d", name, span_ref));
-      for (int i = 0; i < 2; i++) begin
-        j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
-        run_job(j);
-        if (i == 0) span_ref = j.span;
-        else if (j.span != span_ref) begin
-          fail($sformatf("VARMUL %s span %0d, earlier %0d", name, j.span, span_ref));
-        end
-      end
-      measured({"varmul_", name, "_cycles"}, longint'(ref_cycles[cycle_key(j)]));
-      measured({"varmul_", name, "_span_idle"}, span_ref);
-      if (span_ref > VarmulTarget) fail($sformatf("VARMUL %s span %0d", name, span_ref));
+      if (span_ref > Commit2Target) target_missed($sformatf("COMMIT2 %s span %0d", name, span_ref));
 
       // Four start phases with the other context loaded
       u_entropy.set_max_gap(8);
@@ -1285,7 +1258,7 @@ module tb_top;
       join
       u_host.set_max_delay(3);
       measured({"commit2_", name, "_span_busy"}, span_max);
-      if (span_max > Commit2Target) fail($sformatf("COMMIT2 %s busy span %0d", name, span_max));
+      if (span_max > Commit2Target) target_missed($sformatf("COMMIT2 %s busy span %0d", name, span_max));
 
       // Random backpressure
       u_mem.set_stalls(30, 30, 30, 30, 30);
@@ -1304,21 +1277,75 @@ module tb_top;
         end
       join
       measured({"commit2_", name, "_span_stalled"}, span_max);
-      if (span_max > Commit2Target) fail($sformatf("COMMIT2 %s stalled span %0d", name, span_max));
-      span_max = 0;
-      fork
-        run_background(curve, 2);
-        begin
-          for (int i = 0; i < 2; i++) begin
-            j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
-            run_job(j);
-            if (j.span > span_max) span_max = j.span;
-          end
-        end
-      join
+      if (span_max > Commit2Target) target_missed($sformatf("COMMIT2 %s stalled span %0d", name, span_max));
       u_mem.set_stalls(0, 0, 0, 0, 0);
-      measured({"varmul_", name, "_span_stalled"}, span_max);
-      if (span_max > VarmulTarget) fail($sformatf("VARMUL %s stalled span %0d", name, span_max));
+
+      // Abort just after the last entropy word, while the scalars are blinded
+      s[0] = rand_fe();
+      s[1] = rand_fe();
+      j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
+      start_held(j, 400, last_word);
+      repeat (20) @(posedge clk);
+      abort_checked(j, {"commit2_", name, "_early"});
+    end
+    if (missed_targets.size() != 0) begin
+      fail($sformatf("%0d spans above their targets, the first %s", missed_targets.size(),
+                     missed_targets[0]));
+    end
+  endtask
+
+  // VARMUL spans of one curve (+curve=ed25519 or +curve=jubjub), idle and
+  // under backpressure, each against the target
+  task automatic test_varmul_span();
+    curve_e curve;
+    string name;
+    job_t j;
+    longint span_ref;
+    longint span_max;
+
+    name = "ed25519";
+    void'($value$plusargs("curve=%s", name));
+    if (name == "jubjub") curve = CURVE_JUBJUB;
+    else if (name == "ed25519") curve = CURVE_ED25519;
+    else fail($sformatf("unknown curve %s", name));
+
+    // Idle other context, memory without stalls, entropy always ready
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    u_entropy.set_max_gap(0);
+    for (int i = 0; i < 2; i++) begin
+      j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+      if (i != 0) u_entropy.push_job_words(job_script(j, '1, '1));
+      run_job(j);
+      u_entropy.clear_script();
+      if (i == 0) span_ref = j.span;
+      else if (j.span != span_ref) begin
+        fail($sformatf("VARMUL %s span %0d, earlier %0d", name, j.span, span_ref));
+      end
+    end
+    measured({"varmul_", name, "_cycles"}, longint'(ref_cycles[cycle_key(j)]));
+    measured({"varmul_", name, "_span_idle"}, span_ref);
+    if (span_ref > VarmulTarget) target_missed($sformatf("VARMUL %s span %0d", name, span_ref));
+
+    // Random backpressure, with the other context loaded
+    u_entropy.set_max_gap(8);
+    u_mem.set_stalls(30, 30, 30, 30, 30);
+    span_max = 0;
+    fork
+      run_background(curve, 2);
+      begin
+        for (int i = 0; i < 2; i++) begin
+          j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+          run_job(j);
+          if (j.span > span_max) span_max = j.span;
+        end
+      end
+    join
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    measured({"varmul_", name, "_span_stalled"}, span_max);
+    if (span_max > VarmulTarget) target_missed($sformatf("VARMUL %s stalled span %0d", name, span_max));
+    if (missed_targets.size() != 0) begin
+      fail($sformatf("%0d spans above their targets, the first %s", missed_targets.size(),
+                     missed_targets[0]));
     end
   endtask
 
@@ -1353,7 +1380,6 @@ module tb_top;
   task automatic test_keys();
     job_t long_job, queued, j, other;
     fe_t [7:0] s;
-    int e;
     fe_t k;
 
     build_random(CURVE_JUBJUB, 0, 2);
@@ -1399,8 +1425,7 @@ module tb_top;
     // Alarm from a fault in context 0
     queue_on_key(4, long_job, queued);
     k = rand_scalar(CURVE_JUBJUB);
-    e = int'(comb_index(k, 0, COMB_COLUMNS - 1));
-    flip_table_bit(0, 0, e, 0, 17);
+    flip_table_column(0, 0, 0, 17);
     j = job_commitn(0, CURVE_JUBJUB, 1, slot_list(0), scalar_list(k, 1));
     j.custom_expect = 1'b1;
     j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
@@ -1416,7 +1441,9 @@ module tb_top;
     wait_status(long_job);
     check_job(long_job);
     expect_no_status(queued, 2000);
-    flip_table_bit(0, 0, e, 0, 17);
+    flip_table_column(0, 0, 0, 17);
+    check_slot_state(0, SLOT_EMPTY);
+    slots[0] = '0;
     clear_alarm();
     expect_alarm(1'b0);
     wait_status(queued);
@@ -1446,7 +1473,6 @@ module tb_top;
   task automatic test_fault();
     job_t j, varmul, tail[2];
     fe_t k;
-    int e;
     logic [31:0] value;
     longint unsigned last_accept;
     int bit_index = 256 + $urandom_range(0, 3);
@@ -1465,8 +1491,7 @@ module tb_top;
     wait_accept(1, last_accept);
 
     k = rand_scalar(CURVE_ED25519);
-    e = int'(comb_index(k, 0, COMB_COLUMNS - 1));
-    flip_table_bit(0, 0, e, 1, bit_index);
+    flip_table_column(0, 0, 1, bit_index);
     j = job_commitn(0, CURVE_ED25519, 1, slot_list(0), scalar_list(k, 1));
     j.custom_expect = 1'b1;
     j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
@@ -1493,7 +1518,9 @@ module tb_top;
     expect_no_status(tail[1], 0);
     expect_alarm(1'b1);
 
-    flip_table_bit(0, 0, e, 1, bit_index);
+    flip_table_column(0, 0, 1, bit_index);
+    check_slot_state(0, SLOT_EMPTY);
+    slots[0] = '0;
     clear_alarm();
     expect_alarm(1'b0);
     reg_write(REG_IRQ_STATUS, 32'h1f);
@@ -1960,6 +1987,15 @@ module tb_top;
   `include "test_page_cross.svh"
   `include "test_reset_ports.svh"
   `include "test_corner_invariants.svh"
+  `include "test_abort_requests.svh"
+  `include "test_regs_b_held.svh"
+  `include "test_hard_common.svh"
+  `include "test_hard_results.svh"
+  `include "test_hard_rows.svh"
+  `include "test_hard_build.svh"
+  `include "test_mask_fault.svh"
+  `include "test_entropy_stall.svh"
+  `include "test_abort_hardened.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -1974,6 +2010,7 @@ module tb_top;
       "validate_invalid": test_validate_invalid();
       "varmul":           test_varmul();
       "timing":           test_timing();
+      "varmul_span":      test_varmul_span();
       "keys":             test_keys();
       "fault":            test_fault();
       "powerup_ram":      test_powerup_ram();
@@ -1997,6 +2034,16 @@ module tb_top;
       "reset_ports":      test_reset_ports(1'b0);
       "reset_readies":    test_reset_ports(1'b1);
       "corner_invariants": test_corner_invariants();
+      "abort_requests":   test_abort_requests();
+      "regs_b_held":      test_regs_b_held();
+      "hard_results":     test_hard_results();
+      "hard_rows":        test_hard_rows();
+      "hard_build":       test_hard_build();
+      "mask_fault":       test_mask_fault();
+      "slot_parity":      test_slot_parity();
+      "entropy_stall":    test_entropy_stall();
+      "entropy_both":     test_entropy_both();
+      "abort_hardened":   test_abort_hardened();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -2009,6 +2056,7 @@ module tb_top;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     u_mem.set_seed(seed + 1);
+    u_entropy.set_seed(seed + 2);
     model_reset();
     monitor_reset();
     check_constants();

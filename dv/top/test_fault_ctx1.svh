@@ -5,7 +5,6 @@
   task automatic test_fault_ctx1();
     job_t j, varmul, tail[2];
     fe_t k;
-    int e;
     logic [31:0] value;
     longint unsigned last_accept;
     int bit_index = 256 + $urandom_range(0, 3);
@@ -22,11 +21,8 @@
     ring_doorbell(0);
     wait_accept(0, last_accept);
 
-    do begin
-      k = rand_scalar(CURVE_JUBJUB);
-      e = int'(comb_index(k, 1, COMB_COLUMNS - 1));
-    end while (e == 0);
-    flip_table_bit(3, 1, e, 2, bit_index);
+    k = rand_scalar(CURVE_JUBJUB);
+    flip_table_column(3, 1, 2, bit_index);
     j = job_commitn(1, CURVE_JUBJUB, 1, slot_list(3), scalar_list(k, 1));
     j.custom_expect = 1'b1;
     j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
@@ -56,7 +52,9 @@
     expect_no_status(tail[0], 0);
     expect_alarm(1'b1);
 
-    flip_table_bit(3, 1, e, 2, bit_index);
+    flip_table_column(3, 1, 2, bit_index);
+    check_slot_state(3, SLOT_EMPTY);
+    slots[3] = '0;
     clear_alarm();
     expect_alarm(1'b0);
     reg_expect(REG_ALARM, 32'd0, 32'h0000_00f1);

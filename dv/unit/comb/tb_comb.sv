@@ -47,14 +47,16 @@ module tb_comb;
     end
   end
 
-  bdl_ram_req_t   [  NUM_CTX-1:0] req        [Insts];
-  bdl_ram_rsp_t   [  NUM_CTX-1:0] rsp        [Insts];
-  bdl_claim_req_t [  NUM_CTX-1:0] claim      [Insts];
-  claim_e         [  NUM_CTX-1:0] verdict    [Insts];
-  bdl_release_t   [  NUM_CTX-1:0] release_req[Insts];
-  slot_info_t     [MAX_SLOTS-1:0] info       [Insts];
-  logic                           fault      [Insts];
-  bdl_ram_req_t   [  NUM_CTX-1:0] req_in     [Insts];
+  bdl_ram_req_t   [  NUM_CTX-1:0]                req        [Insts];
+  bdl_ram_rsp_t   [  NUM_CTX-1:0]                rsp        [Insts];
+  bdl_claim_req_t [  NUM_CTX-1:0]                claim      [Insts];
+  claim_e         [  NUM_CTX-1:0]                verdict    [Insts];
+  bdl_release_t   [  NUM_CTX-1:0]                release_req[Insts];
+  slot_info_t     [MAX_SLOTS-1:0]                info       [Insts];
+  table_mask_t    [MAX_SLOTS-1:0]                masks      [Insts];
+  logic           [  NUM_CTX-1:0][MAX_SLOTS-1:0] drop       [Insts];
+  logic                                          fault      [Insts];
+  bdl_ram_req_t   [  NUM_CTX-1:0]                req_in     [Insts];
 
   // The request sources of the design are reset registers, so a request
   // offered by the stimulus while the reset is low never reaches the port.
@@ -65,31 +67,35 @@ module tb_comb;
   bdl_comb #(
       .Cfg(CfgWide)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .phase_i    (phase),
-      .req_i      (req_in[0]),
-      .rsp_o      (rsp[0]),
-      .claim_i    (claim[0]),
-      .claim_o    (verdict[0]),
-      .release_i  (release_req[0]),
-      .slot_info_o(info[0]),
-      .fault_o    (fault[0])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .req_i       (req_in[0]),
+      .rsp_o       (rsp[0]),
+      .claim_i     (claim[0]),
+      .claim_o     (verdict[0]),
+      .release_i   (release_req[0]),
+      .drop_i      (drop[0]),
+      .slot_info_o (info[0]),
+      .slot_masks_o(masks[0]),
+      .fault_o     (fault[0])
   );
 
   bdl_comb #(
       .Cfg(CfgSmall)
   ) u_dut_small (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .phase_i    (phase),
-      .req_i      (req_in[1]),
-      .rsp_o      (rsp[1]),
-      .claim_i    (claim[1]),
-      .claim_o    (verdict[1]),
-      .release_i  (release_req[1]),
-      .slot_info_o(info[1]),
-      .fault_o    (fault[1])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .phase_i     (phase),
+      .req_i       (req_in[1]),
+      .rsp_o       (rsp[1]),
+      .claim_i     (claim[1]),
+      .claim_o     (verdict[1]),
+      .release_i   (release_req[1]),
+      .drop_i      (drop[1]),
+      .slot_info_o (info[1]),
+      .slot_masks_o(masks[1]),
+      .fault_o     (fault[1])
   );
 
   // ==========================================================================
@@ -111,11 +117,26 @@ module tb_comb;
     return bits;
   endfunction
 
+  function automatic table_mask_t mask_of(input logic [3:0][4:0] bits);
+    table_mask_t stored;
+    stored.mask = bits;
+    for (int t = 0; t < 4; t++) stored.parity[t] = ^bits[t];
+    return stored;
+  endfunction
+
   // Stored rows, parity included, keyed by instance and row
   logic         [259:0] m_row         [int unsigned];
   slot_info_t           m_slot        [Insts]        [MAX_SLOTS];
   logic         [  7:0] m_held        [Insts]        [  NUM_CTX];
   logic                 m_active      [Insts]        [  NUM_CTX];
+  table_mask_t          m_mask        [Insts]        [MAX_SLOTS];
+
+  // Row of the read behind each expected response
+  row_t                 row_next      [Insts]        [  NUM_CTX];
+  bit                   read_next     [Insts]        [  NUM_CTX];
+  row_t                 row_now       [Insts]        [  NUM_CTX];
+  bit                   read_now      [Insts]        [  NUM_CTX];
+  int unsigned          slots_lost;
 
   // Expected responses one and two cycles ahead
   bdl_ram_rsp_t         expect_next   [Insts]        [  NUM_CTX];
@@ -130,8 +151,13 @@ module tb_comb;
 
   task automatic model_reset();
     for (int inst = 0; inst < Insts; inst++) begin
-      for (int slot = 0; slot < MAX_SLOTS; slot++) m_slot[inst][slot] = '0;
+      for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+        m_slot[inst][slot] = '0;
+        m_mask[inst][slot] = '0;
+      end
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        read_next[inst][ctx]   = 1'b0;
+        read_now[inst][ctx]    = 1'b0;
         m_held[inst][ctx]      = '0;
         m_active[inst][ctx]    = 1'b0;
         expect_next[inst][ctx] = '0;
@@ -141,6 +167,21 @@ module tb_comb;
       end
     end
   endtask
+
+  // Slot whose rows hold a row, or -1 for the scratch rows
+  function automatic int slot_of_row(input int inst, input row_t row);
+    if (32'(row) < 32'(slots_of(inst)) * SLOT_ROWS) return int'(32'(row) / SLOT_ROWS);
+    return -1;
+  endfunction
+
+  // A slot made EMPTY by a drop or a parity error stays held by its builder
+  function automatic void model_lose(input int inst, input int slot);
+    if (m_slot[inst][slot].state == SLOT_BUILDING)
+      m_held[inst][m_slot[inst][slot].owner][slot] = 1'b1;
+    m_slot[inst][slot] = '0;
+    m_mask[inst][slot] = '0;
+    slots_lost++;
+  endfunction
 
   function automatic claim_e model_verdict(input int inst, input int ctx,
                                            input bdl_claim_req_t request);
@@ -165,14 +206,15 @@ module tb_comb;
   // ==========================================================================
   // Stimulus requests from the tests
   // ==========================================================================
-  bit             ram_random;
-  bit             claim_random;
-  bit             ram_pending     [Insts] [NUM_CTX];
-  bdl_ram_req_t   ram_directed    [Insts] [NUM_CTX];
-  bit             claim_pending   [Insts];
-  bdl_claim_req_t claim_directed  [Insts] [NUM_CTX];
-  bdl_release_t   release_directed[Insts] [NUM_CTX];
-  row_t           pool            [Insts] [RowPool];
+  bit                             ram_random;
+  bit                             claim_random;
+  bit                             ram_pending     [Insts] [NUM_CTX];
+  bdl_ram_req_t                   ram_directed    [Insts] [NUM_CTX];
+  bit                             claim_pending   [Insts];
+  bdl_claim_req_t                 claim_directed  [Insts] [NUM_CTX];
+  bdl_release_t                   release_directed[Insts] [NUM_CTX];
+  logic           [MAX_SLOTS-1:0] drop_directed   [Insts] [NUM_CTX];
+  row_t                           pool            [Insts] [RowPool];
 
   function automatic fe_t random_fe();
     fe_t value;
@@ -202,6 +244,8 @@ module tb_comb;
   always @(posedge clk) begin
     logic owner;
     logic next_owner;
+    bit perr_read[NUM_CTX];
+    row_t perr_row[NUM_CTX];
 
     // Check the cycle that ends at this edge. Flops start to hold their reset
     // values only from the first clock edge when the reset was already low at
@@ -216,10 +260,14 @@ module tb_comb;
           known_now[inst][ctx]   = 1'b1;
           m_held[inst][ctx]      = '0;
           m_active[inst][ctx]    = 1'b0;
+          read_next[inst][ctx]   = 1'b0;
+          read_now[inst][ctx]    = 1'b0;
         end
         for (int slot = 0; slot < MAX_SLOTS; slot++) begin
           m_slot[inst][slot] = '0;
+          m_mask[inst][slot] = '0;
           if (cycle != 0 && info[inst][slot] !== '0) fail("slot state in reset");
+          if (cycle != 0 && masks[inst][slot] !== '0) fail("slot masks in reset");
         end
         continue;
       end
@@ -245,6 +293,12 @@ module tb_comb;
           last_rsp[inst][ctx] = rsp[inst][ctx];
           if (rsp[inst][ctx].perr) perr_seen++;
         end
+        if (!read_now[inst][ctx] && rsp[inst][ctx].valid) fail("response without a read");
+        perr_read[ctx]         = read_now[inst][ctx] && rsp[inst][ctx].perr;
+        perr_row[ctx]          = row_now[inst][ctx];
+        read_now[inst][ctx]    = read_next[inst][ctx];
+        row_now[inst][ctx]     = row_next[inst][ctx];
+        read_next[inst][ctx]   = 1'b0;
         expect_now[inst][ctx]  = expect_next[inst][ctx];
         known_now[inst][ctx]   = known_next[inst][ctx];
         expect_next[inst][ctx] = '0;
@@ -258,14 +312,18 @@ module tb_comb;
         key = RowKey * inst + 32'(req[inst][owner].row);
         if (req[inst][owner].we) begin
           m_row[key] = {parity_of(req[inst][owner].wdata), req[inst][owner].wdata};
-        end else if (m_row.exists(key)) begin
-          expect_next[inst][owner] = '{
-              valid: 1'b1,
-              rdata: m_row[key][255:0],
-              perr: parity_of(m_row[key][255:0]) != m_row[key][259:256]
-          };
         end else begin
-          known_next[inst][owner] = 1'b0;
+          read_next[inst][owner] = 1'b1;
+          row_next[inst][owner]  = req[inst][owner].row;
+          if (m_row.exists(key)) begin
+            expect_next[inst][owner] = '{
+                valid: 1'b1,
+                rdata: m_row[key][255:0],
+                perr: parity_of(m_row[key][255:0]) != m_row[key][259:256]
+            };
+          end else begin
+            known_next[inst][owner] = 1'b0;
+          end
         end
       end
 
@@ -281,6 +339,38 @@ module tb_comb;
                ));
         end
       end
+      for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+        if (masks[inst][slot] !== m_mask[inst][slot]) begin
+          fail($sformatf(
+               "inst %0d slot %0d: masks %0h, expected %0h",
+               inst,
+               slot,
+               masks[inst][slot],
+               m_mask[inst][slot]
+               ));
+        end
+      end
+
+      // Losses act before the claims of the same cycle
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (perr_read[ctx]) begin
+          int slot;
+          slot = slot_of_row(inst, perr_row[ctx]);
+          if (slot >= 0) model_lose(inst, slot);
+        end
+      end
+      for (int slot = 0; slot < slots_of(inst); slot++) begin
+        bit dropped;
+        dropped = 1'b0;
+        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+          if (drop[inst][ctx][slot]) begin
+            dropped = 1'b1;
+            if (!m_held[inst][ctx][slot]) fail($sformatf("inst %0d: drop of an unheld slot", inst));
+          end
+        end
+        if (dropped) model_lose(inst, slot);
+      end
+
       if (fault[inst]) begin
         fault_seen[inst]++;
         if (!fault_allowed) fail($sformatf("inst %0d: unexpected fault", inst));
@@ -314,23 +404,32 @@ module tb_comb;
           m_active[inst][ctx] = 1'b0;
           for (int slot = 0; slot < MAX_SLOTS; slot++) begin
             if (m_slot[inst][slot].state == SLOT_BUILDING && m_slot[inst][slot].owner == 1'(ctx)) begin
-              if (release_req[inst][ctx].built_ok) m_slot[inst][slot].state = SLOT_READY;
-              else m_slot[inst][slot] = '0;
+              if (release_req[inst][ctx].built_ok) begin
+                m_slot[inst][slot].state = SLOT_READY;
+                m_mask[inst][slot]       = mask_of(release_req[inst][ctx].masks);
+              end else begin
+                m_slot[inst][slot] = '0;
+              end
             end
           end
         end
+      end
+      for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+        if (m_slot[inst][slot].state != SLOT_READY) m_mask[inst][slot] = '0;
       end
     end
 
     // Drive the next cycle
     next_owner = rst_n ? !phase[0] : 1'b0;
     for (int inst = 0; inst < Insts; inst++) begin
-      bdl_ram_req_t   [NUM_CTX-1:0] next_req;
-      bdl_claim_req_t [NUM_CTX-1:0] next_claim;
-      bdl_release_t   [NUM_CTX-1:0] next_release;
+      bdl_ram_req_t   [NUM_CTX-1:0]                next_req;
+      bdl_claim_req_t [NUM_CTX-1:0]                next_claim;
+      bdl_release_t   [NUM_CTX-1:0]                next_release;
+      logic           [NUM_CTX-1:0][MAX_SLOTS-1:0] next_drop;
       next_req     = '0;
       next_claim   = '0;
       next_release = '0;
+      next_drop    = '0;
 
       if (ram_pending[inst][next_owner]) begin
         next_req[next_owner]          = ram_directed[inst][next_owner];
@@ -349,17 +448,26 @@ module tb_comb;
       if (claim_pending[inst]) begin
         next_claim          = {claim_directed[inst][1], claim_directed[inst][0]};
         next_release        = {release_directed[inst][1], release_directed[inst][0]};
+        next_drop           = {drop_directed[inst][1], drop_directed[inst][0]};
         claim_pending[inst] = 1'b0;
       end else if (claim_random) begin
         for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
           if (m_active[inst][ctx]) begin
+            if (m_held[inst][ctx] != '0 && $urandom_range(0, 15) == 0) begin
+              next_drop[ctx][$urandom_range(0, 7)] = 1'b1;
+              next_drop[ctx] &= m_held[inst][ctx];
+            end
             if ($urandom_range(0, 5) == 0) begin
-              next_release[ctx] = '{valid: 1'b1, built_ok: 1'($urandom_range(0, 3) != 0)};
+              next_release[ctx] = '{
+                  valid: 1'b1,
+                  built_ok: 1'($urandom_range(0, 3) != 0),
+                  masks: 20'($urandom)
+              };
             end
           end else if ($urandom_range(0, 3) == 0) begin
             next_claim[ctx] = random_claim(inst);
           end else if ($urandom_range(0, 15) == 0) begin
-            next_release[ctx] = '{valid: 1'b1, built_ok: 1'($urandom)};
+            next_release[ctx] = '{valid: 1'b1, built_ok: 1'($urandom), masks: 20'($urandom)};
           end
         end
       end
@@ -367,6 +475,7 @@ module tb_comb;
       req[inst]         <= next_req;
       claim[inst]       <= next_claim;
       release_req[inst] <= next_release;
+      drop[inst]        <= next_drop;
     end
 
     cycle++;
@@ -396,6 +505,17 @@ module tb_comb;
   task automatic claim_op(input int inst, input bdl_claim_req_t first, input bdl_claim_req_t second,
                           input bdl_release_t first_release, input bdl_release_t second_release,
                           input claim_e want_first, input claim_e want_second);
+    claim_drop_op(inst, first, second, first_release, second_release, '0, '0, want_first,
+                  want_second);
+  endtask
+
+  task automatic claim_drop_op(
+      input int inst, input bdl_claim_req_t first, input bdl_claim_req_t second,
+      input bdl_release_t first_release, input bdl_release_t second_release,
+      input logic [MAX_SLOTS-1:0] first_drop, input logic [MAX_SLOTS-1:0] second_drop,
+      input claim_e want_first, input claim_e want_second);
+    drop_directed[inst][0]    = first_drop;
+    drop_directed[inst][1]    = second_drop;
     claim_directed[inst][0]   = first;
     claim_directed[inst][1]   = second;
     release_directed[inst][0] = first_release;
@@ -424,8 +544,12 @@ module tb_comb;
 
   localparam bdl_claim_req_t NoClaim = '0;
   localparam bdl_release_t NoRelease = '0;
-  localparam bdl_release_t Built = '{valid: 1'b1, built_ok: 1'b1};
-  localparam bdl_release_t Failed = '{valid: 1'b1, built_ok: 1'b0};
+  localparam bdl_release_t Built = '{valid: 1'b1, built_ok: 1'b1, masks: 20'hA5C3E};
+  localparam bdl_release_t Failed = '{valid: 1'b1, built_ok: 1'b0, masks: 20'h5A3C1};
+
+  function automatic bdl_release_t built_with(input logic [19:0] bits);
+    return '{valid: 1'b1, built_ok: 1'b1, masks: bits};
+  endfunction
 
   task automatic check_slot(input int inst, input int slot, input slot_state_e state,
                             input curve_e curve, input logic owner);
@@ -679,6 +803,171 @@ module tb_comb;
     end
   endtask
 
+  task automatic check_masks(input int inst, input int slot, input table_mask_t want);
+    if (masks[inst][slot] !== want) begin
+      fail($sformatf(
+           "inst %0d slot %0d: masks %0h, expected %0h", inst, slot, masks[inst][slot], want));
+    end
+  endtask
+
+  // Masks are stored with their parity at READY and cleared on every way out
+  task automatic test_masks();
+    logic [19:0] bits;
+    for (int round = 0; round < 8; round++) begin
+      bits = (round == 0) ? 20'hFFFFF : (round == 1) ? 20'h00001 : 20'($urandom);
+      claim_op(0, build(CURVE_JUBJUB, 1), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+      check_masks(0, 1, '0);
+      claim_op(0, NoClaim, NoClaim, built_with(bits), NoRelease, CLAIM_OK, CLAIM_OK);
+      check_slot(0, 1, SLOT_READY, CURVE_JUBJUB, 1'b0);
+      check_masks(0, 1, mask_of(bits));
+      for (int t = 0; t < 4; t++) begin
+        if (masks[0][1].parity[t] !== ^bits[5*t+:5]) fail("stored mask parity wrong");
+      end
+      // Rebuilding by the other context clears them at the claim
+      claim_op(0, NoClaim, build(CURVE_ED25519, 1), NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+      check_masks(0, 1, '0);
+      if (round % 2 == 0) begin
+        claim_op(0, NoClaim, NoClaim, NoRelease, Failed, CLAIM_OK, CLAIM_OK);
+        check_slot(0, 1, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+      end else begin
+        claim_op(0, NoClaim, NoClaim, NoRelease, built_with(~bits), CLAIM_OK, CLAIM_OK);
+        check_masks(0, 1, mask_of(~bits));
+        claim_op(0, build(CURVE_JUBJUB, 1), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+        claim_op(0, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
+      end
+      check_masks(0, 1, '0);
+    end
+
+    // Illegal state
+    claim_op(0, build(CURVE_JUBJUB, 6), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, built_with(20'h12345), NoRelease, CLAIM_OK, CLAIM_OK);
+    check_masks(0, 6, mask_of(20'h12345));
+    fault_allowed = 1'b1;
+    @(negedge clk);
+    m_slot[0][6] = '{state: slot_state_e'(2'd3), curve: CURVE_JUBJUB, owner: 1'b0};
+    force u_dut.slot_q[6] = m_slot[0][6];
+    @(negedge clk);
+    release u_dut.slot_q[6];
+    @(negedge clk);
+    m_slot[0][6] = '0;
+    idle(3);
+    fault_allowed = 1'b0;
+    check_masks(0, 6, '0);
+
+    // Reset
+    claim_op(1, build(CURVE_ED25519, 1), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(1, NoClaim, NoClaim, built_with(20'hFEDCB), NoRelease, CLAIM_OK, CLAIM_OK);
+    check_masks(1, 1, mask_of(20'hFEDCB));
+    rst_raw_n <= 1'b0;
+    idle(2);
+    if (masks[1][1] !== '0) fail("masks survive reset");
+    rst_raw_n <= 1'b1;
+    @(posedge rst_n);
+    idle(2);
+  endtask
+
+  // A drop empties a held slot at once, and the claim stays until release
+  task automatic test_drop();
+    claim_op(0, build(CURVE_ED25519, 4), build(CURVE_ED25519, 5), NoRelease, NoRelease, CLAIM_OK,
+             CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, built_with(20'h13579), built_with(20'h2468A), CLAIM_OK, CLAIM_OK);
+    claim_op(0, job(CURVE_ED25519, 8'h30), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    // Same-cycle claim of the dropped slot is refused
+    claim_drop_op(0, NoClaim, job(CURVE_ED25519, 8'h10), NoRelease, NoRelease, 8'h10, 8'h00,
+                  CLAIM_OK, CLAIM_SLOT);
+    check_slot(0, 4, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+    check_masks(0, 4, '0);
+    check_slot(0, 5, SLOT_READY, CURVE_ED25519, 1'b1);
+    check_masks(0, 5, mask_of(20'h2468A));
+    claim_op(0, NoClaim, NoClaim, NoRelease, Failed, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, build(CURVE_JUBJUB, 4), NoRelease, NoRelease, CLAIM_OK, CLAIM_BUSY);
+    // Both contexts hold slot 5, and either may drop it
+    claim_op(0, NoClaim, job(CURVE_ED25519, 8'h20), NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_drop_op(0, NoClaim, NoClaim, NoRelease, NoRelease, 8'h00, 8'h20, CLAIM_OK, CLAIM_OK);
+    check_slot(0, 5, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+    claim_op(0, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, build(CURVE_JUBJUB, 4), NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, build(CURVE_JUBJUB, 5), NoClaim, NoRelease, NoRelease, CLAIM_BUSY, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, NoRelease, built_with(20'h0F0F0), CLAIM_OK, CLAIM_OK);
+    check_masks(0, 4, mask_of(20'h0F0F0));
+    claim_op(0, build(CURVE_JUBJUB, 5), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
+  endtask
+
+  task automatic corrupt_and_read(input int inst, input int ctx, input row_t row);
+    bdl_ram_rsp_t result;
+    int unsigned  flip;
+    ram_op(inst, 1 - ctx, 1'b1, row, random_fe(), result);
+    flip = $urandom_range(0, 259);
+    if (inst == 0) u_dut.u_ram.flip_bit(32'(row), flip);
+    else u_dut_small.u_ram.flip_bit(32'(row), flip);
+    m_row[RowKey*inst+32'(row)][flip] = ~m_row[RowKey*inst+32'(row)][flip];
+    ram_op(inst, ctx, 1'b0, row, '0, result);
+    if (!result.valid || !result.perr) fail("corrupted row read without a parity error");
+  endtask
+
+  // A parity error in a slot's rows empties that slot and no other
+  task automatic test_parity_loss();
+    int unsigned lost_before;
+    for (int inst = 0; inst < Insts; inst++) begin
+      int slots;
+      slots = slots_of(inst);
+      for (int slot = 0; slot < slots; slot++) begin
+        for (int edge_row = 0; edge_row < 2; edge_row++) begin
+          row_t row;
+          row = row_t'(slot * SLOT_ROWS + (edge_row == 0 ? 0 : SLOT_ROWS - 1));
+          for (int other = 0; other < slots; other++) begin
+            claim_op(inst, build(CURVE_JUBJUB, other), NoClaim, NoRelease, NoRelease, CLAIM_OK,
+                     CLAIM_OK);
+            claim_op(inst, NoClaim, NoClaim, built_with(20'($urandom)), NoRelease, CLAIM_OK,
+                     CLAIM_OK);
+          end
+          lost_before = slots_lost;
+          corrupt_and_read(inst, $urandom_range(0, 1), row);
+          if (slots_lost != lost_before + 1) fail("parity error did not lose one slot");
+          for (int other = 0; other < slots; other++) begin
+            check_slot(inst, other, (other == slot) ? SLOT_EMPTY : SLOT_READY, CURVE_JUBJUB, 1'b0);
+          end
+        end
+      end
+      // Scratch rows belong to no slot
+      lost_before = slots_lost;
+      corrupt_and_read(inst, 0, row_t'(slots * SLOT_ROWS));
+      corrupt_and_read(inst, 1, row_t'(rows_of(inst) - 1));
+      if (slots_lost != lost_before) fail("scratch parity error lost a slot");
+      for (int other = 0; other < slots; other++) begin
+        if (info[inst][other].state == SLOT_READY) begin
+          claim_op(inst, build(CURVE_JUBJUB, other), NoClaim, NoRelease, NoRelease, CLAIM_OK,
+                   CLAIM_OK);
+          claim_op(inst, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
+        end
+      end
+    end
+
+    // A slot lost while BUILDING stays with its builder
+    claim_op(0, build(CURVE_ED25519, 2), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    corrupt_and_read(0, 0, row_t'(2 * SLOT_ROWS + 100));
+    check_slot(0, 2, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+    claim_op(0, NoClaim, build(CURVE_ED25519, 2), NoRelease, NoRelease, CLAIM_OK, CLAIM_BUSY);
+    claim_op(0, NoClaim, job(CURVE_ED25519, 8'h04), NoRelease, NoRelease, CLAIM_OK, CLAIM_SLOT);
+    claim_op(0, NoClaim, NoClaim, Built, NoRelease, CLAIM_OK, CLAIM_OK);
+    check_slot(0, 2, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+    check_masks(0, 2, '0);
+    claim_op(0, NoClaim, build(CURVE_ED25519, 2), NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, NoRelease, Failed, CLAIM_OK, CLAIM_OK);
+
+    // A held READY slot stays held after the loss
+    claim_op(0, build(CURVE_ED25519, 3), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, Built, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, job(CURVE_ED25519, 8'h08), NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    corrupt_and_read(0, 1, row_t'(3 * SLOT_ROWS + 7));
+    check_slot(0, 3, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+    claim_op(0, build(CURVE_ED25519, 3), NoClaim, NoRelease, NoRelease, CLAIM_BUSY, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, NoRelease, Failed, CLAIM_OK, CLAIM_OK);
+    claim_op(0, build(CURVE_ED25519, 3), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -689,6 +978,7 @@ module tb_comb;
     errors        = 0;
     cycle         = 0;
     perr_seen     = 0;
+    slots_lost    = 0;
     fault_allowed = 1'b0;
     ram_random    = 1'b0;
     claim_random  = 1'b0;
@@ -698,6 +988,7 @@ module tb_comb;
       req[inst]           = '0;
       claim[inst]         = '0;
       release_req[inst]   = '0;
+      drop[inst]          = '0;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         ram_pending[inst][ctx] = 1'b0;
         last_rsp[inst][ctx]    = '0;
@@ -720,11 +1011,15 @@ module tb_comb;
     test_slot_limit();
     test_random_claims(4000);
     test_illegal_state();
+    test_masks();
+    test_drop();
+    test_parity_loss();
     test_reset_in_traffic();
     test_port(1000);
     test_random_claims(1000);
 
     idle(5);
+    $display("%0d parity errors seen, %0d slots lost", perr_seen, slots_lost);
     if (errors == 0) begin
       $display("PASS tb_comb");
       $finish;

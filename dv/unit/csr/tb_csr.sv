@@ -212,11 +212,11 @@ module tb_csr;
       default: begin
         unique case (word)
           12'h000: return 32'h4244_4C45;
-          12'h004: return 32'h0001_0000;
+          12'h004: return 32'h0001_0100;
           12'h008: return {16'h0, 8'd8, 4'd2, Cfg.num_slots};
           12'h010: return 32'(m_irq_status);
           12'h014: return 32'(m_irq_enable);
-          12'h018: return {20'h0, m_cause, 3'b000, m_alarm};
+          12'h018: return {19'h0, m_cause, 3'b000, m_alarm};
           12'h01C: begin
             logic [31:0] value;
             for (int slot = 0; slot < 8; slot++) begin
@@ -837,6 +837,19 @@ module tb_csr;
       read_check(12'h018);
       check_outputs();
     end
+
+    // The mask cause reads as ALARM bit 12
+    pulse_fault(FAULT_W'(1) << FAULT_MASK);
+    read_check(12'h018);
+    begin
+      logic [31:0] data;
+      logic [ 1:0] resp;
+      bit          read_ok;
+      u_host.read(32'h018, data, resp, read_ok);
+      if (!read_ok || data !== 32'h0000_1001) fail($sformatf("mask cause reads %08h", data));
+    end
+    write_check(12'h018, 32'h1);
+    read_check(12'h018);
 
     // A fault in the clear cycle survives
     fork

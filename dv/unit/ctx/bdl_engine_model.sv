@@ -21,6 +21,10 @@ module bdl_engine
     input  fe_t          [    7:0]      oph_i,
     input  fe_t                         pt_i,
     input  fe_t                         z_i,
+    input  rho_t         [    7:0]      rho_i,
+    input  logic         [   31:0]      mask_word_i,
+    input  logic                        mask_load_i,
+    input  table_mask_t  [    7:0]      masks_i,
     input  logic                        clear_i,
     input  logic                        abort_i,
     output logic                        busy_o,
@@ -30,6 +34,8 @@ module bdl_engine
     output fe_t                         result_o,
     output logic                        result_we_o,
     output logic                        build_ok_o,
+    output logic                        mask_fault_o,
+    output logic         [    7:0]      mask_bad_o,
     output bdl_sb_req_t                 sb_o,
     output logic                        eb_busy_o,
     output logic                        ram_busy_o,
@@ -49,33 +55,84 @@ module bdl_engine
   // --------------------------------------------------------------------------
   // Controls, written by the testbench
   // --------------------------------------------------------------------------
-  int unsigned       latency = 40;
-  int unsigned       result_at = 30;
-  int unsigned       fault_at = 0;
-  bit                invalid = 1'b0;
-  bit                build_ok = 1'b1;
-  bit                fault_now = 1'b0;
+  int unsigned        latency = 40;
+  int unsigned        result_at = 30;
+  int unsigned        fault_at = 0;
+  bit                 invalid = 1'b0;
+  bit                 build_ok = 1'b1;
+  bit                 fault_now = 1'b0;
+  // A mask fault this many cycles after the mask load, flagging these bases
+  int unsigned        mask_fault_after = 0;
+  // A mask fault in the routine, at this count
+  int unsigned        mask_fault_at = 0;
+  logic        [ 7:0] mask_bad_bases = '0;
 
   // --------------------------------------------------------------------------
   // Observations, read by the testbench
   // --------------------------------------------------------------------------
-  int unsigned       starts;
-  int unsigned       clears;
-  int unsigned       aborts;
-  int unsigned       bad_starts;
-  int unsigned       param_changes;
-  fe_t         [7:0] snap_opl;
-  fe_t         [7:0] snap_oph;
-  fe_t               snap_pt;
-  fe_t               snap_z;
+  int unsigned        starts;
+  int unsigned        clears;
+  int unsigned        aborts;
+  int unsigned        bad_starts;
+  int unsigned        param_changes;
+  fe_t         [ 7:0] snap_opl;
+  fe_t         [ 7:0] snap_oph;
+  fe_t                snap_pt;
+  fe_t                snap_z;
+  rho_t        [ 7:0] snap_rho;
+  logic        [31:0] snap_mask_word;
+  int unsigned        mask_loads;
+  table_mask_t [ 7:0] snap_masks;
+
+  // Routine state
+  logic               running;
+  int unsigned        count;
+  fe_t                run_result;
+
+  // --------------------------------------------------------------------------
+  // Mask copies and their check, sticky until the clear
+  // --------------------------------------------------------------------------
+  logic               loaded;
+  int unsigned        since_load;
+  logic               mask_fault_q;
+  logic        [ 7:0] mask_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loaded       <= 1'b0;
+      since_load   <= 0;
+      mask_fault_q <= 1'b0;
+      mask_bad_q   <= '0;
+      mask_loads   <= 0;
+      snap_masks   <= '0;
+    end else if (clear_i) begin
+      loaded       <= 1'b0;
+      since_load   <= 0;
+      mask_fault_q <= 1'b0;
+      mask_bad_q   <= '0;
+    end else begin
+      if (mask_load_i) begin
+        loaded     <= 1'b1;
+        since_load <= 1;
+        mask_loads <= mask_loads + 1;
+        snap_masks <= masks_i;
+      end else if (loaded) begin
+        since_load <= since_load + 1;
+      end
+      if ((loaded && mask_fault_after != 0 && since_load == mask_fault_after) ||
+          (running && mask_fault_at != 0 && count == mask_fault_at)) begin
+        mask_fault_q <= 1'b1;
+        mask_bad_q   <= mask_bad_bases;
+      end
+    end
+  end
+
+  assign mask_fault_o = mask_fault_q;
+  assign mask_bad_o   = mask_bad_q;
 
   // --------------------------------------------------------------------------
   // Routine model
   // --------------------------------------------------------------------------
-  logic              running;
-  int unsigned       count;
-  fe_t               run_result;
-
   // The result is a plain sum of the operands, so the testbench can check the
   // operand layout end to end.
   function automatic fe_t model_result(input fe_t [7:0] opl, input fe_t [7:0] oph, input fe_t pt,
@@ -90,27 +147,31 @@ module bdl_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running    <= 1'b0;
-      count      <= 0;
-      run_result <= '0;
-      starts     <= 0;
-      clears     <= 0;
-      aborts     <= 0;
-      bad_starts <= 0;
-      snap_opl   <= '0;
-      snap_oph   <= '0;
-      snap_pt    <= '0;
-      snap_z     <= '0;
+      running        <= 1'b0;
+      count          <= 0;
+      run_result     <= '0;
+      starts         <= 0;
+      clears         <= 0;
+      aborts         <= 0;
+      bad_starts     <= 0;
+      snap_opl       <= '0;
+      snap_oph       <= '0;
+      snap_pt        <= '0;
+      snap_z         <= '0;
+      snap_rho       <= '0;
+      snap_mask_word <= '0;
     end else begin
       if (start_i) begin
-        running    <= 1'b1;
-        count      <= 1;
-        starts     <= starts + 1;
-        snap_opl   <= opl_i;
-        snap_oph   <= oph_i;
-        snap_pt    <= pt_i;
-        snap_z     <= z_i;
-        run_result <= model_result(opl_i, oph_i, pt_i, z_i);
+        running        <= 1'b1;
+        count          <= 1;
+        starts         <= starts + 1;
+        snap_opl       <= opl_i;
+        snap_oph       <= oph_i;
+        snap_pt        <= pt_i;
+        snap_z         <= z_i;
+        snap_rho       <= rho_i;
+        snap_mask_word <= mask_word_i;
+        run_result     <= model_result(opl_i, oph_i, pt_i, z_i);
         if (phase_i != '0 || running) begin
           bad_starts <= bad_starts + 1;
         end
@@ -118,7 +179,7 @@ module bdl_engine
         if (!done_o) begin
           count <= count + 1;
         end
-        if (abort_i || done_o || (fault_o && count < latency)) begin
+        if (abort_i || done_o || ((fault_o || mask_fault_o) && count < latency)) begin
           running <= 1'b0;
         end
       end
@@ -154,6 +215,10 @@ module bdl_engine
               pt_i
           ) || !$stable(
               z_i
+          ) || !$stable(
+              rho_i
+          ) || !$stable(
+              mask_word_i
           )) begin
         param_changes <= param_changes + 1;
       end

@@ -1,4 +1,5 @@
 rtl/bdl_pkg.sv
+rtl/bdl_ctx_intake.sv
 rtl/bdl_ctx.sv
 dv/unit/ctx/bdl_engine_model.sv
 dv/unit/ctx/tb_ctx.sv

@@ -42,7 +42,7 @@ module tb_ctx;
   // Device under test
   // --------------------------------------------------------------------------
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   phase_t phase;
   logic desc_valid;
   bdl_desc_t desc;
@@ -76,6 +76,9 @@ module tb_ctx;
   bdl_ram_req_t ram_req;
   logic [11:0] rom_addr;
   logic fault;
+  table_mask_t [MAX_SLOTS-1:0] slot_masks;
+  logic [MAX_SLOTS-1:0] drop;
+  logic mask_fault;
 
   bdl_ctx #(
       .Cfg  (BDL_CFG_DEFAULT),
@@ -103,6 +106,8 @@ module tb_ctx;
       .claim_o        (claim),
       .claim_i        (claim_answer),
       .release_o      (release_req),
+      .slot_masks_i   (slot_masks),
+      .drop_o         (drop),
       .entropy_valid_i(entropy_valid),
       .entropy_i      (entropy),
       .entropy_ready_o(entropy_ready),
@@ -121,13 +126,17 @@ module tb_ctx;
       .rom_word_i     ('0),
       .rom_sb_i       ('0),
       .rom_illegal_i  (1'b0),
-      .fault_o        (fault)
+      .fault_o        (fault),
+      .mask_fault_o   (mask_fault)
   );
 
   initial begin
     clk = 1'b0;
     forever #(ClkHalf) clk = ~clk;
   end
+
+  // Reset falls after time 0, so the flops take it before the first edge
+  initial #1 rst_n = 1'b0;
 
   // --------------------------------------------------------------------------
   // Error count and frame phase
@@ -196,6 +205,10 @@ module tb_ctx;
   int last_entropy_cycle;
   phase_t last_entropy_phase;
   int n_fault;
+  int n_mask_fault;
+  logic [MAX_SLOTS-1:0] drops_seen;
+  logic [31:0] entropy_log[$];
+  logic [19:0] last_release_masks;
   int n_kill;
   int n_flush;
   int n_done;
@@ -214,9 +227,11 @@ module tb_ctx;
         last_claim = claim;
         if (claim_answer == CLAIM_OK) tb_claimed = 1'b1;
       end
+      if (drop != '0 && !tb_claimed) fail("drop without a claim");
       if (release_req.valid) begin
         n_release++;
         last_built_ok = release_req.built_ok;
+        last_release_masks = release_req.masks;
         if (!tb_claimed) fail("release without a claim");
         tb_claimed = 1'b0;
       end
@@ -235,14 +250,17 @@ module tb_ctx;
         last_entropy_word  = entropy;
         last_entropy_cycle = cycle;
         last_entropy_phase = phase;
+        entropy_log.push_back(entropy);
       end
       if (fault) n_fault++;
+      if (mask_fault) n_mask_fault++;
+      drops_seen |= drop;
       if (kill) n_kill++;
       if (flush) n_flush++;
       if (done_valid && !done_seen) begin
         if (tb_claimed) fail("done offered before the claims were released");
         if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
-            || dut.u_engine.z_i != '0)
+            || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0 || dut.u_engine.mask_word_i != '0)
           fail("operands not zeroized when done is offered");
         if (!done.has_result && result != '0) fail("result buffer holds data without a result");
       end
@@ -272,8 +290,10 @@ module tb_ctx;
           || flush || kill || fault || result != '0)
         fail("port active in reset");
       if (dut.u_engine.opl_i != '0 || dut.u_engine.pt_i != '0 || dut.u_engine.z_i != '0
-          || dut.u_engine.oph_i != '0)
+          || dut.u_engine.oph_i != '0 || dut.u_engine.rho_i != '0
+          || dut.u_engine.mask_word_i != '0)
         fail("operands not cleared in reset");
+      if (drop != '0 || mask_fault) fail("mask port active in reset");
     end
     reset_held = !rst_n;
   end
@@ -322,6 +342,35 @@ module tb_ctx;
       if (d.key_sel[k].en && !keys_valid[d.key_sel[k].slot]) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic int blinded_count(input bdl_desc_t d);
+    return (d.mode == MODE_COMMIT2) ? 2 : (d.mode == MODE_COMMITN) ? int'(d.num_bases)
+         : (d.mode == MODE_VARMUL) ? 1 : 0;
+  endfunction
+
+  function automatic int words_per_scalar(input curve_e curve);
+    return (curve == CURVE_ED25519) ? 4 : 2;
+  endfunction
+
+  // Entropy words of a job, counted independently of the package function
+  function automatic int expected_words(input bdl_desc_t d);
+    return 1 + blinded_count(d) * words_per_scalar(d.curve) +
+        int'(d.mode inside {MODE_BUILD, MODE_VARMUL});
+  endfunction
+
+  function automatic logic [7:0] expected_used(input bdl_desc_t d);
+    logic [7:0] used;
+    used = '0;
+    if (d.mode == MODE_COMMIT2) used = 8'h03;
+    if (d.mode == MODE_COMMITN) for (int b = 0; b < int'(d.num_bases); b++) used[b] = 1'b1;
+    return used;
+  endfunction
+
+  function automatic table_mask_t random_masks();
+    table_mask_t value;
+    value = table_mask_t'({$urandom, $urandom});
+    return value;
   endfunction
 
   // Operand buffer as the engine should see it
@@ -436,7 +485,7 @@ module tb_ctx;
     waited = 0;
     while (!job_over && waited < StateWaitMax &&
            !(dut.state_q == target
-             && (job_abort_at != AT_ENTROPY || (dut.opnd_in_q && !dut.entropy_in_q)))) begin
+             && (job_abort_at != AT_ENTROPY || (dut.opnd_in_q && !dut.entropy_in)))) begin
       @(negedge clk);
       waited++;
     end
@@ -458,7 +507,8 @@ module tb_ctx;
     if (waited > int'(ZEROIZE_MAX)) begin
       fail($sformatf("abort in state %b not ended within %0d cycles", abort_state, ZEROIZE_MAX));
     end else if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
-                 || dut.u_engine.z_i != '0 || result != '0 || done.has_result) begin
+                 || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0
+                 || dut.u_engine.mask_word_i != '0 || result != '0 || done.has_result) begin
       fail("aborted job not zeroized");
     end
   endtask
@@ -497,24 +547,39 @@ module tb_ctx;
     int fault_at;
     bit invalid;
     bit build_ok;
+    bit exp_mask_load;
+    bit mask_fetch;
+    bit mask_run;
+    bit exp_mask_fault;
+    logic [MAX_SLOTS-1:0] exp_drops;
+    int base_mask_loads;
+    int base_mask_faults;
+    int nwords;
+    rho_t [7:0] exp_rho;
+    logic [31:0] exp_mask_word;
+    table_mask_t [7:0] exp_masks;
 
-    latency        = int'(dut.u_engine.latency);
-    fault_at       = int'(dut.u_engine.fault_at);
-    invalid        = dut.u_engine.invalid;
-    build_ok       = dut.u_engine.build_ok;
+    latency          = int'(dut.u_engine.latency);
+    fault_at         = int'(dut.u_engine.fault_at);
+    invalid          = dut.u_engine.invalid;
+    build_ok         = dut.u_engine.build_ok;
 
-    job_over       = 1'b0;
-    abort_sent     = 1'b0;
-    job_fetch_base = n_fetch;
-    base_claim     = n_claim;
-    base_release   = n_release;
-    base_start     = n_start;
-    base_fault     = n_fault;
-    base_kill      = n_kill;
-    base_done      = n_done;
-    base_entropy   = n_entropy;
-    base_clears    = dut.u_engine.clears;
-    base_aborts    = dut.u_engine.aborts;
+    job_over         = 1'b0;
+    abort_sent       = 1'b0;
+    job_fetch_base   = n_fetch;
+    base_claim       = n_claim;
+    base_release     = n_release;
+    base_start       = n_start;
+    base_fault       = n_fault;
+    base_kill        = n_kill;
+    base_done        = n_done;
+    base_entropy     = n_entropy;
+    base_clears      = dut.u_engine.clears;
+    base_aborts      = dut.u_engine.aborts;
+    base_mask_loads  = dut.u_engine.mask_loads;
+    base_mask_faults = n_mask_fault;
+    drops_seen       = '0;
+    entropy_log.delete();
 
     fork
       drive_desc();
@@ -528,9 +593,16 @@ module tb_ctx;
     exp_claim = mode_claims(job_desc.mode) && !key_bad(job_desc) && job_abort_at != AT_START;
     exp_fetch = !key_bad(job_desc) && job_abort_at != AT_START &&
         (!mode_claims(job_desc.mode) || claim_answer == CLAIM_OK);
-    exp_start = exp_fetch && job_err_after < 0
+    // A mask fault in the fetch follows the mask load, and one in the run
+    // acts as an engine fault
+    exp_mask_load = exp_fetch && job_desc.mode inside {MODE_COMMIT2, MODE_COMMITN};
+    mask_fetch = exp_mask_load && dut.u_engine.mask_fault_after != 0;
+    exp_start = exp_fetch && job_err_after < 0 && !mask_fetch
         && !(job_abort_at inside {AT_FETCH, AT_ENTROPY, AT_ALIGN});
-    exp_engine_done = exp_start && (fault_at == 0 || fault_at >= latency) && job_abort_at != AT_RUN;
+    mask_run = exp_start && dut.u_engine.mask_fault_at != 0 && job_abort_at != AT_RUN;
+    exp_mask_fault = mask_fetch || mask_run;
+    exp_engine_done = exp_start && (fault_at == 0 || fault_at >= latency) && job_abort_at != AT_RUN
+        && !mask_run;
     exp_faults = 0;
     if (job_abort_at == AT_START) exp_code = ST_ABORTED;
     else if (key_bad(job_desc)) exp_code = ST_KEY;
@@ -538,6 +610,7 @@ module tb_ctx;
     else if (mode_claims(job_desc.mode) && claim_answer != CLAIM_OK) exp_code = ST_BUSY;
     else if (job_abort_at != AT_NONE) exp_code = ST_ABORTED;
     else if (job_err_after >= 0) exp_code = ST_BUS_ERR;
+    else if (exp_mask_fault) exp_code = ST_FAULT;
     else if (fault_at != 0 && fault_at <= latency) exp_code = ST_FAULT;
     else if (job_desc.mode == MODE_BUILD && !invalid && !build_ok) exp_code = ST_FAULT;
     else if (invalid) exp_code = ST_INVALID;
@@ -549,6 +622,13 @@ module tb_ctx;
     // waits leaves a finished build in place.
     exp_built_ok = job_desc.mode == MODE_BUILD && exp_engine_done && !invalid && build_ok
         && (fault_at == 0 || fault_at > latency) && job_abort_at inside {AT_NONE, AT_DONE};
+    exp_drops = '0;
+    if (exp_mask_fault) begin
+      for (int b = 0; b < MAX_BASES; b++) begin
+        if (expected_used(job_desc) [b] && dut.u_engine.mask_bad_bases[b])
+          exp_drops[job_desc.slots[b]] = 1'b1;
+      end
+    end
 
     // Status
     if (n_done != base_done + 1) fail($sformatf("%0d done handshakes", n_done - base_done));
@@ -590,7 +670,30 @@ module tb_ctx;
     if (n_start != base_start + int'(exp_start)) fail("engine start count wrong");
     if (!exp_fetch && n_entropy != base_entropy) fail("entropy taken without a fetch");
     if (exp_start) begin
-      if (n_entropy != base_entropy + 1) fail("entropy words taken");
+      nwords = expected_words(job_desc);
+      if (n_entropy != base_entropy + nwords)
+        fail($sformatf(
+             "%s %s: %0d entropy words taken, expected %0d",
+             job_desc.mode.name(),
+             job_desc.curve.name(),
+             n_entropy - base_entropy,
+             nwords
+             ));
+      exp_rho       = '0;
+      exp_mask_word = '0;
+      if (entropy_log.size() == nwords) begin
+        for (int sc = 0; sc < blinded_count(job_desc); sc++) begin
+          for (int w = 0; w < words_per_scalar(job_desc.curve); w++) begin
+            exp_rho[sc][32*w+:32] = entropy_log[1+sc*words_per_scalar(job_desc.curve)+w];
+          end
+        end
+        if (job_desc.mode inside {MODE_BUILD, MODE_VARMUL}) exp_mask_word = entropy_log[nwords-1];
+      end
+      if (dut.u_engine.snap_rho != exp_rho)
+        fail($sformatf("%s rho words wrong", job_desc.mode.name()));
+      if (dut.u_engine.snap_mask_word != exp_mask_word) fail("mask word wrong");
+      if (job_desc.mode == MODE_BUILD && exp_built_ok && last_release_masks != exp_mask_word[19:0])
+        fail("release masks differ from the mask word");
       if (last_opnd_done_cycle >= last_entropy_cycle) begin
         ready_cycle = last_opnd_done_cycle;
         ready_phase = last_opnd_done_phase;
@@ -604,7 +707,7 @@ module tb_ctx;
       if (last_start_cycle != exp_start_cycle)
         fail($sformatf("start in cycle %0d, expected %0d", last_start_cycle, exp_start_cycle));
       expected_operands(exp_opl, exp_oph, exp_pt);
-      exp_z = FE_W'(last_entropy_word | 32'd1);
+      exp_z = (entropy_log.size() > 0) ? FE_W'(entropy_log[0] | 32'd1) : '0;
       if (dut.u_engine.snap_opl != exp_opl)
         fail($sformatf("%s scalars wrong", job_desc.mode.name()));
       if (dut.u_engine.snap_oph != exp_oph) fail("key high words wrong");
@@ -614,6 +717,26 @@ module tb_ctx;
         fail("result wrong");
     end
     if (!exp_result && last_done_result != '0) fail("result buffer not empty at handshake");
+
+    // Mask copies, mask faults and drops
+    if (dut.u_engine.mask_loads != base_mask_loads + int'(exp_mask_load))
+      fail($sformatf(
+           "%0d mask loads, expected %0d", dut.u_engine.mask_loads - base_mask_loads, exp_mask_load
+           ));
+    if (exp_mask_load) begin
+      exp_masks = '0;
+      for (int b = 0; b < MAX_BASES; b++) begin
+        if (expected_used(job_desc) [b]) exp_masks[b] = slot_masks[job_desc.slots[b]];
+      end
+      if (dut.u_engine.snap_masks != exp_masks) fail("mask copies wrong");
+    end
+    if (n_mask_fault != base_mask_faults + int'(exp_mask_fault))
+      fail($sformatf(
+           "%0d mask fault pulses, expected %0d", n_mask_fault - base_mask_faults, exp_mask_fault));
+    if (drops_seen != exp_drops) fail($sformatf("drops %b, expected %b", drops_seen, exp_drops));
+    if (n_release != base_release + int'(exp_claim && claim_answer == CLAIM_OK))
+      fail("release count wrong");
+    if (!last_built_ok && last_release_masks != '0) fail("masks released without a build");
 
     // Faults and zeroization
     if (n_fault != base_fault + exp_faults)
@@ -631,20 +754,24 @@ module tb_ctx;
   // Job set-up
   // --------------------------------------------------------------------------
   task automatic default_knobs();
-    job_err_after          = -1;
-    job_gap_max            = 3;
-    job_done_delay         = $urandom_range(0, 4);
-    job_clear_delay        = $urandom_range(0, 6);
-    job_abort_at           = AT_NONE;
-    job_abort_delay        = 0;
-    job_release_reset      = 1'b0;
-    claim_answer           = CLAIM_OK;
-    entropy_on             = 1'b1;
-    dut.u_engine.latency   = $urandom_range(12, 60);
-    dut.u_engine.result_at = $urandom_range(2, dut.u_engine.latency - 1);
-    dut.u_engine.fault_at  = 0;
-    dut.u_engine.invalid   = 1'b0;
-    dut.u_engine.build_ok  = 1'b1;
+    job_err_after                 = -1;
+    job_gap_max                   = 3;
+    job_done_delay                = $urandom_range(0, 4);
+    job_clear_delay               = $urandom_range(0, 6);
+    job_abort_at                  = AT_NONE;
+    job_abort_delay               = 0;
+    job_release_reset             = 1'b0;
+    claim_answer                  = CLAIM_OK;
+    entropy_on                    = 1'b1;
+    dut.u_engine.latency          = $urandom_range(12, 60);
+    dut.u_engine.result_at        = $urandom_range(2, dut.u_engine.latency - 1);
+    dut.u_engine.fault_at         = 0;
+    dut.u_engine.invalid          = 1'b0;
+    dut.u_engine.build_ok         = 1'b1;
+    dut.u_engine.mask_fault_after = 0;
+    dut.u_engine.mask_fault_at    = 0;
+    dut.u_engine.mask_bad_bases   = '0;
+    for (int slot = 0; slot < MAX_SLOTS; slot++) slot_masks[slot] = random_masks();
   endtask
 
   task automatic random_job(input mode_e mode);
@@ -815,6 +942,69 @@ module tb_ctx;
     end
   endtask
 
+  // Entropy words of every mode, curve and base count
+  task automatic test_entropy();
+    mode_e modes[6] = '{
+        MODE_COMMIT2,
+        MODE_COMMITN,
+        MODE_VARMUL,
+        MODE_BUILD,
+        MODE_REDUCE,
+        MODE_VALIDATE
+    };
+    for (int c = 0; c < 2; c++) begin
+      foreach (modes[m]) begin
+        for (int n = 1; n <= ((modes[m] == MODE_COMMITN) ? 8 : 1); n++) begin
+          random_job(modes[m]);
+          job_desc.curve = curve_e'(c);
+          if (modes[m] == MODE_COMMITN) job_desc.num_bases = 4'(n);
+          job_gap_max = 0;
+          run_job();
+        end
+      end
+    end
+  endtask
+
+  // A mask fault ends the job with FAULT and drops the slots of flagged bases
+  task automatic test_mask_fault();
+    // In the fetch, one base of two
+    random_job(MODE_COMMIT2);
+    job_desc.slots[0] = 3'd2;
+    job_desc.slots[1] = 3'd5;
+    dut.u_engine.mask_fault_after = 2;
+    dut.u_engine.mask_bad_bases = 8'h02;
+    run_job();
+    // In the run, both bases on one slot
+    random_job(MODE_COMMIT2);
+    job_desc.slots[0] = 3'd6;
+    job_desc.slots[1] = 3'd6;
+    dut.u_engine.mask_fault_at = dut.u_engine.latency / 2;
+    dut.u_engine.mask_bad_bases = 8'h03;
+    run_job();
+    // Bases the job does not use drop nothing
+    for (int n = 1; n <= 8; n++) begin
+      random_job(MODE_COMMITN);
+      job_desc.num_bases = 4'(n);
+      dut.u_engine.mask_fault_after = $urandom_range(1, 3);
+      dut.u_engine.mask_bad_bases = 8'($urandom);
+      run_job();
+    end
+    random_job(MODE_COMMITN);
+    job_desc.num_bases = 4'd8;
+    dut.u_engine.mask_fault_at = $urandom_range(2, dut.u_engine.latency - 2);
+    dut.u_engine.mask_bad_bases = 8'hFF;
+    run_job();
+    // The k-table mask of VARMUL has no slot
+    random_job(MODE_VARMUL);
+    dut.u_engine.mask_fault_at  = $urandom_range(2, dut.u_engine.latency - 2);
+    dut.u_engine.mask_bad_bases = 8'hFF;
+    run_job();
+    // A build ends without its slot
+    random_job(MODE_BUILD);
+    dut.u_engine.mask_fault_at = $urandom_range(2, dut.u_engine.latency - 2);
+    run_job();
+  endtask
+
   task automatic test_abort();
     abort_at_e points[7] = '{AT_START, AT_FETCH, AT_ENTROPY, AT_ALIGN, AT_RUN, AT_ZERO, AT_DONE};
     mode_e modes[3] = '{MODE_BUILD, MODE_COMMIT2, MODE_VARMUL};
@@ -972,7 +1162,6 @@ module tb_ctx;
     cycle             = 0;
     jobs_run          = 0;
     ready_phases_seen = '0;
-    rst_n             = 1'b0;
     desc_valid        = 1'b0;
     desc              = '0;
     opnd              = '0;
@@ -994,6 +1183,8 @@ module tb_ctx;
     test_bus_error();
     test_alignment();
     test_engine_end();
+    test_entropy();
+    test_mask_fault();
     test_abort();
     test_illegal_state();
     test_reset();

@@ -35,8 +35,8 @@ module tb_frf;
   // --------------------------------------------------------------------------
   // Device under test
   // --------------------------------------------------------------------------
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
   logic clear;
   curve_e curve;
   logic issue;
@@ -95,6 +95,9 @@ module tb_frf;
     clk = 1'b0;
     forever #(ClkHalf) clk = ~clk;
   end
+
+  // Reset falls after time 0, so the flops take it before the first edge
+  initial #1 rst_n = 1'b0;
 
   // --------------------------------------------------------------------------
   // Reference model state
@@ -757,7 +760,7 @@ module tb_frf;
         A_ADD, A_SUB, A_CSEL, A_EQ: {defined, reads_a, reads_b} = 3'b111;
         A_CNEG, A_MOV, A_CLR255, A_LTM, A_BIT, A_ROOT16, M_WR, S_SCL, S_RES:
         {defined, reads_a} = 2'b11;
-        A_NOP, A_FLOP, A_FSET, A_LUT, M_RD, M_SWAP, S_DIG, S_VERD, S_TB: defined = 1'b1;
+        A_NOP, A_FLOP, A_FSET, A_LUT, M_RD, M_SWAP, S_DIG, S_VERD, S_TB, S_BLND: defined = 1'b1;
         default: ;
       endcase
       if (dut.op_defined(op) !== defined)
@@ -868,7 +871,6 @@ module tb_frf;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
 
-    rst_n = 1'b0;
     curve = CURVE_ED25519;
     base = '0;
     opl = '0;

@@ -35,7 +35,7 @@ module tb_memop;
   // DUT
   // --------------------------------------------------------------------------
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
   logic clear_i = 1'b0;
   phase_t phase_i = '0;
   logic req_i = 1'b0;
@@ -56,8 +56,10 @@ module tb_memop;
   logic [1:0] tb_coord_i = '0;
   logic tb_step_i = 1'b0;
   logic [1:0] tb_action_i = '0;
+  logic [5:0] tb_source_i = '0;
+  logic [19:0] tb_masks_i = '0;
   logic tb_flag_i = 1'b0;
-  logic tb_subtract_o;
+  logic tb_flag_o;
   logic tb_build_ok_o;
   logic tb_fault_o;
   fe_t wdata_i = '0;
@@ -112,6 +114,7 @@ module tb_memop;
       .clear_i     (clear_i),
       .start_i     (tb_start_i),
       .build_slot_i(build_slot_i),
+      .masks_i     (tb_masks_i),
       .column_i    (tb_column_i),
       .table_i     (tb_table_i),
       .kind_i      (tb_kind_i),
@@ -121,13 +124,17 @@ module tb_memop;
       .quad_o      (tb_quad_i),
       .step_i      (tb_step_i),
       .action_i    (tb_action_i),
+      .source_i    (tb_source_i),
       .flag_i      (tb_flag_i),
-      .subtract_o  (tb_subtract_o),
+      .flag_o      (tb_flag_o),
       .build_ok_o  (tb_build_ok_o),
       .fault_o     (tb_fault_o)
   );
 
   always #50 clk_i = ~clk_i;
+
+  // Reset falls after time 0, so the flops take it before the first edge
+  initial #1 rst_ni = 1'b0;
 
   // --------------------------------------------------------------------------
   // Behavioural RAM and expectations
@@ -182,16 +189,24 @@ module tb_memop;
     unique case (tb_kind_i)
       6'd0: first = slot_entry(tbl, step ^ (step >> 1));
       6'd1: first = slot_entry(3 - tbl, step);
-      6'd2: first = slot_entry(tbl, 32'(tb_column_i) + 1);
+      6'd2: first = slot_entry(tbl, 32'(tb_column_i));
       6'd3: begin
-        first = ScratchBase + 4 * (4 * lowest_bit(step) + tbl);
+        first = ScratchBase + 96 + 4 * lowest_bit(step);
         rows  = 4;
       end
       6'd4: begin
-        first = ScratchBase + 4 * (19 - tbl);
+        first = ScratchBase + 4 * (23 - tbl);
         rows  = 4;
       end
       6'd5: first = slot_entry(tbl, 0);
+      6'd8, 6'd9, 6'd10, 6'd11, 6'd12, 6'd13: begin
+        first = ScratchBase + 4 * (4 * (32'(tb_kind_i) - 8) + tbl);
+        rows  = 4;
+      end
+      6'd16, 6'd17, 6'd18, 6'd19, 6'd20: begin
+        first = ScratchBase + 96 + 4 * (32'(tb_kind_i) - 16);
+        rows  = 4;
+      end
       default: ;
     endcase
     if (write) first += 32'(tb_coord_i);
@@ -379,6 +394,16 @@ module tb_memop;
     return value;
   endfunction
 
+  function automatic logic [5:0] random_kind();
+    int unsigned kind_class;
+    kind_class = $urandom_range(2);
+    unique case (kind_class)
+      0:       return 6'($urandom_range(5));
+      1:       return 6'(8 + $urandom_range(5));
+      default: return 6'(16 + $urandom_range(4));
+    endcase
+  endfunction
+
   task automatic scramble_inputs();
     write_i      = 1'($urandom());
     amode_i      = amode_e'($urandom_range(3));
@@ -386,10 +411,10 @@ module tb_memop;
     base_i       = 3'($urandom());
     comb_idx_i   = 5'($urandom());
     digit_i      = 4'($urandom_range(8));
-    tb_kind_i    = 6'($urandom_range(5));
+    tb_kind_i    = random_kind();
     tb_column_i  = 5'($urandom_range(30));
-    tb_table_i   = 5'((tb_kind_i == 6'd4) ? $urandom_range(19) : $urandom_range(3));
-    tb_coord_i   = 2'($urandom_range(tb_kind_i inside {6'd3, 6'd4} ? 3 : 2));
+    tb_table_i   = 5'((tb_kind_i == 6'd4) ? $urandom_range(22) : $urandom_range(3));
+    tb_coord_i   = 2'($urandom_range(tb_kind_i inside {6'd0, 6'd1, 6'd2, 6'd5} ? 2 : 3));
     build_slot_i = 3'($urandom_range(Cfg.num_slots - 1));
     wdata_i      = random_fe();
     for (int unsigned i = 0; i < MAX_BASES; i++) slots_i[i] = 3'($urandom_range(Cfg.num_slots - 1));
@@ -440,23 +465,54 @@ module tb_memop;
     tb_flag_i = 1'b0;
   endtask
 
-  // Gray-walk subtract flag, build-failed and release check
+  // Masked Gray-walk, tooth and k-table flags, build-failed and release check
   task automatic check_tb_flags();
     int unsigned step;
     int unsigned bit_index;
     int unsigned previous;
     int unsigned current;
-    for (int unsigned column = 0; column < 31; column++) begin
-      tb_column_i = 5'(column);
-      #1;
-      step      = 31 - column;
-      previous  = (step - 1) ^ ((step - 1) >> 1);
-      current   = step ^ (step >> 1);
-      bit_index = lowest_bit(previous ^ current);
-      if (tb_subtract_o !== !current[bit_index]) begin
-        error($sformatf("Gray step %0d subtract flag %b", step, tb_subtract_o));
+    int unsigned mask;
+    bit want;
+    for (int unsigned round = 0; round < 64; round++) begin
+      tb_masks_i = 20'($urandom());
+      for (int unsigned tbl = 0; tbl < 4; tbl++) begin
+        tb_table_i = 5'(tbl);
+        mask = 32'(tb_masks_i[5*tbl+:5]);
+        tb_source_i = 6'd0;
+        for (int unsigned column = 0; column < 31; column++) begin
+          tb_column_i = 5'(column);
+          #1;
+          step      = 31 - column;
+          previous  = (step - 1) ^ ((step - 1) >> 1);
+          current   = step ^ (step >> 1);
+          bit_index = lowest_bit(previous ^ current);
+          want      = !(current[bit_index] ^ mask[bit_index]);
+          if (tb_flag_o !== want) begin
+            error($sformatf("Gray step %0d mask %0d subtract flag %b", step, mask, tb_flag_o));
+          end
+        end
+        for (int unsigned tooth = 0; tooth < 5; tooth++) begin
+          tb_source_i = 6'({3'(tooth), 3'd1});
+          #1;
+          if (tb_flag_o !== !mask[tooth]) error($sformatf("tooth %0d sign flag", tooth));
+        end
+      end
+      mask = 32'(tb_masks_i[2:0]);
+      for (int unsigned index = 1; index < 8; index++) begin
+        tb_source_i = 6'({3'(index), 3'd2});
+        #1;
+        current   = index ^ (index >> 1);
+        bit_index = lowest_bit(index);
+        want      = !(current[bit_index] ^ mask[bit_index]);
+        if (tb_flag_o !== want) error($sformatf("k-table step %0d mask %0d flag", index, mask));
+      end
+      for (int unsigned index = 0; index < 3; index++) begin
+        tb_source_i = 6'({3'(index), 3'd3});
+        #1;
+        if (tb_flag_o !== mask[index]) error($sformatf("k-table mask bit %0d flag", index));
       end
     end
+    tb_source_i = '0;
 
     @(negedge clk_i);
     tb_start_i = 1'b1;

@@ -28,7 +28,7 @@ module tb_mont_mul;
   // Design under test
   // --------------------------------------------------------------------------
   logic               clk;
-  logic               rst_n;
+  logic               rst_n = 1'b1;
   bdl_mul_req_t       req;
   logic         [1:0] kill;
   bdl_mul_rsp_t       rsp;
@@ -45,6 +45,9 @@ module tb_mont_mul;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Reset falls after time 0, so the flops take it before the first edge
+  initial #1 rst_n = 1'b0;
 
   // Carry resolver on its own, because random products reach its carry
   // chains between chunks only by chance
@@ -396,7 +399,6 @@ module tb_mont_mul;
     clear_scoreboard();
     req   = '0;
     kill  = '0;
-    rst_n = 1'b0;
     resolver_corners();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

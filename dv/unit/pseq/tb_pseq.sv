@@ -29,7 +29,7 @@ module tb_pseq;
   // DUT
   // --------------------------------------------------------------------------
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
   logic start_i = 1'b0;
   logic [11:0] entry_i = '0;
   logic [3:0] num_bases_i = 4'd3;
@@ -69,6 +69,9 @@ module tb_pseq;
   );
 
   always #5 clk_i = ~clk_i;
+
+  // Reset falls after time 0, so the flops take it before the first edge
+  initial #1 rst_ni = 1'b0;
 
   // --------------------------------------------------------------------------
   // Program image

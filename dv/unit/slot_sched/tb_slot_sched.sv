@@ -33,7 +33,7 @@ module tb_slot_sched;
   // Device under test
   // --------------------------------------------------------------------------
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   phase_t phase;
   logic [NUM_CTX-1:0] flush;
   bdl_sb_req_t [NUM_CTX-1:0] sb;
@@ -64,6 +64,9 @@ module tb_slot_sched;
     clk = 1'b0;
     forever #(ClkHalf) clk = ~clk;
   end
+
+  // Reset falls after time 0, so the flops take it before the first edge
+  initial #1 rst_n = 1'b0;
 
   // --------------------------------------------------------------------------
   // Multiplier stubs
@@ -449,7 +452,6 @@ module tb_slot_sched;
     now = 0;
     first_cycle = 0;
     flush_enable = 1'b0;
-    rst_n = 1'b0;
     sb = '0;
     ctx_mul = '0;
     eb_busy = '0;

@@ -1,0 +1,177 @@
+// ============================================================================
+// test_mask_fault.svh : slot mask and table-RAM parity faults
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // Shared steps
+  // --------------------------------------------------------------------------
+  table_mask_t forced_mask;
+
+  // One bit of a slot's masks (bit 5t + b of mask t, bit 20 + t of its
+  // parity) is inverted by a force that ends before the next edge
+  task automatic flip_mask_bit(input int slot, input int bit_index);
+    @(negedge clk);
+    forced_mask = dut.u_comb.mask_q[slot];
+    forced_mask[bit_index] = ~forced_mask[bit_index];
+    unique case (slot)
+      0: force dut.u_comb.mask_q[0] = forced_mask;
+      1: force dut.u_comb.mask_q[1] = forced_mask;
+      2: force dut.u_comb.mask_q[2] = forced_mask;
+      3: force dut.u_comb.mask_q[3] = forced_mask;
+      4: force dut.u_comb.mask_q[4] = forced_mask;
+      5: force dut.u_comb.mask_q[5] = forced_mask;
+      6: force dut.u_comb.mask_q[6] = forced_mask;
+      default: force dut.u_comb.mask_q[7] = forced_mask;
+    endcase
+    #1;
+    unique case (slot)
+      0: release dut.u_comb.mask_q[0];
+      1: release dut.u_comb.mask_q[1];
+      2: release dut.u_comb.mask_q[2];
+      3: release dut.u_comb.mask_q[3];
+      4: release dut.u_comb.mask_q[4];
+      5: release dut.u_comb.mask_q[5];
+      6: release dut.u_comb.mask_q[6];
+      default: release dut.u_comb.mask_q[7];
+    endcase
+    @(posedge clk);
+    if (dut.u_comb.mask_q[slot] !== forced_mask) fail($sformatf("mask of slot %0d not flipped", slot));
+  endtask
+
+  // Fault outcome: FAULT without result (checked by the job), the alarm with
+  // exactly the given cause, the error event of the context, key slots
+  // cleared, the bad slot EMPTY and the good one READY
+  task automatic check_fault_outcome(input int k, input int cause, input int bad_slot,
+                                     input int good_slot);
+    logic [31:0] value;
+    expect_alarm(1'b1);
+    reg_read(REG_ALARM, value);
+    if (!value[0] || value[4+:FAULT_W] != FAULT_W'(1 << cause)) begin
+      fail($sformatf("ALARM reads %h, expected cause %0d alone", value, cause));
+    end
+    reg_expect(REG_IRQ_STATUS, 32'h10 | 32'(1 << (2 + k)), 32'h1c);
+    for (int i = 0; i < NUM_KEYS; i++) begin
+      key_valid[i] = 1'b0;
+      keys[i] = '0;
+    end
+    check_keys_intact(8'd0);
+    check_slot_state(bad_slot, SLOT_EMPTY);
+    check_slot_state(good_slot, SLOT_READY);
+    slots[bad_slot] = '0;
+  endtask
+
+  // After the alarm is cleared, a job naming the slot ends with SLOT and
+  // raises no second alarm
+  task automatic check_slot_after_fault(input job_t j);
+    job_t next = j;
+    clear_alarm();
+    expect_alarm(1'b0);
+    reg_write(REG_IRQ_STATUS, 32'h1f);
+    next.custom_expect = 1'b0;
+    run_job(next);
+    if (next.sw.code != ST_SLOT) fail($sformatf("job on the dropped slot ended with %s",
+                                                 next.sw.code.name()));
+    repeat (20) @(posedge clk);
+    expect_alarm(1'b0);
+    reg_expect(REG_ALARM, 32'd0);
+    reg_expect(REG_IRQ_STATUS, 32'h00, 32'h1c);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // mask_fault
+  // --------------------------------------------------------------------------
+  task automatic test_mask_fault();
+    job_t j, other;
+    fe_t [7:0] s;
+    int t;
+    int bit_index;
+
+    for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
+    build_masked(0, CURVE_JUBJUB, 0, rand_point(CURVE_JUBJUB), $urandom());
+    build_masked(1, CURVE_JUBJUB, 1, rand_point(CURVE_JUBJUB), $urandom());
+    build_masked(0, CURVE_ED25519, 2, rand_point(CURVE_ED25519), $urandom());
+    build_masked(1, CURVE_ED25519, 3, rand_point(CURVE_ED25519), $urandom());
+    for (int i = 0; i < 8; i++) s[i] = rand_fe();
+
+    // A mask bit of slot 1 under a COMMIT2 of context 0, context 1 running
+    other = job_point(1, MODE_VARMUL, CURVE_ED25519, compress(rand_point(CURVE_ED25519)), rand_fe());
+    submit(other);
+    t = $urandom_range(0, 3);
+    bit_index = 5 * t + $urandom_range(0, 4);
+    flip_mask_bit(1, bit_index);
+    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd4, scalar: 3'd1};
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+    run_job(j);
+    check_fault_outcome(0, FAULT_MASK, 1, 0);
+    wait_status(other);
+    check_job(other);
+    j.desc.key_sel[0] = '0;
+    check_slot_after_fault(j);
+
+    // A parity bit of slot 3, named twice by a COMMITN of context 1
+    t = $urandom_range(0, 3);
+    flip_mask_bit(3, 20 + t);
+    j = job_commitn(1, CURVE_ED25519, 3, slot_list(3, 2, 3), s);
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+    run_job(j);
+    check_fault_outcome(1, FAULT_MASK, 3, 2);
+    check_slot_after_fault(j);
+
+    // The good slots still serve, and a rebuilt slot gets fresh masks
+    build_masked(0, CURVE_JUBJUB, 1, rand_point(CURVE_JUBJUB), $urandom());
+    j = job_commit(1, CURVE_JUBJUB, 2, slot_list(1, 0), s);
+    run_job(j);
+    j = job_commitn(0, CURVE_ED25519, 1, slot_list(2), s);
+    run_job(j);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // slot_parity
+  // --------------------------------------------------------------------------
+  task automatic test_slot_parity();
+    job_t j;
+    fe_t [7:0] s;
+    int t, coord, bit_index;
+
+    for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
+    build_masked(0, CURVE_ED25519, 0, rand_point(CURVE_ED25519), $urandom());
+    build_masked(1, CURVE_ED25519, 1, rand_point(CURVE_ED25519), $urandom());
+    build_masked(0, CURVE_JUBJUB, 2, rand_point(CURVE_JUBJUB), $urandom());
+    build_masked(1, CURVE_JUBJUB, 3, rand_point(CURVE_JUBJUB), $urandom());
+    for (int i = 0; i < 8; i++) s[i] = rand_fe();
+
+    // A parity bit in table t of slot 1 under a COMMIT2 of context 0
+    t = $urandom_range(0, 3);
+    coord = $urandom_range(0, 2);
+    bit_index = 256 + $urandom_range(0, 3);
+    flip_table_column(1, t, coord, bit_index);
+    j = job_commit(0, CURVE_ED25519, 2, slot_list(0, 1), s);
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+    run_job(j);
+    check_fault_outcome(0, FAULT_CTX0, 1, 0);
+    flip_table_column(1, t, coord, bit_index);
+    check_slot_after_fault(j);
+
+    // A data bit in slot 3 under a COMMITN of context 1
+    t = $urandom_range(0, 3);
+    coord = $urandom_range(0, 2);
+    bit_index = $urandom_range(0, 255);
+    flip_table_column(3, t, coord, bit_index);
+    j = job_commitn(1, CURVE_JUBJUB, 2, slot_list(2, 3), s);
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+    run_job(j);
+    check_fault_outcome(1, FAULT_CTX1, 3, 2);
+    flip_table_column(3, t, coord, bit_index);
+    check_slot_after_fault(j);
+
+    // The good slots still serve
+    j = job_commit(1, CURVE_ED25519, 2, slot_list(0, 0), s);
+    run_job(j);
+    j = job_commitn(0, CURVE_JUBJUB, 1, slot_list(2), s);
+    run_job(j);
+  endtask
