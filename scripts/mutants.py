@@ -6,8 +6,10 @@
 
 draw: candidate lines of each unit (logic lines outside assertion blocks
 that an operator of the fixed list applies to) are drawn with shuf from a
-fixed random source, half from control units and half from datapath units.
-Rows are only ever appended; a line already in the table is not drawn again.
+fixed random source, half from control units and half from datapath units,
+or all from one class with --class. With --since REV only lines added or
+changed since that revision are candidates. Rows are only ever appended; a
+line already in the table is not drawn again.
 
 run: each row is applied to its own copy of the tree under build/mutants/.
 A row's test runs there through `make test ONLY=<test>`, and a failing test
@@ -50,8 +52,9 @@ UNITS = {
                                 "rtl/bdl_axi_mgr.sv"], "bus"),
     "csr":        ("control",  ["rtl/bdl_csr.sv", "rtl/bdl_keyslot.sv", "rtl/bdl_fault.sv"], "csr"),
     "comb":       ("control",  ["rtl/bdl_comb.sv"], "comb"),
-    "ctx":        ("control",  ["rtl/bdl_ctx.sv"], "ctx"),
-    "memop":      ("control",  ["rtl/bdl_memop.sv"], "memop"),
+    "ctx":        ("control",  ["rtl/bdl_ctx.sv", "rtl/bdl_ctx_intake.sv"], "ctx"),
+    "memop":      ("control",  ["rtl/bdl_memop.sv", "rtl/bdl_tbuild.sv"], "memop"),
+    "engine":     ("control",  ["rtl/bdl_engine.sv"], "top_hard_rows"),
     "mont_mul":   ("datapath", ["rtl/bdl_mont_mul.sv", "rtl/bdl_mont_resolve.sv",
                                 "rtl/bdl_csa_tree.sv"], "mont_mul"),
     "frf":        ("datapath", ["rtl/bdl_frf.sv", "rtl/bdl_alu.sv"], "frf"),
@@ -132,11 +135,29 @@ def shuf(items, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def draw(count, seed, units):
+def changed_lines(name, since):
+    """Line numbers of a file that were added or changed since a revision."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", name], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    if not result.stdout and subprocess.run(
+            ["git", "cat-file", "-e", f"{since}:{name}"], cwd=ROOT,
+            capture_output=True).returncode != 0:
+        return None
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        first, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+        lines.update(range(first, first + length))
+    return lines
+
+
+def draw(count, seed, units, klass=None, since=None):
     rows = read_table()
     taken = {(row[2], row[3]) for row in rows}
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
-    per_class = {"control": count // 2, "datapath": count - count // 2}
+    if klass:
+        per_class = {klass: count}
+    else:
+        per_class = {"control": count // 2, "datapath": count - count // 2}
     added = []
     for klass, wanted in per_class.items():
         candidates = []
@@ -147,7 +168,10 @@ def draw(count, seed, units):
                 path = ROOT / name
                 if not path.exists():
                     continue
+                changed = changed_lines(name, since) if since else None
                 for number, text in logic_lines(path):
+                    if changed is not None and number not in changed:
+                        continue
                     if (name, str(number)) not in taken and mutate(text) is not None:
                         candidates.append(f"{name}:{number}:{test}")
         for entry in shuf(candidates, seed)[:wanted]:
@@ -387,6 +411,8 @@ def main():
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--seed", type=int, default=20261220)
     drawing.add_argument("--units", default="")
+    drawing.add_argument("--class", dest="klass", choices=["control", "datapath"])
+    drawing.add_argument("--since", help="draw only lines changed since this revision")
     running = sub.add_parser("run")
     running.add_argument("--only", default="")
     running.add_argument("--jobs", type=int, default=2)
@@ -396,7 +422,8 @@ def main():
     following.add_argument("--since", required=True)
     options = parser.parse_args()
     if options.command == "draw":
-        draw(options.count, options.seed, set(filter(None, options.units.split(","))))
+        draw(options.count, options.seed, set(filter(None, options.units.split(","))),
+             options.klass, options.since)
         return 0
     if options.command == "follow":
         return follow(options.since)
