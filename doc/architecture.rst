@@ -35,7 +35,7 @@ by a fixed pattern, so a context never waits on the other one.
                                        | bdl_slot_sched  |   |  bdl_comb   |
                                        | slots, RAW      |   | table RAM,  |
                                        | scoreboards     |   | parity,     |
-                                       +---+---------+---+   | slot states |
+                                       +---+---------+---+   | slots, masks|
                                            |         |       +-------------+
                                     +------v---+ +---v------+
                                     |mont_mul 0| |mont_mul 1|
@@ -54,12 +54,14 @@ Unit                Instances  Role
 ``bdl_pseq``        2          sequencer: program counter, loops, calls
 ``bdl_frf``         2          16 x 256-bit bank, entry buffer, operand network
 ``bdl_alu``         2          modular ALU, flags and digits
-``bdl_scalar``      2          scalar registers, comb indices, window digits
-``bdl_tbuild``      2          table-builder addresses and flags
+``bdl_scalar``      2          scalar registers, blinding, masked comb
+                               positions, window digits, mask checks
+``bdl_tbuild``      2          table-builder addresses, masked walks
 ``bdl_memop``       2          table-RAM access and entry-buffer loads
 ``bdl_slot_sched``  1          frame counter, slot pattern, scoreboards
 ``bdl_mont_mul``    2          interleaved Montgomery multiplier
 ``bdl_comb``        1          table RAM, parity, port phases, slot states
+                               and masks
 ``bdl_fault``       1          fault aggregation and alarm
 ``bdl_ucode_rom``   1          microcode ROM with one read port per context
 ==================  =========  ================================================
@@ -142,15 +144,80 @@ buffer, so the next table entry is read while the current addition runs.
 =======
 
 The job controller checks key slots and claims table slots in the cycle a job
-starts, fetches the operands, takes one entropy word for the starting Z of the
-projective accumulator, and starts the routine at the next frame boundary.
+starts, copies the masks of the claimed slots into the scalar unit, fetches
+the operands and takes the job's entropy words (the starting Z of the
+projective accumulator, the blinding factors and the mask word of BUILD and
+VARMUL). It starts the routine at the next frame boundary once all are in.
 When the routine ends it releases the slot claims and hands the status and
-result to the ring. On completion or abort the context clears its bank, flags,
-scalar registers, entry buffers, operand buffer and key copies, and reads one
-fixed table row so that the RAM's address latches hold no secret index.
+result to the ring. On completion or abort the context clears its bank,
+flags, scalar registers, blinding factors, mask copies, entry buffers,
+operand buffer and key copies, and reads one fixed table row so that the
+RAM's address latches hold no secret index.
 
-The comb splits a scalar of 260 bits into five rows of 52 bits and four blocks
-of 13 bits. Table t of a base P holds entry e as the sum over the set bits i
-of e of 2^(52i + 13t) P. For column j from 12 down to 0 the accumulator is
-doubled (except at j = 12) and gets one mixed addition per table. A base
-therefore costs 12 doublings and 52 additions.
+6. Side-channel hardening
+=========================
+
+6.1 Scalar unit
+---------------
+
+After a secret scalar k is reduced modulo l, the scalar unit replaces it by
+k' = k + rho l in its own 384-bit register. The blinding factor rho has 128
+bits on Ed25519 and 64 on Jubjub, with bit 0 set to the complement of bit 0
+of k, so that k' is odd. The unit
+adds a few bits of rho times l per cycle into a carry-save accumulator and
+resolves the carries word by word, so no adder is wider than 64 bits. One
+blinding takes 40 cycles on either curve, and the next can start in the
+cycle its result is readable. REDUCE, BUILD, VALIDATE and the l chain are not
+blinded.
+
+The comb positions and the window digits are wiring from the k' registers and
+the mask copies, with no recoding pipeline. For a comb lookup the unit takes
+the base, the table and the column, and returns the masked position and a
+negate flag. For VARMUL it returns the sign and masked position of a k digit,
+or the sign and magnitude of an l digit. It checks the parity of every mask
+copy in every cycle and reports a bad copy to the job controller, which ends
+the job with FAULT and has the slot dropped.
+
+6.2 Signed comb
+---------------
+
+The comb recodes an odd k' of n = 24C bits into digits of +1 and -1, split
+into six rows of 4C bits and four blocks of C bits, so each of the four
+tables has six teeth. Entry e of table t holds the sum of the signed teeth
+with the top tooth positive. A lookup whose top digit is negative reads the
+complemented index and negates the affine-Niels entry by swapping y + x and
+y - x and negating 2dxy. No digit is zero, so no entry is the identity.
+Ed25519 uses C = 16 and Jubjub C = 14, derived in ``bdl_pkg`` from the
+blinding width and the bit length of l. A base costs C - 1 doublings and 4C mixed additions.
+
+6.3 Masks in the table unit
+---------------------------
+
+``bdl_comb`` holds four 5-bit masks with their parity bits per slot, beside
+the slot state, so entry e of table t sits at position e XOR m_t. The masks
+are written at the slot's READY transition from the release of its BUILD, and
+cleared by reset, a failed BUILD, an illegal slot state and a drop request
+from a context after a mask fault. A parity error on a read of a slot's rows
+also empties the slot, which ``bdl_comb`` finds from the row.
+
+6.4 BUILD
+---------
+
+BUILD decompresses and checks P with the l chain alone, then forms the 24
+bases 2^(Cm) P, m = 0 to 23, by one doubling chain into 96 scratch rows. Each
+table is written by a Gray-code walk that starts at the masked entry, formed
+from the bases through selects on the mask bits, and writes position g(i) at
+step i. The step signs are flags from the mask, so the rows read and written
+do not depend on it. Normalization with one inversion follows in position
+order.
+
+6.5 VARMUL
+----------
+
+VARMUL recodes k' into 4-bit signed odd digits (96 windows on Ed25519 and 80
+on Jubjub) and adds entries of its own table of P, 3P, up to 15P, written to
+scratch positions e XOR m by a Gray walk over 2P, 4P and 8P with a 3-bit mask
+per job. The l chain keeps its table of 0P to 8P at public positions. Its 64
+windows are spread over the k chain in 16 groups of 6 (Ed25519) or 5
+(Jubjub) k windows and 4 l windows, so two chains keep the multiplier slots
+busy throughout.

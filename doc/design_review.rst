@@ -11,9 +11,10 @@ Badile-ECP design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time later against the same two
-documents. Each finding below was shown with a failing case. The fix is the
-one now in the architecture and the interface datasheet, and the last column
-names the test or run that covers it. The tests are named as in
+documents. The findings of the first review are named DR1 to DR8 and those
+of the second SR1 to SR5. Each finding below was shown with a failing case.
+The fix is the one now in the architecture and the interface datasheet, and
+the last column names the test or run that covers it. The tests are named as in
 ``dv/tests.txt``, and their current results are listed in the README.
 
 The findings are listed below.
@@ -86,26 +87,26 @@ The findings are listed below.
      - medium
      - The alarm halts both rings after their current jobs until cleared.
      - top test ``fault``
-   * - DR9
+   * - SR1
      - A REDUCE descriptor with a key select copies a key slot into the
        scalar unit and writes the key mod l to memory.
      - high
      - REDUCE, BUILD and VALIDATE take no key select, and such a descriptor
        ends with BAD_DESC before any key is copied.
      - ``bus`` unit test (descriptor checks), top test ``keys``
-   * - DR10
+   * - SR2
      - The clean-up read of a never-written RAM row after power-up fails its
        parity check and raises a false alarm.
      - high
      - The clean-up read ignores parity and data.
      - ``memop`` unit test, top test ``powerup_ram``
-   * - DR11
+   * - SR3
      - A result address such as 0x1FF0 makes the 32-byte result burst cross
        a 4 KiB boundary.
      - medium
      - The result address must be 32-byte aligned, else BAD_DESC.
      - ``bus`` unit test, top test ``result_align``
-   * - DR12
+   * - SR4
      - An abort after the OK status beat was accepted, with its response
        stalled, could write a second status and advance the index twice.
      - medium
@@ -113,10 +114,100 @@ The findings are listed below.
        later abort lets it finish, advances the index once and halts the
        ring.
      - ``bus`` unit test, top test ``abort``
-   * - DR13
+   * - SR5
      - A slot still BUILDING while the status write response is stalled makes
        a job that the host started after seeing OK end with SLOT.
      - medium
      - Claims are released, and a built slot is READY, before the status
        write is offered.
      - top test ``slot_release``
+
+2. Review of the side-channel hardening
+=======================================
+
+The side-channel hardening of release 1.1 changed the architecture, with
+scalar blinding, a signed comb and masked table addressing, and was reviewed
+on its own before design work by a reviewer who had only the requirements and
+the plan. The draft under review used a 64-bit blinding factor on both curves
+and the unsigned comb of release 1.0 with one mask per table. The findings
+are named DR9 to DR14 and listed below in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR9
+     - Ed25519's l is 2^252 plus a term below 2^125. With a 64-bit rho, bits
+       189 to 251 of k' equal those of k up to one carry in every job, and
+       averaging over jobs recovers them.
+     - high
+     - rho is 128 bits on Ed25519 and 64 bits on Jubjub. The signed comb and
+       the spread l chain keep the wider scalar within the cycle targets.
+     - top tests ``hard_rows`` (lookup rows against the model from k and the
+       entropy words, rho at its extremes, k at 0, l - 1 and l) and
+       ``hard_results``
+   * - DR10
+     - The identity entry of the unsigned comb has an all-zero X word. BUILD
+       writes it to position m_t and every zero digit reads it there, so one
+       trace gives the mask and the addresses then give the digits.
+     - high
+     - A signed comb with digits of +1 and -1 and six teeth per table, the
+       other sign by negation, so no entry is the identity. Ed25519 takes 16
+       columns and Jubjub 14. VARMUL's k chain uses signed odd digits.
+     - top tests ``hard_build`` (no zero word in a built slot, the same
+       access rows for two mask words, contents permuted as expected) and
+       ``hard_results``
+   * - DR11
+     - Two lookups of one table in one run are at e1 XOR m and e2 XOR m,
+       whose XOR is e1 XOR e2. For a value commitment the 2^20 mask guesses
+       are checked by v < 2^64, and r then falls to 2^20 trial
+       multiplications.
+     - medium
+     - None within the table RAM, because a mask per lookup needs both signs
+       stored. The interface datasheet states what the masks protect and
+       that they give no single-trace protection.
+     - no test, the limit is stated in the interface datasheet (section
+       11.7) and the README
+   * - DR12
+     - Masks kept after the job fail a zeroization property. After a mask or
+       table-word parity fault the slot stays READY, so every later job that
+       names it faults again and clears the key slots again.
+     - medium
+     - The masks are slot state and are cleared with the slot. A parity
+       error in a mask or in a table word of a slot is a fault and also
+       makes the slot EMPTY.
+     - top tests ``mask_fault`` (a flipped mask bit) and ``slot_parity`` (a
+       flipped table-RAM bit), each with FAULT, the alarm and the slot
+       EMPTY, and after the clear the next job ends with SLOT and no alarm
+   * - DR13
+     - The k chain reads VARMUL's table of 0P to 8P at the digit's absolute
+       value, so one trace gives about three of every four bits of k', and
+       the table's zero entry is the identity.
+     - medium
+     - The k chain has its own table of the eight odd multiples at positions
+       e XOR m, with a fresh 3-bit mask per job, written by a Gray walk whose
+       rows do not depend on the mask. The l chain keeps its table at public
+       positions.
+     - top tests ``hard_rows`` (k-chain lookup rows for all eight masks) and
+       ``hard_build`` (BUILD writes the masked k table too, and its whole
+       access sequence is the same for two mask words)
+   * - DR14
+     - The budget overlapped work that cannot overlap. Blinding needs the
+       reduced scalar, which exists only in the compute phase, the extra
+       VARMUL k windows cannot pair with the square root whose output they
+       need, BUILD left out its start points, and BUILD and VALIDATE would
+       run empty k windows.
+     - low
+     - Blinding is budgeted in the compute phase, the l chain is spread over
+       the whole k chain, and BUILD and VALIDATE run the l chain without a k
+       chain.
+     - top tests ``timing`` (COMMIT2 spans on both curves against 11,000
+       cycles with zero spread), ``varmul_span_ed`` and ``varmul_span_jj``
+       (VARMUL spans against 36,000 cycles, Ed25519 a listed known issue),
+       ``entropy_stall`` and ``entropy_both`` (entropy waits change the span
+       and not the count), in ``make test``

@@ -18,6 +18,11 @@ back to memory. Both contexts share two Montgomery multipliers through a fixed
 slot pattern, so the compute time of a job depends only on its mode, its curve
 and its base count.
 
+Every secret scalar is blinded by a random multiple of the group order, and
+every table that a secret digit indexes is stored under a random mask, so the
+table-RAM addresses of a job are not a fixed function of its key. This
+hardening is always on and has no switch (section 11).
+
 Eight table slots in on-chip SRAM hold comb tables of fixed bases. A BUILD job
 fills a slot from a compressed point, and commitment jobs name the slots of
 their bases. Eight write-only key slots hold secret scalars that a job can use
@@ -105,14 +110,14 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0000, release 1.0 ([31:16] major,
-                             [15:0] minor)
+0x004    VERSION     RO      0x0001_0100, release 1.1 ([31:16] major,
+                             [15:8] minor, [7:0] patch)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)
 0x010    IRQ_STATUS  W1C     [0] done ctx0, [1] done ctx1, [2] error ctx0,
                              [3] error ctx1, [4] alarm
 0x014    IRQ_ENABLE  RW      [4:0], reset 0
-0x018    ALARM       R/W1    read [0] alarm, [11:4] causes (section 7.3);
+0x018    ALARM       R/W1    read [0] alarm, [12:4] causes (section 7.3);
                              write 1 to [0] clears the alarm
 0x01C    SLOT_STATE  RO      slot k in [4k+3:4k]: [1:0] state (0 EMPTY,
                              1 BUILDING, 2 READY), [2] curve, [3] owner context
@@ -237,7 +242,8 @@ before the restart.
 
 The job modes are listed below. Scalars are little-endian 256-bit integers, and
 every scalar is reduced modulo the group order l before use. A key-slot scalar
-is the 512-bit little-endian key reduced modulo l.
+is the 512-bit little-endian key reduced modulo l. The secret scalars are then
+blinded (section 11.3).
 
 ====  ========  ======================  =============  =========================
 Mode  Name      Operands (bytes)        Slots used     Result
@@ -269,12 +275,21 @@ alarm, after exactly the same number of cycles as a valid point.
 6.3 Comb tables
 ---------------
 
-BUILD of slot s from P writes four tables of 32 entries. Entry e of table t is
-the sum, over the set bits i of e, of 2^(52i + 13t) P, so entry 0 is the
-identity. Each entry is stored in affine-Niels form (y + x, y - x, 2dxy) in
-Montgomery form (R = 2^256) as three 260-bit rows: 256 data bits and 4 even
-parity bits, one per 64-bit word. Entry e of table t of slot s starts at row
-384 s + 3 (32 t + e). A slot becomes READY only when the job ends with OK.
+BUILD of slot s from P writes four tables of 32 entries. Entry e of table t,
+with index bits e_0 to e_4, is the point
+
+::
+
+   Q_t(e) = sum over i = 0..4 of (2 e_i - 1) 2^(4Ci + Ct) P  +  2^(20C + Ct) P
+
+where C is the comb column count of the curve (section 11.3). No entry is the
+identity. Entry e of table t is stored at position e XOR m_t, where m_t is the
+mask of the table (section 11.5), and the entry at position pos of table t of
+slot s starts at row 384 s + 3 (32 t + pos). Each entry is stored in
+affine-Niels form in Montgomery form (R = 2^256) as three 260-bit rows, y + x,
+y - x and 2dxy in that order. A row holds 256 data bits and 4 even parity
+bits, one per 64-bit word. A slot becomes READY, and takes the masks of its
+BUILD, only when the job ends with OK.
 
 6.4 Status codes
 ----------------
@@ -292,7 +307,8 @@ Code   Name        Meaning
                    context
 0x06   KEY         a named key slot is not valid
 0x07   BUS_ERR     SLVERR or DECERR on an operand read or the result write
-0x08   FAULT       parity error, failed result check or illegal state
+0x08   FAULT       parity error of a table-RAM word or a table mask,
+                   failed result check or illegal state
 0x09   ABORTED     the host aborted the job
 =====  ==========  ==========================================================
 
@@ -358,12 +374,20 @@ affects the other context.
 7.3 Faults and alarm
 --------------------
 
-A parity error in the table RAM, a failed release check on a result, or an
-illegal state encoding is a fault. ``alarm_o`` rises and ALARM records the
-cause. While the alarm is set, every key slot is held cleared, and neither
-ring fetches a new descriptor, but jobs already running finish. Writing 1 to
-ALARM[0] clears the alarm. An invalid point, a bad descriptor, a slot or key
-status and a bus error are not faults.
+A parity error in the table RAM or in a table mask, a failed release check
+on a result, or an illegal state encoding is a fault. ``alarm_o`` rises and
+ALARM records the cause. While the alarm is set, every key slot is held
+cleared, and neither ring fetches a new descriptor, but jobs already running
+finish. Writing 1 to ALARM[0] clears the alarm. An invalid point, a bad
+descriptor, a slot or key status and a bus error are not faults.
+
+A parity error in a word read from the rows of a table slot, by any job
+including the BUILD of that slot, also makes the slot EMPTY. A parity error
+in a scratch row leaves the slots as they are. A job that holds a slot made
+EMPTY in this way, or by a mask fault, keeps its claim and its own mask copy
+until it ends, so a BUILD of the slot by the other context ends with BUSY
+until then. After the alarm is cleared, a job that names such a slot ends
+with SLOT and raises no alarm, until the slot is built again.
 
 The state codes of the contexts, the rings, the AXI4 manager's write-burst
 control and the register write channel have even weight, so a single flipped
@@ -389,6 +413,11 @@ Bit    Cause           Outcome
 10     AXI4 manager    illegal state of the write-burst control, see below
 11     register port   illegal state of the register write channel, see
                        below
+12     table mask      parity error in a job's copy of a slot's masks or of
+                       the VARMUL mask (section 11.5): the job ends with
+                       FAULT and no result, and the slot of every base with
+                       a bad copy becomes EMPTY (no slot for the VARMUL
+                       mask)
 =====  ==============  ======================================================
 
 A ring in an illegal state halts. STATUS holds FAULT (0x08) and the ring index
@@ -442,20 +471,223 @@ claims all its slots in the cycle it starts. A job that names a slot that is
 not READY for its curve ends at once with SLOT. BUILD on a slot that the other
 context has claimed, or is building, ends at once with BUSY. When both
 contexts start in the same cycle, context 0 claims first. A slot leaves
-BUILDING as READY on OK and as EMPTY otherwise.
+BUILDING as READY on OK and as EMPTY otherwise. A READY slot becomes EMPTY
+after a parity error in its masks or its table words (section 7.3).
 
-11. Timing
+11. Side-channel hardening
+==========================
+
+11.1 Principle
+--------------
+
+Release 1.1 keeps the table-RAM addresses and the window digits of a job from
+being a fixed function of its secret scalars. Every secret scalar is blinded by
+a fresh random multiple of the group order, the comb uses signed digits so that
+no table holds the identity, and every table that a secret digit indexes is
+stored at positions permuted by a random mask. The hardening is always on, and
+no register, descriptor field or parameter turns it off. Its randomness comes
+from the entropy port, which every job reads while its operands are fetched.
+
+11.2 Entropy words
+------------------
+
+A job takes its entropy words during its operand fetch, in the order below.
+Its compute phase starts only when all of them are in (section 12).
+
+==================  ==========================================================
+Words               Use
+==================  ==========================================================
+0                   z of the starting accumulator (0, z, z, 0), with bit 0
+                    set to 1
+next B/32 for each  rho of the scalar, least significant word first (word q
+blinded scalar      gives bits 32q + 31 to 32q), with B = BLIND_W. The
+                    scalars come in descriptor order, v then r for COMMIT2,
+                    scalar 0 to n - 1 for COMMITN and k for VARMUL.
+last, BUILD         mask word, bits [5t+4:5t] give m_t of table t = 0 to 3,
+                    bits 31:20 unused
+last, VARMUL        mask word, bits 2:0 give the k-table mask m, bits 31:3
+                    unused
+==================  ==========================================================
+
+The word count of each mode is listed below, with n the base count of COMMITN.
+Ed25519 COMMITN with 8 bases takes 33 words.
+
+========  ========  ========
+Mode      Ed25519   Jubjub
+========  ========  ========
+COMMIT2   9         5
+COMMITN   1 + 4n    1 + 2n
+VARMUL    6         4
+BUILD     2         2
+REDUCE    1         1
+VALIDATE  1         1
+========  ========  ========
+
+A scalar taken from a key slot is blinded with the entropy words of the
+scalar it replaces, so a key select changes neither the count nor the order.
+The words are job secrets and are zeroized with the context (section 7.2).
+
+11.3 Scalar blinding
+--------------------
+
+After its reduction modulo l, every scalar k that drives a secret point
+multiplication is replaced by k' = k + rho l. These are v and r of COMMIT2,
+every scalar of COMMITN and k of VARMUL. rho is BLIND_W bits wide and formed
+from the scalar's entropy words with bit 0 replaced by the complement of bit
+0 of k. l is odd, so k' is always odd, which both recodings need. REDUCE,
+BUILD and VALIDATE are not blinded, and neither is the lP check, whose scalar
+is public. Ed25519 needs the wider rho because its l is 2^252 plus a term
+below 2^125, and rho times that term must reach bit 252 to change every bit
+of k.
+
+k' is formed in the compute phase in a fixed number of cycles. rho, k' and
+every intermediate are job secrets and are zeroized with the context (section
+7.2). The widths of each curve, and the comb and window geometry that follows
+from them, are listed below.
+
+=====================================  ========  ========
+Quantity                               Ed25519   Jubjub
+=====================================  ========  ========
+BLIND_W, bits of rho                   128       64
+bits of l                              253       252
+k' is below                            2^381     2^316
+comb columns C                         16        14
+comb bits n = 24C                      384       336
+VARMUL k windows W                     96        80
+VARMUL k-window bits 4W                384       320
+l windows                              64        64
+k windows per group of the l spread    6         5
+l windows per group                    4         4
+=====================================  ========  ========
+
+11.4 Signed comb
+----------------
+
+COMMIT2 and COMMITN recode each blinded scalar s = k', which is odd and below
+2^n, as b = (s + 2^n - 1) / 2. Bit p of b is bit p + 1 of s for p below n - 1,
+and bit n - 1 of b is 1. The digit of bit p is sigma_p = 2 b_p - 1, which is
++1 or -1, and s is the sum of sigma_p 2^p. The n bits form six rows of 4C
+bits, each split into four blocks of C bits, and table t holds the six teeth
+of block t. No digit is zero, so no lookup needs the identity.
+
+The lookup of table t at column j takes the six bits b_i = b[4Ci + Ct + j],
+i = 0 to 5. If b_5 is 1, the index is e = {b_4, ..., b_0} and the entry is
+added as stored. If b_5 is 0, the index is e = ~{b_4, ..., b_0} and the entry
+is negated, by swapping y + x and y - x and negating 2dxy. The entry is read
+at position e XOR m_t of the table, three rows in the order of section 6.3.
+The scalar unit computes the position and the negate flag, and the unmasked
+index never leaves it.
+
+The accumulator starts at the randomized identity. For each column from
+j = C - 1 down to 0, it is doubled (before every column but the first) and
+then takes one mixed addition per table. A base therefore costs C - 1
+doublings and 4C mixed additions. COMMIT2 keeps one accumulator per base and
+joins the two with one full addition. COMMITN shares one accumulator among
+its bases.
+
+The lookups of a job follow the loops below, from outer to inner, and this
+order fixes the sequence of table rows that the job reads.
+
+========  ======================  ======================  ======================
+Mode      Outer loop              Middle loop             Inner loop
+========  ======================  ======================  ======================
+COMMIT2   column j = C - 1        table t = 0 to 3        base 1 (H, scalar r),
+          down to 0                                       then base 0 (G, v)
+COMMITN   column j = C - 1        base b = n - 1 down     table t = 0 to 3
+          down to 0               to 0
+========  ======================  ======================  ======================
+
+11.5 Masked table addressing
+----------------------------
+
+Each of the four tables of a slot has a 5-bit mask m_t, and entry e of table
+t is stored at position e XOR m_t. The masks of a slot and one even parity
+bit per mask are slot state, held in registers of the table unit beside the
+slot state and never in the table RAM. They are taken from bits 19:0 of the
+mask word of the BUILD that wrote the slot, stored when the slot becomes
+READY, and cleared by reset and by every event that makes the slot EMPTY.
+Software draws fresh masks for a slot by building it again.
+
+A job copies the masks of the slots of its bases in the cycle it claims them
+(zero masks with zero parity for bases it does not use). The scalar unit
+checks the parity of every copy in every cycle of the job, and a mismatch is
+a mask fault (section 7.3). The copies are job secrets and are zeroized with
+the context.
+
+BUILD forms the 24 bases B_m = 2^(Cm) P, m = 0 to 23, with one doubling
+chain, and tooth i of table t uses B_(4i+t). Each table is then written by a
+Gray-code walk with g(i) = i XOR (i >> 1). The walk of table t starts at
+entry m_t, formed from B_(20+t) and the bases of teeth 0 to 4 through selects
+on the bits of m_t. At step i = 0 to 31 it holds entry g(i) XOR m_t and
+writes it to position g(i). Each later step adds or subtracts twice the base
+of the tooth in which g(i - 1) and g(i) differ, with the sign of the unmasked
+walk inverted where that bit of m_t is 1. Normalization then runs over the
+positions in order. The rows that a BUILD reads and writes, and their order,
+are therefore the same for every mask word.
+
+11.6 VARMUL
+-----------
+
+VARMUL recodes k' into W signed odd digits. With b formed as in section 11.4
+for n = 4W, nibble j of b, nib = b[4j+3:4j], gives the digit
+d_j = 2 nib - 15, an odd value from -15 to 15, and k' is the sum of d_j 16^j.
+The k chain runs windows j = W - 1 down to 0, each with four doublings and
+one full addition of a k-table entry.
+
+The k table holds the eight entries (2e + 1) P, e = 0 to 7, in cached form
+(Y + X, Y - X, 2Z, 2dT), entry e at position e XOR m with the 3-bit mask m of
+the job. Position pos takes scratch rows 4 pos to 4 pos + 3 of the context. A
+digit with nib[3] = 1 uses e = nib[2:0] as stored, and a digit with
+nib[3] = 0 uses e = ~nib[2:0] negated. Each window reads its four rows once,
+in window order. The table is written by a Gray walk over 2P, 4P and 8P that
+starts at entry m and writes position g(i) at step i, so its row sequence is
+the same for every mask. The VARMUL mask copy carries one parity bit, checked
+like the slot masks.
+
+The l chain, which checks that lP is the identity, keeps the table of 0P to
+8P at scratch rows 80 to 115, read at the public digits of l. Its 64 windows
+are spread over the k chain in 16 groups, each with the k and l windows
+listed in section 11.3, so no k window runs alone. The decompressed x and y
+stay in scratch rows 116 to 119. BUILD and VALIDATE run the l chain without a
+k chain. They share the table routine of VARMUL, so they also write the k
+table (with mask bits 2:0 of the BUILD mask word, and mask 0 in VALIDATE),
+which nothing reads. Scratch row r of context c is table-RAM row 384 S + 128 c + r, with S
+the number of table slots (CONFIG[3:0]).
+
+11.7 Protection and limits
+--------------------------
+
+Blinding gives every job fresh digits, so averaging many runs with one key
+finds no fixed relation between a table-RAM address and a key bit. The masks
+hide the index of a single lookup, whose position is uniform over its table
+whatever the index. The rows written by BUILD and by the k-table walk do not
+depend on the masks and reveal nothing about them.
+
+Within one run the masks cancel between lookups of one table, because the
+XOR of two positions of a table is the XOR of the two entry indices. An
+observer who records every table-RAM address of one run therefore has only
+2^20 mask candidates per slot to try, or 2^3 for the VARMUL k table, and each
+candidate gives the digits. The masks give no single-trace protection against
+such an observer. The l chain reads its table at public positions and reveals
+nothing about k.
+
+12. Timing
 ==========
 
 A descriptor is accepted in the cycle its last read beat is taken. The
 compute phase of context k starts in the first cycle with frame phase k
-(cycle mod 4 after reset) after the operands and the entropy word are in the
-context, and ends when the checked result is in the result buffer. Its length,
-reported in the status word, is a constant for each mode, curve and base
-count, whatever the context, the scalars, the points, the phase in which the
-operands arrived or the other context's load. With an idle other context and a memory that never
-stalls, the span from descriptor accepted to status written is also a constant.
-The targets are listed below.
+(cycle mod 4 after reset) after the operands and all entropy words of the job
+(section 11.2) are in the context, and ends when the checked result is in the
+result buffer. Its length, reported in the status word, is a constant for
+each mode, curve and base count, whatever the context, the scalars, the
+points, the entropy words, the phase in which the operands arrived or the
+other context's load. Waiting for entropy lengthens the span from descriptor
+accepted to status written and never the compute count. With an idle other
+context, a memory that never stalls and an entropy source that always offers
+a word, the span is also a constant.
+
+The targets are listed below. They hold with the hardening, which is always
+on, and the COMMIT2 span holds with the other context busy.
 
 =====================================================  ===================
 Quantity                                               Target (cycles)
@@ -465,7 +697,10 @@ VARMUL, compressed point to compressed result          at most 36,000
 abort to context zeroized and idle                     at most 64
 =====================================================  ===================
 
-12. Concurrent requests
+The 64-cycle abort bound holds during blinding and during the masked walk of
+a BUILD, whose slot is then left EMPTY.
+
+13. Concurrent requests
 =======================
 
 The outcome wherever requests meet on one address or resource is listed below.
@@ -498,4 +733,32 @@ contexts                           at most four reads outstanding in
 abort and a misaligned status      the abort wins, the ring halts with no
 address in one cycle               error code and the descriptor is
                                    fetched again after a restart
+both contexts wait for an entropy  context 0 takes the word, context 1
+word in one cycle                  waits
 =================================  ========================================
+
+14. Test access
+===============
+
+The RTL offers the hooks below to a testbench whose instance of the top level
+is ``dut``. Only ``flip_bit`` is a testbench task, present in the simulation
+model of the RAM wrapper and absent from synthesis. The others are signals of
+the design.
+
+=======================================  =====================================
+Hook                                     Use
+=======================================  =====================================
+``dut.u_comb.u_ram.req_i``, ``we_i``,    table-RAM request, write enable and
+``addr_i``                               row of every cycle
+``dut.u_comb.owner``                     context of that request, 0 in even
+                                         and 1 in odd frame phases
+``dut.u_comb.u_ram.flip_bit(row, bit)``  inverts one stored bit, data or
+                                         parity, of the RAM model
+``dut.u_comb.mask_q[slot]``              masks and parity bits of a slot, type
+                                         ``table_mask_t``, mask of table t in
+                                         bits [5t+4:5t], parity in bits 23:20
+=======================================  =====================================
+
+The rows decode by sections 6.3 and 11.6. A bit flipped in ``mask_q`` is seen
+by the next job that claims the slot, because a running job checks its own
+copy.
