@@ -67,4 +67,7 @@ ifeq ($(PNR_UNIT),comb)
   export CORE_AREA            = 20 20 1880 1280
   export MACRO_PLACE_HALO     = 20 20
   export PLACE_DENSITY        = 0.40
+  # The macros' data pins need 0.98 ns of hold at the slow corner, and a 0.2
+  # ns repair margin left one of them 18 ps short after the final repairs
+  export HOLD_SLACK_MARGIN    = 0.3
 endif
