@@ -222,7 +222,7 @@ coverage:
 	python3 scripts/run_tests.py --verilator --list dv/tests.txt --known dv/known_issues.txt \
 	  --build $(BUILD)/cov --jobs $(JOBS) --init-seed $(SEED) $(if $(ONLY),--only $(ONLY))
 	python3 scripts/coverage.py --list dv/tests.txt --build $(BUILD)/cov \
-	  --exclude dv/coverage_exclusions.txt $(if $(ONLY),--only $(ONLY))
+	  --exclude dv/coverage_exclusions.txt --known dv/known_issues.txt $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf $(BUILD)

@@ -120,6 +120,7 @@ def main():
     parser.add_argument("--exclude", default="dv/coverage_exclusions.txt")
     parser.add_argument("--only", default="")
     parser.add_argument("--skip", default="")
+    parser.add_argument("--known", default="dv/known_issues.txt")
     options = parser.parse_args()
 
     build = pathlib.Path(options.build)
@@ -130,6 +131,18 @@ def main():
         names = [name for name in names if name not in set(options.skip.split(","))]
     if not names:
         sys.exit("coverage: no test selected")
+    # A listed known issue that fails writes no data, and is left out by name
+    known = set()
+    known_path = pathlib.Path(options.known)
+    if known_path.is_file():
+        for raw in known_path.read_text().splitlines():
+            if raw.strip() and not raw.startswith("#"):
+                known.add(raw.split()[0])
+    left_out = [name for name in names
+                if name in known and not (build / f"{name}.dat").is_file()]
+    for name in left_out:
+        print(f"coverage: {name} left out, a known issue that failed and wrote no data")
+    names = [name for name in names if name not in left_out]
     files = [build / f"{name}.dat" for name in names]
     missing = [str(path) for path in files if not path.is_file()]
     if missing:
