@@ -650,8 +650,7 @@ are spread over the k chain in 16 groups, each with the k and l windows
 listed in section 11.3, so no k window runs alone. The decompressed x and y
 stay in scratch rows 116 to 119. BUILD and VALIDATE run the l chain without a
 k chain. They share the table routine of VARMUL, so they also write the k
-table (with mask bits 2:0 of the BUILD mask word, and mask 0 in VALIDATE),
-which nothing reads. Scratch row r of context c is table-RAM row 384 S + 128 c + r, with S
+table, with mask 0, and nothing reads it. Scratch row r of context c is table-RAM row 384 S + 128 c + r, with S
 the number of table slots (CONFIG[3:0]).
 
 11.7 Protection and limits
