@@ -193,9 +193,10 @@ are named DR9 to DR14 and listed below in the same form.
        e XOR m, with a fresh 3-bit mask per job, written by a Gray walk whose
        rows do not depend on the mask. The l chain keeps its table at public
        positions.
-     - top test ``hard_rows`` (k-chain lookup rows for all eight masks)
-       and ``python3 scripts/gen_ucode.py --check`` (the k table's written
-       rows are the same for every mask in the instruction-level model)
+     - top test ``hard_rows`` (k-chain lookup rows for all eight masks,
+       and the k table's written rows equal under masks 0, 3 and 5) and
+       ``python3 scripts/gen_ucode.py --check`` (the same for random masks
+       in the instruction-level model)
    * - DR14
      - The budget overlapped work that cannot overlap. Blinding needs the
        reduced scalar, which exists only in the compute phase, the extra

@@ -66,6 +66,47 @@
     if (first_difference(rows[0], rows[1]) == "") fail($sformatf("%s read the same rows with other entropy", cycle_key(j)));
   endtask
 
+  // k-table writes of VARMUL in scratch offsets 0 to 31, in order
+  function automatic row_list_t varmul_table_writes(input int k);
+    int unsigned lo = int'(scratch_row(TbCfg, 1'(k)));
+    return logged_rows(k, lo, lo + 32, 1'b1);
+  endfunction
+
+  // One VARMUL under masks 0, 3 and 5, which between them flip every mask
+  // bit: equal results and k-table write rows
+  localparam int unsigned WalkRuns = 3;
+  localparam logic [2:0] WalkMasks[WalkRuns] = '{3'd0, 3'd3, 3'd5};
+
+  task automatic run_walk(input job_t j);
+    job_t runs[WalkRuns];
+    row_list_t writes[WalkRuns];
+    row_list_t rows;
+    logic [31:0] fill = $urandom();
+    string diff;
+    for (int m = 0; m < WalkRuns; m++) begin
+      runs[m] = j;
+      run_rows(runs[m], job_script(runs[m], fill, ($urandom() & 32'hffff_fff8) | 32'(WalkMasks[m])),
+               rows);
+      if (u_entropy.taken[$][2:0] != WalkMasks[m]) begin
+        fail($sformatf("%s took mask %0d, scripted %0d", cycle_key(j), u_entropy.taken[$][2:0],
+                       WalkMasks[m]));
+      end
+      writes[m] = varmul_table_writes(j.ctx);
+    end
+
+    if (writes[0].size() == 0) fail($sformatf("%s wrote no k-table row", cycle_key(j)));
+    for (int m = 1; m < WalkRuns; m++) begin
+      if (runs[m].result != runs[0].result) begin
+        fail($sformatf("%s result under mask %0d differs from mask 0", cycle_key(j), WalkMasks[m]));
+      end
+      diff = first_difference(writes[m], writes[0]);
+      if (diff != "") fail($sformatf("%s k-table writes under mask %0d against mask 0: %s",
+                                     cycle_key(j), WalkMasks[m], diff));
+    end
+    $display("INFO %s context %0d: %0d k-table writes, equal under masks 0, 3 and 5",
+             cycle_key(j), j.ctx, writes[0].size());
+  endtask
+
   task automatic test_hard_rows();
     curve_e curve;
     int first;
@@ -107,6 +148,9 @@
         j = job_point(m % 2, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
         run_rows(j, job_script(j, $urandom(), ($urandom() & 32'hffff_fff8) | 32'(m)), rows);
       end
+
+      // k-table walk of one job under every mask
+      run_walk(job_point(ci, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe()));
 
       // Fresh entropy, equal results, other rows
       run_twice(job_commit(0, curve, 2, slot_list(first, first + 1), s));
