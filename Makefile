@@ -218,11 +218,22 @@ mutants:
 # ----------------------------------------------------------------------------
 # Coverage: every test under Verilator from a random initial state, merged
 # ----------------------------------------------------------------------------
+# Long top-level tests that run in the simulator only. A full run under
+# Verilator showed that the other tests reach every line, branch and cover
+# bin that these reach, and leaving them out keeps CI within its time limit.
+VL_SKIP := top_validate_invalid,top_hard_results,top_hard_rows,top_entropy_both, \
+           top_corner_scalars,top_corner_invariants,top_abort_hardened,top_hard_build,top_ed_vectors
+empty :=
+space := $(empty) $(empty)
+VL_SKIP_LIST = $(subst $(space),,$(VL_SKIP))
+
 coverage:
 	python3 scripts/run_tests.py --verilator --list dv/tests.txt --known dv/known_issues.txt \
-	  --build $(BUILD)/cov --jobs $(JOBS) --init-seed $(SEED) $(if $(ONLY),--only $(ONLY))
+	  --build $(BUILD)/cov --jobs $(JOBS) --init-seed $(SEED) --skip $(VL_SKIP_LIST) \
+	  $(if $(ONLY),--only $(ONLY))
 	python3 scripts/coverage.py --list dv/tests.txt --build $(BUILD)/cov \
-	  --exclude dv/coverage_exclusions.txt --known dv/known_issues.txt $(if $(ONLY),--only $(ONLY))
+	  --exclude dv/coverage_exclusions.txt --known dv/known_issues.txt --skip $(VL_SKIP_LIST) \
+	  $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf $(BUILD)
