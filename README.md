@@ -455,6 +455,18 @@ reason. Six rows were drawn on the lines of the side-channel hardening, and
 six replaced rows whose lines left with the one-exit decode functions
 (`dv/mutants/README.rst`).
 
+One `.ci/run` on a clean clone with an empty HOME, on 8 cores shared with
+other work, ran commit ed2ef79, before the nine long tests left the
+Verilator run. Lint, elab, 54 tests with the one known issue, six proofs,
+coverage over 53 tests (99.7 % of lines, 99.8 % of branches, 149 of 149
+bins) and the 36 mutant rows (31 killed, 4 proved, 1 waived) passed in 66
+min 24 s of wall-clock time and 227 minutes of processor time, of which
+`ring_status` took 23 minutes and the Verilator run 33 minutes, 10 of them
+in the compile of the top-level testbench. No run restricted to two cores
+was made. By its processor time a two-core machine needs at least 113
+minutes for that commit, and leaving the nine tests out of the Verilator run
+saves about a sixth of it.
+
 ## Known issues
 
 Each item below is a limit of this release, with its reason. None of them
@@ -530,9 +542,12 @@ corrupts data or hangs a job in normal operation.
   top-level testbench holds the synchronized reset high for the first 2 ns,
   so that the asynchronous reset falls after a random start in Verilator
   too.
-- CI takes longer than the half hour it aims at on two cores, mostly in
-  `make coverage`, whose top-level tests run at about 5,000 cycles a second
-  under Verilator (see the CI time below).
+- CI takes far longer than the half hour it aims at, mostly in `make
+  coverage`, whose top-level tests run at about 5,000 cycles a second under
+  Verilator, and in `ring_status`. Its time on two cores was not measured
+  (see Verification), and by processor time it may come close to or pass
+  the 120-minute limit of a CI run even with the nine longest top-level
+  tests left out of the Verilator run.
 - The fairness of the AXI4 manager is asserted as a bound in grants (a
   waiting request sees at most one grant to the other context), not in
   cycles, because the wait in cycles follows the subordinate. The write
