@@ -267,21 +267,21 @@ module bdl_alu
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  stage_idle_zero_a :
+  a_stage_idle_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (stage_q.op == A_NOP) |-> (stage_q == '0))
   else $error("ALU stage holds data with no op in flight");
 
-  root_onehot_a :
+  a_root_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(root_match))
   else $error("operand matches more than one ROOT16 constant");
 
-  stage_op_known_a :
+  a_stage_op_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (stage_q.op == A_NOP) || (stage_q.op == S_TB) || executes(
       stage_q.op
   ))
   else $error("ALU stage holds an op it does not execute");
 
-  digit_range_a :
+  a_digit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_i && (op_i == S_DIG) |-> (dig_abs_i <= DigitW'(8)))
   else $error("window digit magnitude above 8");

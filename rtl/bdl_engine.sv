@@ -396,30 +396,30 @@ module bdl_engine
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  zeroized_a :
+  a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> result_q == '0 && !verdict_q)
   else $error("result or verdict survives clear");
 
-  tb_kind_a :
+  a_tb_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_mem && amode == AM_TB |-> (alu.imm[7:5] == 3'd0 && alu.imm[4:2] <= 3'd5) ||
       (alu.imm[7:5] == 3'd1 && 32'(alu.imm[4:2]) < COMB_TEETH) ||
       (alu.imm[7:5] == 3'd2 && 32'(alu.imm[4:2]) < COMB_TEETH - 1))
   else $error("undefined table-builder address kind");
 
-  dig_kind_a :
+  a_dig_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_dig |-> alu.imm[9:8] != 2'd3)
   else $error("undefined digit kind");
 
   // The schedule keeps every read of a blinded scalar, and the next start,
   // past the end of the running blinding.
-  blind_read_a :
+  a_blind_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_dig && dig_kind != DIG_L) || (issue_mem && amode == AM_COMB) || issue_blind |->
       !blind_busy)
   else $error("scalar unit used while a blinding runs");
 
-  comb_column_a :
+  a_comb_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue_dig && dig_kind == DIG_COMB) || (issue_mem && amode == AM_COMB) |->
       32'(column) < comb_cols(
@@ -427,7 +427,7 @@ module bdl_engine
   ))
   else $error("comb column out of range");
 
-  window_a :
+  a_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_dig && dig_kind == DIG_K |-> 32'(dig_idx) < var_windows(
       Cfg, curve_i

@@ -268,19 +268,19 @@ module bdl_frf
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  write_conflict_a :
+  a_write_conflict :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(mul_we & alu_bank_we)))
   else $error("multiplier and ALU write the same bank entry in one cycle");
 
-  mul_we_onehot_a :
+  a_mul_we_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mul_we))
   else $error("multiplier write enables not onehot");
 
-  alu_we_onehot_a :
+  a_alu_we_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alu_bank_we))
   else $error("ALU write enables not onehot");
 
-  mul_src_defined_a :
+  a_mul_src_defined :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && mul_i.en |-> src_defined(
       mul_i.a
   ) && src_defined(
@@ -288,7 +288,7 @@ module bdl_frf
   ))
   else $error("multiply field uses an undefined source code");
 
-  alu_src_a_defined_a :
+  a_alu_src_a_defined :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && alu_reads_a(
       alu_i.op
   ) |-> src_defined(
@@ -296,7 +296,7 @@ module bdl_frf
   ))
   else $error("ALU field source a is an undefined code");
 
-  alu_src_b_defined_a :
+  a_alu_src_b_defined :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && alu_reads_b(
       alu_i.op
   ) |-> src_defined(
@@ -304,11 +304,11 @@ module bdl_frf
   ))
   else $error("ALU field source b is an undefined code");
 
-  alu_op_defined_a :
+  a_alu_op_defined :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> op_defined(alu_i.op))
   else $error("undefined ALU op issued");
 
-  eb_known_a :
+  a_eb_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) eb_we_i |-> !$isunknown(
       {eb_half_i, eb_coord_i}
   ))

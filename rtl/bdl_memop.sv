@@ -274,41 +274,41 @@ module bdl_memop
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  own_cycle_a :
+  a_own_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_req_o.valid |-> own_cycle)
   else $error("RAM request outside the context's port cycle");
 
-  req_idle_a :
+  a_req_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !ram_busy_o && !clear_i)
   else $error("memory op issued while the unit is busy");
 
-  rsp_valid_a :
+  a_rsp_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrive.valid |-> ram_rsp_i.valid)
   else $error("entry-buffer row expected but no RAM response");
 
-  eb_port_a :
+  a_eb_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(arrive.valid && zero_wr_q))
   else $error("row write and zero write in one cycle");
 
-  read_only_mode_a :
+  a_read_only_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_i && write_i |-> amode_i inside {AM_SCR, AM_TB})
   else $error("M_WR with a read-only address mode");
 
-  row_range_a :
+  a_row_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ram_req_o.valid |-> 32'(ram_req_o.row) < ram_rows(
       Cfg
   ))
   else $error("RAM row out of range");
 
-  zeroized_a :
+  a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> (row_q == '0) && (data_q == '0) && (left_q == '0) && (flight_q == '0) &&
       !zero_wr_q && !eb_we_o)
   else $error("memory-op latches hold data after clear");
 
-  cleanup_read_a :
+  a_cleanup_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       clear_i
   ) |-> ##[0:1] ram_req_o.valid && !ram_req_o.we && ram_req_o.row == ScratchBase)

@@ -396,38 +396,38 @@ module bdl_pseq
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  issue_valid_a :
+  a_issue_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> running)
   else $error("issue without a valid word");
 
-  start_idle_a :
+  a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == SEQ_IDLE)
   else $error("start while the sequencer is busy");
 
-  call_level_a :
+  a_call_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) call_level_q <= CallLevelW'(CallDepth))
   else $error("call stack level out of range");
 
-  drain_length_a :
+  a_drain_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
       last_issue && word_q.ctl.op == C_END |-> ##L_MUL done_o)
   else $error("done not exactly L_MUL cycles after the last issue");
 
-  fetch_source_a :
+  a_fetch_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q == fetch_of(word_q.ctl.op))
   else $error("fetch source out of step with the word");
 
-  stored_mask_a :
+  a_stored_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_q == sb_of(word_q.mul, word_q.alu))
   else $error("stored scoreboard mask differs from the decode of the word");
 
   for (genvar k = 0; k < NumCounters; k++) begin : g_count_zero_a
-    count_zero_a :
+    a_count_zero :
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_zero_q[k] == (count_q[k] == '0))
     else $error("counter zero flag out of step");
   end
 
-  done_pulse_a :
+  a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o)
   else $error("done longer than one cycle");
 `endif

@@ -436,34 +436,34 @@ module bdl_scalar
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  zeroized_a :
+  a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> (scalar_q == '0) && (rho_q == '0) && (sum_q == '0) && (carry_q == '0) &&
       (word_carry_q == '0) && (step_q == '0) && (masks_q == '0) && (var_mask_q == '0) &&
       !var_parity_q && (mask_bad_q == '0) && !var_mask_bad_q)
   else $error("scalar unit holds data after clear");
 
-  idle_clean_a :
+  a_idle_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !blind_busy_o |-> (rho_q == '0) && (sum_q == '0) && (carry_q == '0) &&
       (word_carry_q == '0))
   else $error("blinding state left after the last step");
 
-  blind_idle_a :
+  a_blind_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blind_i |-> !blind_busy_o)
   else $error("blinding started while busy");
 
-  blind_hold_a :
+  a_blind_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       blind_busy_o && we_i |-> wr_idx_i != blind_idx_q)
   else $error("scalar written while it is blinded");
 
-  blind_operand_a :
+  a_blind_operand :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rho_step |-> scalar_q[blind_idx_q] < SCALAR_W'(Cfg.curve[blind_curve_q].l.modulus))
   else $error("blinded scalar is not below l");
 
-  blind_odd_a :
+  a_blind_odd :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       last_step && !clear_i |=> scalar_q[blind_idx_q][0][0])
   else $error("blinded scalar is even");
@@ -471,22 +471,22 @@ module bdl_scalar
   // One property a base, with the default action: an action block inside a
   // generate loop would be a line that coverage counts and never reaches.
   for (genvar b = 0; b < MAX_BASES; b++) begin : g_mask_sticky
-    mask_bad_sticky_a :
+    a_mask_bad_sticky :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mask_bad_o[b] && !clear_i |=> mask_bad_o[b]);
   end
 
-  var_mask_bad_sticky_a :
+  a_var_mask_bad_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       var_mask_bad_o && !clear_i |=> var_mask_bad_o)
   else $error("k-table mask fault dropped without clear");
 
-  key_digit_range_a :
+  a_key_digit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !dig_order_i |-> dig_abs_o < DigitW'(VAR_ENTRIES))
   else $error("window digit entry outside the k table");
 
-  order_digit_range_a :
+  a_order_digit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dig_order_i |-> (dig_abs_o <= DigitW'(8)) && (dig_sign_o || dig_abs_o != DigitW'(8)))
   else $error("digit of l outside [-8, 8)");

@@ -146,33 +146,33 @@ module bdl_slot_sched
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   for (genvar k = 0; k < NUM_CTX; k++) begin : gen_ctx_sva
-    one_rsp_a :
+    a_one_rsp :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rsp_hit[k]))
     else $error("two multiplier responses for context %0d in one cycle", k);
 
-    loop_slot_a :
+    a_loop_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i[k])
         mul_issue[k] |-> ##FRAME_LEN !mul_issue[k] ##FRAME_LEN !mul_issue[k]
         ##FRAME_LEN !mul_issue[k])
     else $error("context %0d multiply issued into an occupied loop slot", k);
 
-    eb_busy_a :
+    a_eb_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_o[k] && sb_i[k].eb_rd |-> !eb_busy_i[k])
     else $error("context %0d read the entry buffer while it loads", k);
 
-    ram_busy_a :
+    a_ram_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_o[k] && sb_i[k].ram |-> !ram_busy_i[k])
     else $error("context %0d memory op issued while the unit is busy", k);
 
     for (genvar r = 0; r < SB_RES; r++) begin : gen_res_sva
-      mul_hazard_a :
+      a_mul_hazard :
       assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i[k])
           issue_o[k] && mul_wr[k][r] |=> (!(issue_o[k] && touched[k][r])) [* (L_MUL - 1)])
       else $error("context %0d touched resource %0d before its product landed", k, r);
 
-      alu_hazard_a :
+      a_alu_hazard :
       assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i[k])
           issue_o[k] && sb_i[k].alu_wr[r] |=> !(issue_o[k] && touched[k][r]))
       else $error("context %0d touched resource %0d before its ALU result landed", k, r);
@@ -180,7 +180,7 @@ module bdl_slot_sched
   end
 
   for (genvar m = 0; m < NumMul; m++) begin : gen_mul_sva
-    slot_owner_a :
+    a_slot_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mul_req_o[m].valid |-> (mul_req_o[m].tag.ctx == slot_owner(
         1'(m), phase_q
@@ -190,7 +190,7 @@ module bdl_slot_sched
 
   // Guarded by the past reset, because disable iff reads the current reset
   // and would start an attempt in the cycle the reset is released
-  phase_step_a :
+  a_phase_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
   ) |-> (phase_q == $past(

@@ -228,15 +228,15 @@ module bdl_tbuild
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  zeroized_a :
+  a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !failed_q && !fault_q)
   else $error("table-builder flags survive clear");
 
-  action_a :
+  a_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_i |-> action_i != 2'd3)
   else $error("undefined table-builder action");
 
-  flag_source_a :
+  a_flag_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_i && tb_action_e'(action_i) == TB_ACT_FLAG |-> source_i[2:0] <= 3'(TB_FLAG_VBIT))
   else $error("undefined table-builder flag source");
