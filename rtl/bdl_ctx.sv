@@ -656,6 +656,13 @@ module bdl_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_o && !done_o.has_result |-> (result_q == '0));
 
+  // VARMUL has its result encoded before the l·P verdict ends the job, so an
+  // INVALID end must find the engine's copy and the buffer both cleared.
+  a_invalid_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && (done_o.code == ST_INVALID)
+    |-> !done_o.has_result && (result_q == '0) && (eng_result == '0));
+
   a_result_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_valid_o && done_o.has_result |-> (done_o.code == ST_OK) && mode_has_result);

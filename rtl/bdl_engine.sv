@@ -69,12 +69,15 @@ module bdl_engine
   localparam int unsigned TbIdxW = 5;
   localparam int unsigned ScratchOffW = 7;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
-  localparam logic [GroupLenW-1:0] LGroup = GroupLenW'(L_WINDOWS / SPREAD_GROUPS);
 
-  // k windows per group of the spread, per curve
+  // k and l windows per group of the spread, per curve
   localparam logic [1:0][GroupLenW-1:0] KGroup = '{
       GroupLenW'(var_windows(Cfg, CURVE_JUBJUB) / SPREAD_GROUPS),
       GroupLenW'(var_windows(Cfg, CURVE_ED25519) / SPREAD_GROUPS)
+  };
+  localparam logic [1:0][GroupLenW-1:0] LGroup = '{
+      GroupLenW'(bdl_ucode_pkg::L_GROUP_JUBJUB),
+      GroupLenW'(bdl_ucode_pkg::L_GROUP_ED25519)
   };
 
   // --------------------------------------------------------------------------
@@ -237,7 +240,7 @@ module bdl_engine
 
   assign scalar_idx = alu.imm[3] ? base : alu.imm[ScalarIdxW-1:0];
   assign comb_base = alu.imm[5] ? base : alu.imm[4:2];
-  assign dig_group = (dig_kind == DIG_K) ? KGroup[curve_i] : LGroup;
+  assign dig_group = (dig_kind == DIG_K) ? KGroup[curve_i] : LGroup[curve_i];
   assign dig_idx    = WINDOW_W'(column[GroupIdxW-1:0]) * WINDOW_W'(dig_group) +
       WINDOW_W'(loop_cnt[2]) + WINDOW_W'(alu.imm[WINDOW_W-1:0]);
   assign var_mask = (mode_i == MODE_VARMUL) ? mask_word_i[VAR_MASK_W-1:0] : '0;
@@ -400,6 +403,24 @@ module bdl_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> result_q == '0 && !verdict_q)
   else $error("result or verdict survives clear");
 
+  // The job's end is decided from the verdict, so every S_VERD of a routine
+  // must come before its S_RES.
+  logic result_issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_issued_q <= 1'b0;
+    end else if (start_i || clear_i) begin
+      result_issued_q <= 1'b0;
+    end else if (issue_res) begin
+      result_issued_q <= 1'b1;
+    end
+  end
+
+  a_verdict_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_verd |-> !result_issued_q)
+  else $error("verdict after the result");
+
   a_tb_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_mem && amode == AM_TB |-> (alu.imm[7:5] == 3'd0 && alu.imm[4:2] <= 3'd5) ||
@@ -433,6 +454,11 @@ module bdl_engine
       Cfg, curve_i
   ))
   else $error("window index out of range");
+
+  a_order_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_dig && dig_kind == DIG_L |-> 32'(dig_idx) < L_WINDOWS)
+  else $error("window index of l out of range");
 
 `endif
 

@@ -642,9 +642,10 @@ package bdl_pkg;
     S_BLND   = 5'd25   // start the blinding of scalar register imm[2:0] (imm[3]: [loop 1])
   } alu_op_e;
 
-  // Kinds of S_DIG. A window digit has index [loop 0] * group + imm[6:0], the
-  // group being W / 16 windows for k and 4 for l. The comb sign takes base,
-  // table and column as AM_COMB does.
+  // Kinds of S_DIG. A window digit has index [loop 0] * group + [loop 2] +
+  // imm[6:0], the group being W / 16 windows for k and the microcode's
+  // L_GROUP of the curve for l. The comb sign takes base, table and column
+  // as AM_COMB does.
   typedef enum logic [1:0] {
     DIG_K    = 2'd0,   // flag = negate, digit[0] = masked position of k' digit
     DIG_L    = 2'd1,   // flag = negate, digit[0] = |digit| of l, 0..8

@@ -19,6 +19,11 @@ SLACK = 6
 HALVES = True
 SPREAD_SLACK = (0, 1)
 
+# l windows of each curve (Ed25519, Jubjub) that run under the final
+# inversion. The others are spread over the k chain, SPREAD_GROUPS groups of
+# equal size, so the count is L_WINDOWS less a multiple of the group count.
+L_TAIL = (16, 0)
+
 ALU = sim.ALU
 CTL = sim.CTL
 AM = sim.AM
@@ -960,14 +965,25 @@ def k_window(a, pt, flag, offset, temps, need_t=False, doubles=4):
     add_cached(a, pt, negated_entry(a, flag, temps), need_t=need_t)
 
 
+def l_group(curve):
+    """l windows per group of the spread."""
+    spread = sim.L_WINDOWS - L_TAIL[curve.index]
+    assert spread % sim.SPREAD_GROUPS == 0
+    return spread // sim.SPREAD_GROUPS
+
+
 def l_segments(curve):
-    """(first group, groups, additions of windows 0..3) with zero digits of l skipped."""
+    """(first group, groups, additions of the group's l windows) of the spread.
+
+    A group whose l windows hold one nonzero digit of l or more adds in
+    every window, except the top group, so the segments stay few.
+    """
     digits = sim.recode(curve.l)
-    per = sim.L_WINDOWS // sim.SPREAD_GROUPS
+    per = l_group(curve)
     plan = []
     for g in range(sim.SPREAD_GROUPS - 1, -1, -1):
-        adds = tuple(digits[per * g + i] != 0 for i in range(per))
-        if sum(adds) > 1:
+        adds = tuple(digits[per * g + L_TAIL[curve.index] + i] != 0 for i in range(per))
+        if any(adds) and (sum(adds) > 1 or g != sim.SPREAD_GROUPS - 1):
             adds = (True,) * per
         if plan and plan[-1][2] == adds:
             plan[-1] = (g, plan[-1][1] + 1, adds)
@@ -986,7 +1002,7 @@ def l_check(a):
 
 
 def var_spread(a, curve):
-    """k P in A and l P in B from the tables, k windows spread with l windows."""
+    """k P in A, l windows spread over the k chain, then the tail under the inversion."""
     tag = CURVE_TAGS[curve.index]
     a.label("var_" + tag)
     a.fset(FONE, 1)
@@ -995,7 +1011,8 @@ def var_spread(a, curve):
     identity(a, A_PT, ZM)
     identity(a, B_PT, ZM)
     per_k = curve.windows // sim.SPREAD_GROUPS
-    per_l = sim.L_WINDOWS // sim.SPREAD_GROUPS
+    per_l = l_group(curve)
+    tail = L_TAIL[curve.index]
     # ALU fields of the spread wait less for a multiply to share their word,
     # since the k chain is latency-bound
     a.slack = SPREAD_SLACK[curve.index]
@@ -1015,12 +1032,100 @@ def var_spread(a, curve):
                 k_window(a, A_PT, 0, per_k * first + i, (10, 11, 14), doubles=doubles)
             else:
                 doubles = 0 if top and i == per_l - 1 else 4
-                l_window(a, B_PT, 1, per_l * first + i, (12, 13, 15), add=adds[i], doubles=doubles)
+                l_window(a, B_PT, 1, per_l * first + tail + i, (12, 13, 15), add=adds[i],
+                         doubles=doubles)
         a.endl(0)
     a.slack = SLACK
     to_extended(a, A_PT)
+    if tail:
+        a.call("release")
+        tail_inversion(a, curve)
     l_check(a)
     a.ret()
+
+
+# =============================================================================
+# Inversion under the tail of the l chain
+# =============================================================================
+# Registers of the inversion while the l chain runs in B with temps 12, 13
+# and 15. Entries 0 and 1 keep X and Y of k P, z comes in entry 2.
+TAIL_REGS = (3, 4, 10, 11, 14)
+
+
+def ones_plan(targets):
+    """Steps (n, x, y) with a(n) = a(x)^(2^y) a(y) that reach every target from a(1)."""
+    have = {1}
+    plan = []
+
+    def build(n):
+        if n in have:
+            return
+        pairs = [(n - x, x) for x in have if n - x in have and n - x <= x]
+        if pairs:
+            y, x = min(pairs)
+        else:
+            y = n // 2
+            x = n - y
+            build(x)
+            build(y)
+        plan.append((n, x, y))
+        have.add(n)
+
+    for n in sorted(targets):
+        build(n)
+    return plan
+
+
+def ones_chain(a, base, targets, regs):
+    """Emit ones_plan(targets) on base; returns the entry of each target."""
+    plan = ones_plan(targets)
+    last = {}
+    for i, (n, x, y) in enumerate(plan):
+        last[x] = last[y] = i
+    free = list(regs)
+    where = {1: base}
+    for i, (n, x, y) in enumerate(plan):
+        src = where[x]
+        if last.get(x) == i and x != 1 and x not in targets and src != where[y]:
+            dst = where.pop(x)
+        else:
+            dst = free.pop(0)
+        a.sqr(dst, src, y)
+        a.mul(dst, dst, where[y])
+        where[n] = dst
+        for value in (x, y):
+            if value in where and value != 1 and value not in targets and last[value] == i:
+                free.append(where.pop(value))
+    return {n: where[n] for n in targets}, [r for r in regs if r not in where.values()]
+
+
+def tail_inversion(a, curve):
+    """r4 = r2^(p-2) with the l windows of the tail interleaved.
+
+    Ed25519 has p - 2 = (2^250 - 1) 2^5 + 11, so the chain is a(start)
+    followed by one step a(n + step) = a(n)^(2^step) a(step) per l window,
+    with start + windows * step = 250.
+    """
+    windows = L_TAIL[curve.index]
+    assert curve.index == 0 and curve.p - 2 == ((1 << 250) - 1 << 5) + 11
+    step = 249 // windows
+    start = 250 - step * windows
+    square, eleven = TAIL_REGS[:2]
+    a.mul(square, 2, 2)
+    a.sqr(eleven, square, 2)
+    a.mul(eleven, eleven, square)
+    a.mul(eleven, eleven, 2)
+    regs = (square,) + TAIL_REGS[2:]
+    powers, _ = ones_chain(a, 2, (start, step), regs)
+    acc, factor = powers[start], powers[step]
+    a.loop(2, windows)
+    l_window(a, B_PT, 1, 0, (12, 13, 15))
+    for _ in range(step):
+        a.mul(acc, acc, acc)
+    a.mul(acc, acc, factor)
+    a.endl(2)
+    a.sqr(acc, acc, 5)
+    a.mul(4, acc, eleven)
 
 
 def vtable(a):
@@ -1037,31 +1142,33 @@ def l_point(a):
     a.call("vtable")
     a.mul(ZM, ENTROPY, K("K_R2"))
     identity(a, B_PT, ZM)
-    a.loop(0, sim.SPREAD_GROUPS)
-    a.loop(2, sim.L_WINDOWS // sim.SPREAD_GROUPS)
+    a.loop(2, sim.L_WINDOWS)
     l_window(a, B_PT, 1, 0, (12, 13, 15))
     a.endl(2)
-    a.endl(0)
     l_check(a)
     a.ret()
 
 
 def release_checks(a):
-    """Extended point r0..r3 on the curve and X Y = Z T, else a fault."""
+    """Extended point r0..r3 on the curve and X Y = Z T, else a fault.
+
+    Entries 5 to 9 are left alone, since VARMUL calls this while the l chain
+    holds its accumulator there.
+    """
     a.label("release")
     a.fset(FONE, 1)
     a.mul(4, 0, 0)
-    a.mul(5, 1, 1)
-    a.mul(6, 2, 2)
-    a.mul(7, 3, 3)
-    a.mul(7, 7, K("K_D"))
-    a.mul(8, 0, 1)
-    a.mul(9, 2, 3)
-    a.sub(5, 5, 4)
-    a.sub(5, 5, 6)
-    a.sub(5, 5, 7)
-    a.eq(0, 5, ZERO)
-    a.eq(1, 8, 9)
+    a.mul(10, 1, 1)
+    a.mul(11, 2, 2)
+    a.mul(12, 3, 3)
+    a.mul(12, 12, K("K_D"))
+    a.mul(13, 0, 1)
+    a.mul(14, 2, 3)
+    a.sub(10, 10, 4)
+    a.sub(10, 10, 11)
+    a.sub(10, 10, 12)
+    a.eq(0, 10, ZERO)
+    a.eq(1, 13, 14)
     a.flop(0, "FN_AND", 0, 1)
     negate_flag(a, 0)
     a.tb(2, 0)
@@ -1319,6 +1426,7 @@ class Program:
         a.resolve()
         self.words = a.words
         self.labels = a.labels
+        self.l_group = [l_group(curve) for curve in sim.CURVES]
         assert len(self.words) <= 1 << ADDR_W
 
     # job routines
@@ -1344,7 +1452,11 @@ class Program:
         a.blnd(0)
         a.call("decomp_" + tag)
         a.call("var_" + tag)
-        self._finish(a, tag)
+        if L_TAIL[CURVE_TAGS.index(tag)]:
+            a.call("encode")
+            a.end()
+        else:
+            self._finish(a, tag)
 
     def _mode_validate(self, a, tag):
         a.call("decomp_" + tag)
@@ -1420,6 +1532,11 @@ def write_pkg(program, path):
              "// Generated by scripts/gen_ucode.py. Do not edit.", "", "package bdl_ucode_pkg;", ""]
     lines.append("  localparam int unsigned UCODE_DEPTH = %d;" % len(program.words))
     lines.append("  localparam int unsigned UCODE_AW = %d;" % ADDR_W)
+    lines.append("")
+    lines.append("  // l windows per group of the VARMUL spread")
+    for curve in sim.CURVES:
+        lines.append("  localparam int unsigned L_GROUP_%s = %d;" % (curve.name.upper(),
+                                                                   program.l_group[curve.index]))
     lines.append("")
     lines.append("  localparam logic [UCODE_AW-1:0] ENTRY_NONE = %d'd%d;" % (ADDR_W, program.labels["none"]))
     for mode in MODE_ORDER:
@@ -1633,7 +1750,7 @@ def schedule_report():
     def group(a, curve, adds):
         a.slack = SPREAD_SLACK[curve.index]
         per_k = curve.windows // sim.SPREAD_GROUPS
-        per_l = sim.L_WINDOWS // sim.SPREAD_GROUPS
+        per_l = l_group(curve)
         k_shift, l_shift = SPREAD_SHIFT[curve.index][all(adds)]
         order = [((n + k_shift) / per_k, 0, per_k - 1 - n) for n in range(per_k)]
         order += [((n + l_shift) / per_l, 1, per_l - 1 - n) for n in range(per_l)]

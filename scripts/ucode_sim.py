@@ -531,9 +531,10 @@ class Job:
 
 
 class Machine:
-    def __init__(self, rom, job, ram, tsqrt):
+    def __init__(self, rom, job, ram, tsqrt, l_group):
         self.rom = rom
         self.job = job
+        self.l_group = l_group
         self.curve = CURVES[job.curve]
         self.ram = ram
         self.root16, self.ts_lut = tsqrt
@@ -816,7 +817,7 @@ class Machine:
                 fl[f] = negate
                 self.digits[0] = 0
             else:
-                group = self.curve.windows // SPREAD_GROUPS if kind == DIG["DIG_K"] else L_WINDOWS // SPREAD_GROUPS
+                group = self.curve.windows // SPREAD_GROUPS if kind == DIG["DIG_K"] else self.l_group
                 index = (self.counters[0] & 15) * group + self.counters[2] + (imm & 0x7F)
                 if kind == DIG["DIG_K"]:
                     if not index < self.curve.windows:
@@ -958,7 +959,7 @@ class Checker:
     def run(self, name, job, ram):
         job.ctx = self.ctx
         entry = self.program.entry(job.mode, job.curve)
-        machine = Machine(self.rom, job, ram, self.tsqrt[job.curve])
+        machine = Machine(self.rom, job, ram, self.tsqrt[job.curve], self.program.l_group[job.curve])
         try:
             cycles = machine.run(entry)
         except SimError as err:
