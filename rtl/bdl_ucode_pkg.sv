@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 3926;
+  localparam int unsigned UCODE_DEPTH = 4017;
   localparam int unsigned UCODE_AW = 12;
 
   // l windows per group of the VARMUL spread

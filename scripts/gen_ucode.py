@@ -20,8 +20,11 @@ HALVES = True
 SPREAD_SLACK = (0, 1)
 
 # l windows of each curve (Ed25519, Jubjub) that run under the final
-# inversion. The others are spread over the k chain, SPREAD_GROUPS groups of
-# equal size, so the count is L_WINDOWS less a multiple of the group count.
+# inversion. The others are spread over the k chain in SPREAD_GROUPS groups
+# of equal size, so the count is L_WINDOWS less a multiple of the group
+# count. Jubjub keeps every window in the spread, because its p - 2 has no
+# long run of ones to loop over and an unrolled inversion with the windows
+# beside it does not fit the ROM.
 L_TAIL = (16, 0)
 
 ALU = sim.ALU
@@ -1038,7 +1041,7 @@ def var_spread(a, curve):
     a.slack = SLACK
     to_extended(a, A_PT)
     if tail:
-        a.call("release")
+        release_ops(a)
         tail_inversion(a, curve)
     l_check(a)
     a.ret()
@@ -1096,7 +1099,15 @@ def ones_chain(a, base, targets, regs):
         for value in (x, y):
             if value in where and value != 1 and value not in targets and last[value] == i:
                 free.append(where.pop(value))
-    return {n: where[n] for n in targets}, [r for r in regs if r not in where.values()]
+    return {n: where[n] for n in targets}
+
+
+def tail_step(a, acc, factor, step, offset):
+    """One l window beside acc = acc^(2^step) factor."""
+    l_window(a, B_PT, 1, offset, (12, 13, 15))
+    for _ in range(step):
+        a.mul(acc, acc, acc)
+    a.mul(acc, acc, factor)
 
 
 def tail_inversion(a, curve):
@@ -1116,13 +1127,15 @@ def tail_inversion(a, curve):
     a.mul(eleven, eleven, square)
     a.mul(eleven, eleven, 2)
     regs = (square,) + TAIL_REGS[2:]
-    powers, _ = ones_chain(a, 2, (start, step), regs)
+    powers = ones_chain(a, 2, (start, step), regs)
     acc, factor = powers[start], powers[step]
-    a.loop(2, windows)
-    l_window(a, B_PT, 1, 0, (12, 13, 15))
-    for _ in range(step):
-        a.mul(acc, acc, acc)
-    a.mul(acc, acc, factor)
+
+    # The first step shares its block with the powers, so its squarings
+    # overlap the last of them and its l window the whole block. Counters 0
+    # and 2 are zero here, so the window index is the offset plus counter 2.
+    tail_step(a, acc, factor, step, windows - 1)
+    a.loop(2, windows - 1)
+    tail_step(a, acc, factor, step, 0)
     a.endl(2)
     a.sqr(acc, acc, 5)
     a.mul(4, acc, eleven)
@@ -1150,12 +1163,17 @@ def l_point(a):
 
 
 def release_checks(a):
+    a.label("release")
+    release_ops(a)
+    a.ret()
+
+
+def release_ops(a):
     """Extended point r0..r3 on the curve and X Y = Z T, else a fault.
 
-    Entries 5 to 9 are left alone, since VARMUL calls this while the l chain
+    Entries 5 to 9 are left alone, since VARMUL runs this while the l chain
     holds its accumulator there.
     """
-    a.label("release")
     a.fset(FONE, 1)
     a.mul(4, 0, 0)
     a.mul(10, 1, 1)
@@ -1172,7 +1190,6 @@ def release_checks(a):
     a.flop(0, "FN_AND", 0, 1)
     negate_flag(a, 0)
     a.tb(2, 0)
-    a.ret()
 
 
 def encode(a):
@@ -1767,8 +1784,16 @@ def schedule_report():
         rows.append(("spread group", tag, lambda a, c=curve: group(a, c, (True,) * 4)))
         if any(not all(adds) for _, _, adds in l_segments(curve)):
             rows.append(("group, no l adds", tag, lambda a, c=curve: group(a, c, (False,) * 4)))
+        tail = L_TAIL[curve.index]
+        if tail:
+            rows.append(("tail step", tag, lambda a, t=tail: tail_step(a, 10, 11, 249 // t, 0)))
     for name, tag, emit in rows:
         print("%-18s %-8s %8d" % (name, tag, schedule_cycles(emit)))
+    print()
+    print("%-18s %-8s %8s %8s %8s" % ("l windows", "curve", "spread", "group", "tail"))
+    for curve in sim.CURVES:
+        tail = L_TAIL[curve.index]
+        print("%-18s %-8s %8d %8d %8d" % ("split", curve.name, sim.L_WINDOWS - tail, l_group(curve), tail))
 
 
 def main(argv=None):
