@@ -110,7 +110,7 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0100, release 1.1 ([31:16] major,
+0x004    VERSION     RO      0x0001_0101, release 1.1.1 ([31:16] major,
                              [15:8] minor, [7:0] patch)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)
@@ -271,6 +271,18 @@ when x = 0 and the sign bit is set, when 8P is the identity (small order), or
 when lP is not the identity (outside the prime-order subgroup). A rejected
 point ends VARMUL, BUILD and VALIDATE with status INVALID, no result and no
 alarm, after exactly the same number of cycles as a valid point.
+
+The first four checks are decided before the point multiplication starts, and
+a point that fails one of them is replaced at once by the standard generator
+for the rest of the schedule. The subgroup test of VARMUL is decided only
+after the final inversion (section 11.6). A point that fails that test alone
+has a torsion component, such as the generator plus a point of order 8, and
+still lies on the curve. VARMUL therefore computes k'P on it (section 11.3),
+forms the affine result and runs the release checks, and these checks pass.
+The job then ends with INVALID and no alarm, no result beat is written, and
+the compute count is that of a valid point. The result buffer of the context
+holds the encoding of k'P until the job ends and is cleared before the status
+word is offered on the bus.
 
 6.3 Comb tables
 ---------------
@@ -556,8 +568,6 @@ comb bits n = 24C                      384       336
 VARMUL k windows W                     96        80
 VARMUL k-window bits 4W                384       320
 l windows                              64        64
-k windows per group of the l spread    6         5
-l windows per group                    4         4
 =====================================  ========  ========
 
 11.4 Signed comb
@@ -645,13 +655,24 @@ the same for every mask. The VARMUL mask copy carries one parity bit, checked
 like the slot masks.
 
 The l chain, which checks that lP is the identity, keeps the table of 0P to
-8P at scratch rows 80 to 115, read at the public digits of l. Its 64 windows
-are spread over the k chain in 16 groups, each with the k and l windows
-listed in section 11.3, so no k window runs alone. The decompressed x and y
-stay in scratch rows 116 to 119. BUILD and VALIDATE run the l chain without a
-k chain. They share the table routine of VARMUL, so they also write the k
-table, with mask 0, and nothing reads it. Scratch row r of context c is table-RAM row 384 S + 128 c + r, with S
-the number of table slots (CONFIG[3:0]).
+8P at scratch rows 80 to 115, read at the public digits of l. The
+decompressed x and y stay in scratch rows 116 to 119. Scratch row r of
+context c is table-RAM row 384 S + 128 c + r, with S the number of table
+slots (CONFIG[3:0]).
+
+The 64 l windows run in two parts. The first part is spread over the k chain
+in groups, where the l windows take multiplier slots that the k chain leaves
+free. The remaining l windows run after the last k window, interleaved with
+the inversion of the Z coordinate of k'P. The number of l windows under the
+inversion is a constant of each curve, chosen by the microcode generator and
+listed with the group layout in Badile-ECP microcode, section 5.4. The
+subgroup verdict is therefore known only at the end of the inversion, and
+the result write waits for it. The outcome for a point that fails only the
+subgroup test is given in section 6.2.
+
+BUILD and VALIDATE run the l chain without a k chain. They share the table
+routine of VARMUL, so they also write the k table, with mask 0, and nothing
+reads it.
 
 11.7 Protection and limits
 --------------------------
