@@ -123,7 +123,7 @@ scoreboard in ``bdl_slot_sched`` holds a word until its sources are written
 context's slot of the current phase is free. Control flow has counted loops,
 calls, a repeat count and no branch on data. Flags steer selects and
 negations only. The routines and their cycle counts are described in
-``doc/microcode.rst``.
+Badile-ECP microcode.
 
 Context k starts every compute phase in frame phase k, so the multiplier
 slots and the table-RAM port present the same pattern to every run of a
@@ -152,7 +152,8 @@ When the routine ends it releases the slot claims and hands the status and
 result to the ring. On completion or abort the context clears its bank,
 flags, scalar registers, blinding factors, mask copies, entry buffers,
 operand buffer and key copies, and reads one fixed table row so that the
-RAM's address latches hold no secret index.
+RAM's address latches hold no secret index. The result buffer is cleared
+once its last beat is taken, or at the end of a job that writes no result.
 
 6. Side-channel hardening
 =========================
@@ -217,7 +218,29 @@ order.
 VARMUL recodes k' into 4-bit signed odd digits (96 windows on Ed25519 and 80
 on Jubjub) and adds entries of its own table of P, 3P, up to 15P, written to
 scratch positions e XOR m by a Gray walk over 2P, 4P and 8P with a 3-bit mask
-per job. The l chain keeps its table of 0P to 8P at public positions. Its 64
-windows are spread over the k chain in 16 groups of 6 (Ed25519) or 5
-(Jubjub) k windows and 4 l windows, so two chains keep the multiplier slots
-busy throughout.
+per job. The l chain keeps its table of 0P to 8P at public positions.
+
+Release 1.1 spread all 64 l windows over the k chain and ran the final
+inversion alone. The inversion is one dependent chain that issues into about
+one multiplier slot in four, while the spread groups were bound by the slots,
+and Ed25519 VARMUL missed its target by 220 cycles (top-level test
+``varmul_span_ed`` of ``make test``). The last l windows therefore move behind
+the k chain and run interleaved with the inversion of the Z coordinate of k'P.
+A lone k window is bound by its latency (226 cycles, printed by ``python3
+scripts/gen_ucode.py --check``), so the spread keeps only as many l windows as
+fit into the slots that the k chain leaves free. About 20 l windows are
+expected to fit under the Ed25519 inversion (4,770 cycles) and about 24 under
+the Jubjub one (5,563 cycles), a saving of about 3,000 cycles on either curve.
+The split is a constant of each curve, chosen by the microcode generator and
+listed in Badile-ECP microcode, section 5.4.
+
+The subgroup verdict now arrives after the inversion. Decompression, the range
+checks and the small-order test still end before the k chain, and a point that
+fails one of them is replaced by the generator through a select at once. A
+point that fails only the subgroup test has a torsion component but lies on
+the curve, so the k chain, the inversion and the release checks run on it as
+on a valid point and pass. Replacing it by the generator at that stage would
+send the generator through the inverse Z of k'P, fail the affine check and
+raise a false fault that clears the key slots (DR15). The verdict instead
+suppresses the result write, the job ends INVALID, and the clean-up at the job
+end clears the result buffer, which holds the encoding of k'P.
