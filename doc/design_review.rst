@@ -41,7 +41,9 @@ The findings are listed below.
        the release check fails and the alarm wipes the keys.
      - high
      - A rejected point is replaced by the generator through a select, the
-       job ends INVALID without a result and without a fault.
+       job ends INVALID without a result and without a fault. Since release
+       1.1.1 this applies to the rejects found before the k chain, and DR15
+       covers the later subgroup verdict of VARMUL.
      - top test ``validate_invalid``
    * - DR3
      - An abort during a stalled result burst cuts or keeps the burst, a late
@@ -206,9 +208,98 @@ are named DR9 to DR14 and listed below in the same form.
      - low
      - Blinding is budgeted in the compute phase, the l chain is spread over
        the whole k chain, and BUILD and VALIDATE run the l chain without a k
-       chain.
+       chain. Since release 1.1.1 the last l windows run under the final
+       inversion instead (section 3).
      - top tests ``timing`` (COMMIT2 spans on both curves against 11,000
        cycles with zero spread), ``varmul_span_ed`` and ``varmul_span_jj``
        (VARMUL spans against 36,000 cycles, Ed25519 a listed known issue),
        ``entropy_stall`` and ``entropy_both`` (entropy waits change the span
        and not the count), in ``make test``
+
+3. Review of the VARMUL inversion overlap
+=========================================
+
+Release 1.1.1 moves the last l windows of VARMUL from the spread over the k
+chain to the final inversion, where they run interleaved with it. The change
+was reviewed before design work by a reviewer who had only the requirements
+and the plan, and the recomputed budget holds. The same review covered a
+batch-verification mode that this release does not contain, and its four
+findings on that mode (DR16 to DR19) are not carried here. The finding on
+VARMUL is listed below in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR15
+     - Ed25519 VARMUL of P = G + T8, with T8 of order 8. P decodes and 8P is
+       not the identity, so only the l chain rejects it, and its last windows
+       now end with the inversion. Replacing P by the generator at that
+       verdict would send the generator through the inverse Z of k'P, fail
+       the affine release check and raise a false fault that clears the key
+       slots.
+     - high
+     - Nothing is replaced at the late verdict. P lies on the curve, so k'P
+       and the release checks run on it and pass. The verdict suppresses the
+       result write, the job ends INVALID with no alarm, and the result
+       buffer, which holds the encoding of k'P, is cleared at that
+       completion. Rejects found before the k chain are still replaced by
+       the generator at once.
+     - top test ``varmul_torsion`` (G + T8 and a subgroup point plus T2 on
+       both curves, each ending INVALID with no alarm, no result beat, the
+       compute count of a valid point and a zero result buffer at
+       completion)
+
+4. Findings on release 1.1
+==========================
+
+The known issues of release 1.1 named three faults that no top-level test
+caught. They are named VF1 to VF3 and listed below in the same form. The
+severity is that of the fault that would go unseen, and the fix of each is a
+new top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VF1
+     - A flipped bit in the scalar unit's copy of the VARMUL k-table mask
+       makes the k chain read other entries of its table, and the wrong
+       product is still a curve point that passes the release checks. Only
+       the unit test of the scalar unit flipped that copy.
+     - medium
+     - None in the design, whose parity check of the copy ends the job with
+       FAULT. A top-level test flips one bit of the copy during a running
+       VARMUL.
+     - top test ``varmul_mask_fault`` (FAULT, the table-mask alarm cause, no
+       result beat, cleared key slots, the other context unaffected)
+   * - VF2
+     - A parity error in a slot row that BUILD reads back in its own
+       normalization was given by no top-level test. The path from that
+       error to FAULT and an empty slot was covered by the unit test of the
+       table unit only.
+     - medium
+     - None in the design. A top-level test flips a table-RAM bit in a row
+       of the slot being built, after the walk writes it and before the
+       normalization reads it.
+     - top test ``build_norm_parity`` (FAULT, the alarm, cleared key slots,
+       the slot EMPTY, and a later job on it ending with SLOT and no second
+       alarm)
+   * - VF3
+     - A fault that clears the ring's aborted flag when an abort meets a
+       pending status-write request was caught by no test, although
+       dropping the ABORTED code there is caught by ``abort_requests``.
+     - low
+     - None in the design. A top-level test aborts a job while its status
+       write request waits.
+     - top test ``abort_status_req``
