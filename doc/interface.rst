@@ -756,8 +756,14 @@ Hook                                     Use
 ``dut.u_comb.mask_q[slot]``              masks and parity bits of a slot, type
                                          ``table_mask_t``, mask of table t in
                                          bits [5t+4:5t], parity in bits 23:20
+``var_mask_q``, ``var_parity_q``         VARMUL mask copy and its parity bit,
+                                         in ``dut.u_ctx0.u_engine.u_scalar``
+                                         for context 0 and
+                                         ``dut.u_ctx1.u_engine.u_scalar``
+                                         for context 1
 =======================================  =====================================
 
 The rows decode by sections 6.3 and 11.6. A bit flipped in ``mask_q`` is seen
 by the next job that claims the slot, because a running job checks its own
-copy.
+copy. A bit flipped in ``var_mask_q`` or ``var_parity_q`` is seen by the
+running VARMUL of that context.

@@ -1996,6 +1996,7 @@ module tb_top;
   `include "test_mask_fault.svh"
   `include "test_entropy_stall.svh"
   `include "test_abort_hardened.svh"
+  `include "test_varmul_mask_fault.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2044,6 +2045,7 @@ module tb_top;
       "entropy_stall":    test_entropy_stall();
       "entropy_both":     test_entropy_both();
       "abort_hardened":   test_abort_hardened();
+      "varmul_mask_fault": test_varmul_mask_fault();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
