@@ -1997,6 +1997,7 @@ module tb_top;
   `include "test_entropy_stall.svh"
   `include "test_abort_hardened.svh"
   `include "test_varmul_mask_fault.svh"
+  `include "test_build_norm_parity.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2046,6 +2047,7 @@ module tb_top;
       "entropy_both":     test_entropy_both();
       "abort_hardened":   test_abort_hardened();
       "varmul_mask_fault": test_varmul_mask_fault();
+      "build_norm_parity": test_build_norm_parity();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
