@@ -73,7 +73,9 @@
     // The next access to the row was the normalization's read
     read_index = next_row_access(k, row, seen + 1);
     if (read_index < 0) fail($sformatf("BUILD did not read row %0d back", row));
-    if (ram_log[k][read_index].write) fail($sformatf("BUILD wrote row %0d again before reading it", row));
+    if (ram_log[k][read_index].write) begin
+      fail($sformatf("BUILD wrote row %0d again before reading it", row));
+    end
     if (ram_log[k][read_index].cycle <= flip_cycle) fail("the row was read before the flip");
     $display("INFO row %0d written at cycle %0d and read back at cycle %0d", row,
              ram_log[k][seen].cycle, ram_log[k][read_index].cycle);
