@@ -1998,6 +1998,7 @@ module tb_top;
   `include "test_abort_hardened.svh"
   `include "test_varmul_mask_fault.svh"
   `include "test_build_norm_parity.svh"
+  `include "test_abort_status_req.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2048,6 +2049,7 @@ module tb_top;
       "abort_hardened":   test_abort_hardened();
       "varmul_mask_fault": test_varmul_mask_fault();
       "build_norm_parity": test_build_norm_parity();
+      "abort_status_req": test_abort_status_req();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
