@@ -50,12 +50,22 @@
   endfunction
 
   task automatic wait_k_table(input int k, input bit write, input int unsigned count);
+    int unsigned lo = int'(scratch_row(TbCfg, 1'(k)));
+    int unsigned seen = 0;
+    int next = 0;
     longint unsigned start = cycle;
-    while (k_table_accesses(k, write) < count) begin
+    forever begin
+      for (; next < ram_log[k].size(); next++) begin
+        if (ram_log[k][next].write == write && ram_log[k][next].row >= lo &&
+            ram_log[k][next].row < lo + 32) begin
+          seen++;
+        end
+      end
+      if (seen >= count) break;
       @(posedge clk);
       if (cycle - start > 100_000) begin
-        fail($sformatf("context %0d made %0d of %0d k-table %s", k, k_table_accesses(k, write),
-                       count, write ? "writes" : "reads"));
+        fail($sformatf("context %0d made %0d of %0d k-table %s", k, seen, count,
+                       write ? "writes" : "reads"));
       end
     end
   endtask
