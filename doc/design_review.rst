@@ -260,8 +260,8 @@ VARMUL is listed below in the same form.
 
 The known issues of release 1.1 named three faults that no top-level test
 caught. They are named VF1 to VF3 and listed below in the same form. The
-severity is that of the fault that would go unseen, and the fix of each is a
-new top-level test.
+severity is that of the fault that would go unseen. The first two are closed
+by new top-level tests. The third turned out to be invisible at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -300,6 +300,11 @@ new top-level test.
        pending status-write request was caught by no test, although
        dropping the ABORTED code there is caught by ``abort_requests``.
      - low
-     - None in the design. A top-level test aborts a job while its status
-       write request waits.
-     - top test ``abort_status_req``
+     - None. In the status-request and status-response states the flag is
+       read only by the operand fetch, and it is cleared by the status
+       response and set again before the next job, so the fault changes
+       nothing at the ports. A miter of the ring with and without the fault,
+       from any state after a reset, was proved equal once with SymbiYosys
+       (abc pdr); the miter is not part of the project. The new test
+       exercises the branch in both rings.
+     - top test ``abort_status_req`` (branch reached, fault not observable)
