@@ -782,6 +782,8 @@ Hook                                     Use
                                          for context 0 and
                                          ``dut.u_ctx1.u_engine.u_scalar``
                                          for context 1
+``dut.u_ctx0.u_engine.result_q``,        result buffer of context 0 and 1
+``dut.u_ctx1.u_engine.result_q``         (256 bits), read only
 =======================================  =====================================
 
 The rows decode by sections 6.3 and 11.6. A bit flipped in ``mask_q`` is seen
