@@ -4,14 +4,17 @@
 
 // Watches the AXI4 port, the job interfaces and the ring-to-manager nets of
 // bdl_bus. The same checker is proved by SymbiYosys and bound into the bus
-// and top-level testbenches.
+// and top-level testbenches. The lemmas tie the checker's own state to the
+// ring and manager registers, so that the proof closes by induction.
 module bdl_ring_order_chk
   import bdl_pkg::*;
 #(
     parameter int unsigned       TagW        = 16,
     parameter int unsigned       EntryAddrW  = 64,
     parameter int unsigned       StatusAddrW = 64,
-    parameter logic        [6:0] Checks      = '1
+    parameter int unsigned       CountW      = 3,
+    parameter logic        [6:0] Checks      = '1,
+    parameter bit                Lemmas      = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -40,7 +43,23 @@ module bdl_ring_order_chk
     input logic  [NUM_CTX-1:0]       wr_req_valid_i,
     input logic  [NUM_CTX-1:0][63:0] wr_req_addr_i,
     input logic  [NUM_CTX-1:0][ 7:0] wr_req_len_i,
-    input logic  [NUM_CTX-1:0]       wr_req_ready_i
+    input logic  [NUM_CTX-1:0]       wr_req_ready_i,
+    input logic  [NUM_CTX-1:0]       wr_rsp_valid_i,
+    input logic  [        1:0]       wr_rsp_resp_i,
+
+    // Ring and manager registers, read by the lemmas only
+    input logic         [NUM_CTX-1:0][       4:0] ring_state_i,
+    input logic         [NUM_CTX-1:0]             ring_job_i,
+    input status_word_t [NUM_CTX-1:0]             ring_status_i,
+    input logic         [NUM_CTX-1:0][      63:0] ring_status_addr_i,
+    input logic         [NUM_CTX-1:0][       2:0] fetch_beat_i,
+    input desc_raw_t    [NUM_CTX-1:0]             fetch_raw_i,
+    input logic         [NUM_CTX-1:0][CountW-1:0] rd_count_i,
+    input logic         [NUM_CTX-1:0][CountW-1:0] wr_count_i,
+    input logic         [        2:0]             burst_state_i,
+    input logic                                   burst_ctx_i,
+    input logic         [        8:0]             burst_left_i,
+    input logic         [NUM_CTX-1:0]             poison_i
 );
 
   localparam int unsigned TagBeat = 0;
@@ -48,6 +67,24 @@ module bdl_ring_order_chk
   localparam logic [7:0] DescLen = 8'(DESC_BEATS - 1);
   localparam logic [7:0] StatusLen = 8'd0;
   localparam logic [7:0] ResultLen = 8'd3;
+
+  // State codes of bdl_ring and bdl_axi_mgr. A change there breaks the
+  // lemmas, so the proof fails rather than passes.
+  typedef enum logic [4:0] {
+    RING_IDLE       = 5'b00000,
+    RING_DESC_REQ   = 5'b00011,
+    RING_DESC_DATA  = 5'b00101,
+    RING_DESC_CHECK = 5'b00110,
+    RING_OFFER      = 5'b01001,
+    RING_JOB        = 5'b01010,
+    RING_RES_REQ    = 5'b01100,
+    RING_RES_DATA   = 5'b10001,
+    RING_STAT_REQ   = 5'b10010,
+    RING_STAT_RSP   = 5'b10100
+  } ring_state_e;
+
+  localparam logic [2:0] BurstIdle = 3'b000;
+  localparam logic [2:0] BurstData = 3'b011;
 
   // --------------------------------------------------------------------------
   // Write burst on the W channel
@@ -77,6 +114,48 @@ module bdl_ring_order_chk
   end
 
   // --------------------------------------------------------------------------
+  // AXI4 transfers in flight, per ID
+  // --------------------------------------------------------------------------
+  // The proof environment reads these counts to hold the memory to the AXI4
+  // rules, and the lemmas compare them with the manager's own counts.
+  logic [NUM_CTX-1:0][CountW-1:0] reads_q;
+  logic [NUM_CTX-1:0]             aw_done_q;
+  logic [NUM_CTX-1:0]             w_done_q;
+  logic                           ar_fire;
+  logic                           aw_fire;
+  logic                           r_end;
+  logic                           b_fire;
+
+  assign ar_fire = axi_req_i.ar_valid && axi_rsp_i.ar_ready;
+  assign aw_fire = axi_req_i.aw_valid && axi_rsp_i.aw_ready;
+  assign r_end   = axi_rsp_i.r_valid && axi_req_i.r_ready && axi_rsp_i.r_last;
+  assign b_fire  = axi_rsp_i.b_valid && axi_req_i.b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q   <= '0;
+      aw_done_q <= '0;
+      w_done_q  <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        reads_q[ctx] <= reads_q[ctx]
+            + CountW'(ar_fire && (axi_req_i.ar.id[0] == 1'(ctx)))
+            - CountW'(r_end && (axi_rsp_i.r_id[0] == 1'(ctx)));
+      end
+      if (aw_fire) begin
+        aw_done_q[axi_req_i.aw.id[0]] <= 1'b1;
+      end
+      if (w_fire && axi_req_i.w_last) begin
+        w_done_q[w_ctx_q] <= 1'b1;
+      end
+      if (b_fire) begin
+        aw_done_q[axi_rsp_i.b_id[0]] <= 1'b0;
+        w_done_q[axi_rsp_i.b_id[0]]  <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Per-context observers
   // --------------------------------------------------------------------------
   logic [NUM_CTX-1:0] ok_fetch_entry;
@@ -86,6 +165,15 @@ module bdl_ring_order_chk
   logic [NUM_CTX-1:0] ok_status_beat;
   logic [NUM_CTX-1:0] ok_cons;
   logic [NUM_CTX-1:0] ok_one_write;
+  logic [NUM_CTX-1:0] inv_state;
+  logic [NUM_CTX-1:0] inv_read;
+  logic [NUM_CTX-1:0] inv_fetch;
+  logic [NUM_CTX-1:0] inv_job;
+  logic [NUM_CTX-1:0] inv_write;
+  logic               inv_burst;
+  logic               burst_on;
+
+  assign burst_on = (burst_state_i == BurstData);
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     logic                      job_q;
@@ -224,7 +312,101 @@ module bdl_ring_order_chk
 
     // A ring has one write in flight at most
     assign ok_one_write[ctx] = !(wr_grant && write_out_q);
+
+    // ------------------------------------------------------------------------
+    // Lemmas
+    // ------------------------------------------------------------------------
+    ring_state_e state;
+    logic        in_fetch;
+    logic        described;
+    logic        has_status;
+    logic        writing;
+    logic        waiting;
+    logic        reads_quiet;
+    logic        ar_mine;
+    logic        aw_mine;
+    logic        burst_mine;
+    logic        status_code_ok;
+
+    assign state = ring_state_e'(ring_state_i[ctx]);
+    assign in_fetch = (state == RING_DESC_REQ) || (state == RING_DESC_DATA);
+    assign described = (state == RING_OFFER) || (state == RING_JOB) || has_status;
+    assign has_status = (state == RING_RES_REQ) || (state == RING_RES_DATA) ||
+        (state == RING_STAT_REQ) || (state == RING_STAT_RSP);
+    assign writing = (state == RING_RES_DATA) || (state == RING_STAT_RSP);
+    assign waiting = writing && !wr_rsp_valid_i[ctx];
+    assign reads_quiet = (rd_count_i[ctx] == '0) && !rd_valid_i[ctx];
+    assign ar_mine = axi_req_i.ar_valid && (axi_req_i.ar.id[0] == 1'(ctx));
+    assign aw_mine = axi_req_i.aw_valid && (axi_req_i.aw.id[0] == 1'(ctx));
+    assign burst_mine = burst_on && (burst_ctx_i == 1'(ctx));
+    assign status_code_ok = offered_q ?
+        ((ring_status_i[ctx].code == done_code_q) || (ring_status_i[ctx].code == ST_ABORTED) ||
+         (ring_status_i[ctx].code == ST_BUS_ERR)) :
+        (ring_status_i[ctx].code == ST_BAD_DESC);
+
+    // The ring holds a legal state code
+    assign inv_state[ctx] = (state inside {RING_IDLE, RING_DESC_REQ, RING_DESC_DATA,
+        RING_DESC_CHECK, RING_OFFER, RING_JOB, RING_RES_REQ, RING_RES_DATA, RING_STAT_REQ,
+        RING_STAT_RSP});
+
+    // Reads in flight match between the manager and the port
+    assign inv_read[ctx] = ((CountW + 1)'(rd_count_i[ctx]) ==
+                            (CountW + 1)'(reads_q[ctx]) + (CountW + 1)'(ar_mine)) &&
+        (axi_req_i.r_ready || ((reads_q[ctx] == '0) && !aw_done_q[ctx] && !w_done_q[ctx]));
+
+    // The checker takes the same descriptor beats as the ring. Outside the
+    // descriptor read, no beat can reach a checker still capturing.
+    assign inv_fetch[ctx] =
+        (fetch_raw_i[ctx][TagBeat*WORD_W+32+:TagW] == tag_q) &&
+        (fetch_raw_i[ctx][StatusBeat*WORD_W+:StatusAddrW] == status_addr_q) &&
+        ((state != RING_DESC_REQ) || (fetch_beat_i[ctx] == '0)) &&
+        ((state != RING_DESC_DATA) ||
+         (capture_q && (beat_q == fetch_beat_i[ctx]) && !fetched_q)) &&
+        (!capture_q || (state == RING_DESC_DATA) ||
+         (((state == RING_IDLE) || (state == RING_DESC_REQ)) && (rd_drop_i[ctx] || reads_quiet))) &&
+        (in_fetch || (state == RING_IDLE) || fetched_q) &&
+        (!((state == RING_DESC_DATA) || (state == RING_DESC_CHECK)) ||
+         (!offered_q && !ended_q && !status_sent_q));
+
+    // From the check of a descriptor to its status write, the ring holds
+    // the tag, status address and code that the checker expects
+    assign inv_job[ctx] = (job_q == (state == RING_JOB)) &&
+        (!described || (!capture_q &&
+          (desc_i[ctx].tag[TagW-1:0] == tag_q) &&
+          (ring_status_addr_i[ctx][StatusAddrW-1:0] == status_addr_q) &&
+          (ring_status_addr_i[ctx][2:0] == 3'd0))) &&
+        ((state != RING_OFFER) || (!offered_q && !ended_q && !status_sent_q)) &&
+        ((state != RING_JOB) || (offered_q && !ended_q && !status_sent_q && ring_job_i[ctx])) &&
+        (!((state == RING_RES_REQ) || (state == RING_RES_DATA)) ||
+         (offered_q && ended_q && !status_sent_q && ring_job_i[ctx])) &&
+        ((state != RING_STAT_REQ) || !status_sent_q) &&
+        ((state != RING_STAT_RSP) || status_sent_q) &&
+        (!has_status || ((offered_q == ended_q) && (ring_job_i[ctx] == offered_q) &&
+          (ring_status_i[ctx].tag[TagW-1:0] == tag_q) && status_code_ok));
+
+    // A ring has a write in flight exactly while it waits for the response,
+    // and the W register holds its status word during a status burst
+    assign inv_write[ctx] =
+        (wr_count_i[ctx] == CountW'(waiting)) &&
+        (writing || !wr_rsp_valid_i[ctx]) &&
+        (waiting ? ((aw_mine != aw_done_q[ctx]) && (burst_mine != w_done_q[ctx])) :
+                   (!aw_done_q[ctx] && !w_done_q[ctx] && !aw_mine && !burst_mine)) &&
+        (!burst_mine || (state == (w_status_q ? RING_STAT_RSP : RING_RES_DATA))) &&
+        (!(burst_mine && w_status_q && axi_req_i.w_valid) ||
+         ((axi_req_i.w_data == ring_status_i[ctx]) && (axi_req_i.w_strb == 8'hff))) &&
+        (write_out_q == waiting) &&
+        (status_out_q == (waiting && (state == RING_STAT_RSP))) &&
+        (ack_q == ((state == RING_STAT_RSP) && wr_rsp_valid_i[ctx] &&
+                   ((wr_rsp_resp_i == AXI_RESP_OKAY) || (wr_rsp_resp_i == AXI_RESP_EXOKAY))));
   end
+
+  // The manager runs one legal burst, whose W register empties at its end
+  assign inv_burst = ((burst_state_i == BurstIdle) || burst_on) && (poison_i == '0) &&
+      (!burst_on || (w_ctx_q == burst_ctx_i)) &&
+      (!axi_req_i.w_valid || burst_on) &&
+      (!(axi_req_i.w_valid && axi_req_i.w_last) || (burst_left_i == '0)) &&
+      (!axi_req_i.ar_valid || (axi_req_i.ar.id[AXI_ID_W-1:1] == '0)) &&
+      (!axi_req_i.aw_valid || (axi_req_i.aw.id[AXI_ID_W-1:1] == '0));
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -240,6 +422,14 @@ module bdl_ring_order_chk
       if (Checks[4]) assert (&ok_status_beat);
       if (Checks[5]) assert (&ok_cons);
       if (Checks[6]) assert (&ok_one_write);
+      if (Lemmas) begin
+        assert (&inv_state);
+        assert (&inv_read);
+        assert (&inv_fetch);
+        assert (&inv_job);
+        assert (&inv_write);
+        assert (inv_burst);
+      end
     end
   end
 `else
@@ -259,6 +449,35 @@ module bdl_ring_order_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_cons);
   one_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_one_write);
+
+  // Lemmas of the proof. The testbenches force illegal state codes, which
+  // no run reaches, so the lemmas are not checked from the first illegal
+  // code of a ring or the manager until the next reset. The proof shows that
+  // every code stays legal.
+  logic upset_q;
+  logic upset;
+
+  assign upset = upset_q || !(&inv_state) ||
+      !((burst_state_i == BurstIdle) || (burst_state_i == BurstData));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upset_q <= 1'b0;
+    end else if (upset) begin
+      upset_q <= 1'b1;
+    end
+  end
+
+  inv_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upset) &inv_read);
+  inv_fetch_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upset) &inv_fetch);
+  inv_job_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upset) &inv_job);
+  inv_write_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upset) &inv_write);
+  inv_burst_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || upset) inv_burst);
 
   // The commit point decides between ABORTED and the job's own code. This
   // check runs in simulation only and is not part of the proof.

@@ -11,7 +11,8 @@ module bdl_ring_order_env
     parameter int unsigned       TagW        = 2,
     parameter int unsigned       EntryAddrW  = 10,
     parameter int unsigned       StatusAddrW = 5,
-    parameter logic        [6:0] Checks      = '1
+    parameter logic        [6:0] Checks      = '1,
+    parameter bit                Lemmas      = 1'b1
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -26,11 +27,18 @@ module bdl_ring_order_env
     input fe_t           [NUM_CTX-1:0] result_i
 );
 
-  bdl_axi_req_t                axi_req;
-  bdl_ring_sts_t [NUM_CTX-1:0] ring_sts;
-  logic          [NUM_CTX-1:0] desc_valid;
-  bdl_desc_t     [NUM_CTX-1:0] desc;
-  logic          [NUM_CTX-1:0] done_ready;
+  bdl_axi_req_t                      axi_req;
+  bdl_ring_sts_t [NUM_CTX-1:0]       ring_sts;
+  logic          [NUM_CTX-1:0]       desc_valid;
+  bdl_desc_t     [NUM_CTX-1:0]       desc;
+  logic          [NUM_CTX-1:0]       done_ready;
+
+  logic          [NUM_CTX-1:0][ 4:0] ring_state;
+  logic          [NUM_CTX-1:0]       ring_job;
+  status_word_t  [NUM_CTX-1:0]       ring_status;
+  logic          [NUM_CTX-1:0][63:0] ring_status_addr;
+  logic          [NUM_CTX-1:0][ 2:0] fetch_beat;
+  desc_raw_t     [NUM_CTX-1:0]       fetch_raw;
 
   bdl_bus u_bus (
       .clk_i         (clk_i),
@@ -57,36 +65,60 @@ module bdl_ring_order_env
       .commit_o      ()
   );
 
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_view
+    assign ring_state[ctx]       = u_bus.g_ring[ctx].u_ring.state_q;
+    assign ring_job[ctx]         = u_bus.g_ring[ctx].u_ring.job_q;
+    assign ring_status[ctx]      = u_bus.g_ring[ctx].u_ring.status_q;
+    assign ring_status_addr[ctx] = u_bus.g_ring[ctx].u_ring.status_addr_q;
+    assign fetch_beat[ctx]       = u_bus.g_ring[ctx].u_ring.u_fetch.desc_beat_q;
+    assign fetch_raw[ctx]        = u_bus.g_ring[ctx].u_ring.u_fetch.desc_raw_q;
+  end
+
   bdl_ring_order_chk #(
       .TagW       (TagW),
       .EntryAddrW (EntryAddrW),
       .StatusAddrW(StatusAddrW),
-      .Checks     (Checks)
+      .Checks     (Checks),
+      .Lemmas     (Lemmas)
   ) u_chk (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .axi_req_i     (axi_req),
-      .axi_rsp_i     (axi_rsp_i),
-      .ring_cfg_i    (ring_cfg_i),
-      .ring_sts_i    (ring_sts),
-      .desc_valid_i  (desc_valid),
-      .desc_i        (desc),
-      .desc_ready_i  (desc_ready_i),
-      .done_valid_i  (done_valid_i),
-      .done_i        (done_i),
-      .done_ready_i  (done_ready),
-      .rd_req_valid_i(u_bus.rd_req_valid),
-      .rd_req_addr_i (u_bus.rd_req_addr),
-      .rd_req_len_i  (u_bus.rd_req_len),
-      .rd_req_ready_i(u_bus.rd_req_ready),
-      .rd_valid_i    (u_bus.rd_valid),
-      .rd_data_i     (u_bus.rd_data),
-      .rd_last_i     (u_bus.rd_last),
-      .rd_drop_i     (u_bus.rd_drop),
-      .wr_req_valid_i(u_bus.wr_req_valid),
-      .wr_req_addr_i (u_bus.wr_req_addr),
-      .wr_req_len_i  (u_bus.wr_req_len),
-      .wr_req_ready_i(u_bus.wr_req_ready)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .axi_req_i         (axi_req),
+      .axi_rsp_i         (axi_rsp_i),
+      .ring_cfg_i        (ring_cfg_i),
+      .ring_sts_i        (ring_sts),
+      .desc_valid_i      (desc_valid),
+      .desc_i            (desc),
+      .desc_ready_i      (desc_ready_i),
+      .done_valid_i      (done_valid_i),
+      .done_i            (done_i),
+      .done_ready_i      (done_ready),
+      .rd_req_valid_i    (u_bus.rd_req_valid),
+      .rd_req_addr_i     (u_bus.rd_req_addr),
+      .rd_req_len_i      (u_bus.rd_req_len),
+      .rd_req_ready_i    (u_bus.rd_req_ready),
+      .rd_valid_i        (u_bus.rd_valid),
+      .rd_data_i         (u_bus.rd_data),
+      .rd_last_i         (u_bus.rd_last),
+      .rd_drop_i         (u_bus.rd_drop),
+      .wr_req_valid_i    (u_bus.wr_req_valid),
+      .wr_req_addr_i     (u_bus.wr_req_addr),
+      .wr_req_len_i      (u_bus.wr_req_len),
+      .wr_req_ready_i    (u_bus.wr_req_ready),
+      .wr_rsp_valid_i    (u_bus.wr_rsp_valid),
+      .wr_rsp_resp_i     (u_bus.wr_rsp_resp),
+      .ring_state_i      (ring_state),
+      .ring_job_i        (ring_job),
+      .ring_status_i     (ring_status),
+      .ring_status_addr_i(ring_status_addr),
+      .fetch_beat_i      (fetch_beat),
+      .fetch_raw_i       (fetch_raw),
+      .rd_count_i        (u_bus.rd_count),
+      .wr_count_i        (u_bus.wr_count),
+      .burst_state_i     (u_bus.u_axi_mgr.burst_state_q),
+      .burst_ctx_i       (u_bus.u_axi_mgr.burst_ctx_q),
+      .burst_left_i      (u_bus.u_axi_mgr.beats_left_q),
+      .poison_i          (u_bus.u_axi_mgr.poison_q)
   );
 
   // --------------------------------------------------------------------------
@@ -105,63 +137,23 @@ module bdl_ring_order_env
   // --------------------------------------------------------------------------
   // Memory: AXI4 read and write response rules
   // --------------------------------------------------------------------------
-  // Bursts of one ID return in order, so a count of accepted addresses less
-  // finished bursts tells whether an ID may send a beat. A write response
-  // needs both the address and the last data beat of its burst.
-  logic [NUM_CTX-1:0][2:0] reads_q;
-  logic [NUM_CTX-1:0]      aw_done_q;
-  logic [NUM_CTX-1:0]      w_done_q;
-  logic                    burst_ctx_q;
-  logic                    ar_fire;
-  logic                    aw_fire;
-  logic                    w_last_fire;
-  logic                    r_end;
-  logic                    r_ctx;
-  logic                    b_ctx;
+  // Bursts of one ID return in order, so the checker's count of accepted
+  // addresses less finished bursts tells whether an ID may send a beat. A
+  // write response needs both the address and the last data beat of its burst.
+  logic r_ctx;
+  logic b_ctx;
 
-  assign ar_fire     = axi_req.ar_valid && axi_rsp_i.ar_ready;
-  assign aw_fire     = axi_req.aw_valid && axi_rsp_i.aw_ready;
-  assign w_last_fire = axi_req.w_valid && axi_rsp_i.w_ready && axi_req.w_last;
-  assign r_end       = axi_rsp_i.r_valid && axi_rsp_i.r_last;
-  assign r_ctx       = axi_rsp_i.r_id[0];
-  assign b_ctx       = axi_rsp_i.b_id[0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reads_q     <= '0;
-      aw_done_q   <= '0;
-      w_done_q    <= '0;
-      burst_ctx_q <= 1'b0;
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        reads_q[ctx] <= reads_q[ctx]
-            + 3'(ar_fire && (axi_req.ar.id[0] == 1'(ctx)))
-            - 3'(r_end && (r_ctx == 1'(ctx)));
-        if (u_bus.wr_req_valid[ctx] && u_bus.wr_req_ready[ctx]) begin
-          burst_ctx_q <= 1'(ctx);
-        end
-      end
-      if (aw_fire) begin
-        aw_done_q[axi_req.aw.id[0]] <= 1'b1;
-      end
-      if (w_last_fire) begin
-        w_done_q[burst_ctx_q] <= 1'b1;
-      end
-      if (axi_rsp_i.b_valid) begin
-        aw_done_q[b_ctx] <= 1'b0;
-        w_done_q[b_ctx]  <= 1'b0;
-      end
-    end
-  end
+  assign r_ctx = axi_rsp_i.r_id[0];
+  assign b_ctx = axi_rsp_i.b_id[0];
 
   always_comb begin
     if (axi_rsp_i.r_valid) begin
       assume (axi_rsp_i.r_id[AXI_ID_W-1:1] == '0);
-      assume (reads_q[r_ctx] != '0);
+      assume (u_chk.reads_q[r_ctx] != '0);
     end
     if (axi_rsp_i.b_valid) begin
       assume (axi_rsp_i.b_id[AXI_ID_W-1:1] == '0);
-      assume (aw_done_q[b_ctx] && w_done_q[b_ctx]);
+      assume (u_chk.aw_done_q[b_ctx] && u_chk.w_done_q[b_ctx]);
     end
   end
 

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -G Checks=7'b1100111 bdl_pkg.sv bdl_axi_mgr.sv bdl_ring.sv bdl_ring_fetch.sv bdl_bus.sv bdl_ring_order_chk.sv bdl_ring_order_env.sv --top bdl_ring_order_env
