@@ -36,6 +36,8 @@ bind bdl_bus bdl_ring_order_chk u_ring_order_chk (
                          g_ring[0].u_ring.state_q}),
     .ring_job_i        ({g_ring[1].u_ring.job_q,
                          g_ring[0].u_ring.job_q}),
+    .ring_aborted_i    ({g_ring[1].u_ring.aborted_q,
+                         g_ring[0].u_ring.aborted_q}),
     .ring_status_i     ({g_ring[1].u_ring.status_q,
                          g_ring[0].u_ring.status_q}),
     .ring_status_addr_i({g_ring[1].u_ring.status_addr_q,

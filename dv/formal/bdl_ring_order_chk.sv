@@ -13,7 +13,7 @@ module bdl_ring_order_chk
     parameter int unsigned       EntryAddrW  = 64,
     parameter int unsigned       StatusAddrW = 64,
     parameter int unsigned       CountW      = 3,
-    parameter logic        [6:0] Checks      = '1,
+    parameter logic        [7:0] Checks      = '1,
     parameter bit                Lemmas      = 1'b1
 ) (
     input logic clk_i,
@@ -50,6 +50,7 @@ module bdl_ring_order_chk
     // Ring and manager registers, read by the lemmas only
     input logic         [NUM_CTX-1:0][       4:0] ring_state_i,
     input logic         [NUM_CTX-1:0]             ring_job_i,
+    input logic         [NUM_CTX-1:0]             ring_aborted_i,
     input status_word_t [NUM_CTX-1:0]             ring_status_i,
     input logic         [NUM_CTX-1:0][      63:0] ring_status_addr_i,
     input logic         [NUM_CTX-1:0][       2:0] fetch_beat_i,
@@ -165,6 +166,7 @@ module bdl_ring_order_chk
   logic [NUM_CTX-1:0] ok_status_beat;
   logic [NUM_CTX-1:0] ok_cons;
   logic [NUM_CTX-1:0] ok_one_write;
+  logic [NUM_CTX-1:0] ok_abort_code;
   logic [NUM_CTX-1:0] inv_state;
   logic [NUM_CTX-1:0] inv_read;
   logic [NUM_CTX-1:0] inv_fetch;
@@ -313,6 +315,29 @@ module bdl_ring_order_chk
     // A ring has one write in flight at most
     assign ok_one_write[ctx] = !(wr_grant && write_out_q);
 
+    // The commit point decides between ABORTED and the job's own code
+    logic abort_seen_q;
+    logic status_grant;
+    logic status_beat;
+
+    assign status_grant = wr_grant && (wr_req_len_i[ctx] == StatusLen);
+    assign status_beat  = w_fire && w_status_q && (w_ctx_q == 1'(ctx));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        abort_seen_q <= 1'b0;
+      end else if (desc_req && rd_req_ready_i[ctx]) begin
+        abort_seen_q <= 1'b0;
+      end else if (ring_cfg_i[ctx].abort_req && !status_grant && !status_sent_q &&
+                   (offer_take || offered_q)) begin
+        abort_seen_q <= 1'b1;
+      end
+    end
+
+    assign ok_abort_code[ctx] = !(status_beat && offered_q) ||
+        (abort_seen_q ? (beat_code == ST_ABORTED) :
+                        ((beat_code == done_code_q) || (beat_code == ST_BUS_ERR)));
+
     // ------------------------------------------------------------------------
     // Lemmas
     // ------------------------------------------------------------------------
@@ -381,6 +406,16 @@ module bdl_ring_order_chk
          (offered_q && ended_q && !status_sent_q && ring_job_i[ctx])) &&
         ((state != RING_STAT_REQ) || !status_sent_q) &&
         ((state != RING_STAT_RSP) || status_sent_q) &&
+        (!((state == RING_DESC_DATA) || (state == RING_DESC_CHECK) || (state == RING_OFFER)) ||
+         !abort_seen_q) &&
+        (!((state == RING_JOB) || has_status) || !offered_q ||
+         (ring_aborted_i[ctx] == abort_seen_q)) &&
+        (ring_job_i[ctx] || !ring_aborted_i[ctx]) &&
+        ((state == RING_JOB) || has_status || !ring_aborted_i[ctx]) &&
+        (!(has_status && offered_q) ||
+         (abort_seen_q ? (ring_status_i[ctx].code == ST_ABORTED) :
+                         ((ring_status_i[ctx].code == done_code_q) ||
+                          (ring_status_i[ctx].code == ST_BUS_ERR)))) &&
         (!has_status || ((offered_q == ended_q) && (ring_job_i[ctx] == offered_q) &&
           (ring_status_i[ctx].tag[TagW-1:0] == tag_q) && status_code_ok));
 
@@ -422,6 +457,7 @@ module bdl_ring_order_chk
       if (Checks[4]) assert (&ok_status_beat);
       if (Checks[5]) assert (&ok_cons);
       if (Checks[6]) assert (&ok_one_write);
+      if (Checks[7]) assert (&ok_abort_code);
       if (Lemmas) begin
         assert (&inv_state);
         assert (&inv_read);
@@ -449,6 +485,8 @@ module bdl_ring_order_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_cons);
   one_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_one_write);
+  abort_code_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_abort_code);
 
   // Lemmas of the proof. The testbenches force illegal state codes, which
   // no run reaches, so the lemmas are not checked from the first illegal
@@ -478,36 +516,6 @@ module bdl_ring_order_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || upset) &inv_write);
   inv_burst_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || upset) inv_burst);
-
-  // The commit point decides between ABORTED and the job's own code. This
-  // check runs in simulation only and is not part of the proof.
-  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_abort
-    logic abort_seen_q;
-    logic status_grant;
-    logic status_beat;
-
-    assign status_grant = wr_req_valid_i[ctx] && wr_req_ready_i[ctx] &&
-        (wr_req_len_i[ctx] == StatusLen);
-    assign status_beat = w_fire && w_status_q && (w_ctx_q == 1'(ctx));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        abort_seen_q <= 1'b0;
-      end else if (g_ctx[ctx].desc_req && rd_req_ready_i[ctx]) begin
-        abort_seen_q <= 1'b0;
-      end else if (ring_cfg_i[ctx].abort_req && !status_grant && !g_ctx[ctx].status_sent_q &&
-                   (g_ctx[ctx].offer_take || g_ctx[ctx].offered_q)) begin
-        abort_seen_q <= 1'b1;
-      end
-    end
-
-    abort_code_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        status_beat && g_ctx[ctx].offered_q |->
-        (abort_seen_q ? (g_ctx[ctx].beat_code == ST_ABORTED) :
-                        ((g_ctx[ctx].beat_code == g_ctx[ctx].done_code_q) ||
-                         (g_ctx[ctx].beat_code == ST_BUS_ERR))));
-  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

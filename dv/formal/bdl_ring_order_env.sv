@@ -11,7 +11,7 @@ module bdl_ring_order_env
     parameter int unsigned       TagW        = 2,
     parameter int unsigned       EntryAddrW  = 10,
     parameter int unsigned       StatusAddrW = 5,
-    parameter logic        [6:0] Checks      = '1,
+    parameter logic        [7:0] Checks      = '1,
     parameter bit                Lemmas      = 1'b1
 ) (
     input logic                        clk_i,
@@ -35,6 +35,7 @@ module bdl_ring_order_env
 
   logic          [NUM_CTX-1:0][ 4:0] ring_state;
   logic          [NUM_CTX-1:0]       ring_job;
+  logic          [NUM_CTX-1:0]       ring_aborted;
   status_word_t  [NUM_CTX-1:0]       ring_status;
   logic          [NUM_CTX-1:0][63:0] ring_status_addr;
   logic          [NUM_CTX-1:0][ 2:0] fetch_beat;
@@ -68,6 +69,7 @@ module bdl_ring_order_env
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_view
     assign ring_state[ctx]       = u_bus.g_ring[ctx].u_ring.state_q;
     assign ring_job[ctx]         = u_bus.g_ring[ctx].u_ring.job_q;
+    assign ring_aborted[ctx]     = u_bus.g_ring[ctx].u_ring.aborted_q;
     assign ring_status[ctx]      = u_bus.g_ring[ctx].u_ring.status_q;
     assign ring_status_addr[ctx] = u_bus.g_ring[ctx].u_ring.status_addr_q;
     assign fetch_beat[ctx]       = u_bus.g_ring[ctx].u_ring.u_fetch.desc_beat_q;
@@ -109,6 +111,7 @@ module bdl_ring_order_env
       .wr_rsp_resp_i     (u_bus.wr_rsp_resp),
       .ring_state_i      (ring_state),
       .ring_job_i        (ring_job),
+      .ring_aborted_i    (ring_aborted),
       .ring_status_i     (ring_status),
       .ring_status_addr_i(ring_status_addr),
       .fetch_beat_i      (fetch_beat),
