@@ -7,10 +7,10 @@
 module bdl_ring_order_env
   import bdl_pkg::*;
 #(
-    parameter int unsigned       MaxRingLog2 = 3,
-    parameter int unsigned       TagW        = 2,
-    parameter int unsigned       EntryAddrW  = 10,
-    parameter int unsigned       StatusAddrW = 5,
+    parameter int unsigned       MaxRingLog2 = 12,
+    parameter int unsigned       TagW        = 16,
+    parameter int unsigned       EntryAddrW  = 64,
+    parameter int unsigned       StatusAddrW = 64,
     parameter logic        [7:0] Checks      = '1,
     parameter bit                Lemmas      = 1'b1
 ) (
@@ -164,8 +164,8 @@ module bdl_ring_order_env
   // Ring registers
   // --------------------------------------------------------------------------
   // RING_LO, RING_HI and RING_SIZE take writes only while RUN is 0 and the
-  // context is idle. The ring is cut to at most 2^MaxRingLog2 entries, and
-  // only the address bits that the checker compares are held.
+  // context is idle, and RING_SIZE holds at most 12. A smaller MaxRingLog2
+  // or EntryAddrW cuts the ring or the base bits held.
   bdl_ring_cfg_t [NUM_CTX-1:0] cfg_q;
   logic          [NUM_CTX-1:0] locked_q;
 
