@@ -77,16 +77,26 @@ module bdl_slot_iso
 `endif
 
   // Isolation
+  logic same_state;
+
+  // Context 0 keeps the same hazard counters and loop-slot history in both
+  // schedulers, which makes the isolation inductive.
+  assign same_state = (u_left.hold_q[0] == u_right.hold_q[0]) &&
+      (u_left.hist_q[0] == u_right.hist_q[0]);
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (issue_left[0] == issue_right[0]);
       assert (phase_left == phase_right);
+      assert (same_state);
     end
   end
 
 `ifndef FORMAL
   isolation_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_left[0] == issue_right[0]);
+  same_state_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) same_state);
 `endif
 
 endmodule

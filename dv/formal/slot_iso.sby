@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL bdl_pkg.sv bdl_slot_sched.sv bdl_slot_iso.sv --top bdl_slot_iso
