@@ -2,7 +2,10 @@
 mode prove
 
 [engines]
-abc pdr
+# SymbiYosys already gives PDR the -l switch, and a second one turns its
+# anytime schedule off, so that no output is dropped on a time limit and
+# retried, and each run takes the same path whatever the load.
+abc pdr -l
 
 [script]
 read_slang -D FORMAL bdl_pkg.sv bdl_engine_free.sv bdl_ctx_intake.sv bdl_ctx.sv bdl_zero_ctx_chk.sv bdl_zero_ctx_bind.sv bdl_zero_ctx_env.sv --top bdl_zero_ctx_env
