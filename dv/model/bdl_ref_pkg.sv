@@ -371,6 +371,19 @@ package bdl_ref_pkg;
     return a.x == b.x && a.y == b.y;
   endfunction
 
+  function automatic logic in_subgroup(input curve_e c, input point_t pt);
+    /*verilator no_inline_task*/
+    return is_identity(pt_mul(c, order_l(c), pt));
+  endfunction
+
+  // Order exactly 2^e
+  function automatic logic has_order_pow2(input curve_e c, input point_t pt, input int unsigned e);
+    /*verilator no_inline_task*/
+    point_t acc = pt;
+    for (int unsigned i = 1; i < e; i++) acc = pt_dbl(c, acc);
+    return !is_identity(acc) && is_identity(pt_dbl(c, acc));
+  endfunction
+
   // --------------------------------------------------------------------------
   // Encoding
   // --------------------------------------------------------------------------
@@ -412,7 +425,7 @@ package bdl_ref_pkg;
       res.verdict = DEC_SMALL_ORDER;
       return res;
     end
-    if (!is_identity(pt_mul(c, order_l(c), res.pt))) begin
+    if (!in_subgroup(c, res.pt)) begin
       res.verdict = DEC_SUBGROUP;
       return res;
     end
@@ -585,6 +598,11 @@ package bdl_ref_pkg;
       end
       y = y + fe_t'(1);
     end
+  endfunction
+
+  function automatic point_t order2_point(input curve_e c);
+    /*verilator no_inline_task*/
+    return '{x: '0, y: field_p(c) - fe_t'(1)};
   endfunction
 
   // Encoding whose y decodes to a non-square x^2
@@ -1398,6 +1416,47 @@ package bdl_ref_pkg;
     return errors;
   endfunction
 
+  // Torsion points and the points that carry them
+  function automatic int unsigned check_torsion(input string name, input curve_e c);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    point_t t8 = order8_point(c);
+    point_t t2 = order2_point(c);
+    point_t mixed[2];
+    decoded_t dec;
+    logic small_order;
+
+    if (!on_curve(c, t8) || !has_order_pow2(c, t8, 3)) begin
+      $display("MODEL %s: T8 is off the curve or not of order 8", name);
+      errors++;
+    end
+    if (!on_curve(c, t2) || !has_order_pow2(c, t2, 1)) begin
+      $display("MODEL %s: T2 is off the curve or not of order 2", name);
+      errors++;
+    end
+    if (!pt_equal(pt_mul(c, fe_t'(4), t8), t2)) begin
+      $display("MODEL %s: 4 T8 is not T2", name);
+      errors++;
+    end
+    if (!in_subgroup(c, generator(c)) || in_subgroup(c, t8) || in_subgroup(c, t2)) begin
+      $display("MODEL %s: subgroup test is wrong on G, T8 or T2", name);
+      errors++;
+    end
+
+    // G + T8 and G + T2 decode, are not of small order and fail only the l test
+    mixed[0] = pt_add(c, generator(c), t8);
+    mixed[1] = pt_add(c, generator(c), t2);
+    for (int i = 0; i < 2; i++) begin
+      dec = decompress(c, compress(mixed[i]));
+      small_order = is_identity(pt_mul(c, fe_t'(8), mixed[i]));
+      if (small_order || dec.verdict != DEC_SUBGROUP || !pt_equal(dec.pt, mixed[i])) begin
+        $display("MODEL %s: G + T%0d decodes as %s", name, (i == 0) ? 8 : 2, dec.verdict.name());
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
   // Stops the run before any test trusts a wrong constant or recoding
   task automatic check_constants();
     /*verilator no_inline_task*/
@@ -1409,6 +1468,9 @@ package bdl_ref_pkg;
     end
     if (errors != 0) $fatal(1, "MODEL constant check failed with %0d errors", errors);
     $display("MODEL constants checked");
+    errors = check_torsion("Ed25519", CURVE_ED25519) + check_torsion("Jubjub", CURVE_JUBJUB);
+    if (errors != 0) $fatal(1, "MODEL torsion check failed with %0d errors", errors);
+    $display("MODEL torsion points checked");
     errors = check_recoding();
     if (errors != 0) $fatal(1, "MODEL recoding check failed with %0d errors", errors);
     $display("MODEL recodings checked");
