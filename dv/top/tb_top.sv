@@ -2000,6 +2000,7 @@ module tb_top;
   `include "test_varmul_mask_fault.svh"
   `include "test_build_norm_parity.svh"
   `include "test_abort_status_req.svh"
+  `include "test_varmul_torsion.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2052,6 +2053,7 @@ module tb_top;
       "varmul_mask_fault": test_varmul_mask_fault();
       "build_norm_parity": test_build_norm_parity();
       "abort_status_req": test_abort_status_req();
+      "varmul_torsion":   test_varmul_torsion();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

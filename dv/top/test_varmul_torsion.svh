@@ -1,0 +1,215 @@
+// ============================================================================
+// test_varmul_torsion.svh : VARMUL of points with a torsion component
+// ============================================================================
+
+  // --------------------------------------------------------------------------
+  // Result buffer and write-beat monitor
+  // --------------------------------------------------------------------------
+  // W beats follow the order of the accepted write addresses, because the
+  // memory model takes no beat before its address. The result buffer of a
+  // context is sampled in the cycle its status beat is taken. A valid job
+  // clears the buffer before its result burst, so the last value it held is
+  // kept as well.
+  bit          tor_watch = 1'b0;
+  xfer_t       tor_w_order         [$];
+  int unsigned tor_result_beats    [2];
+  int unsigned tor_status_beats    [2];
+  fe_t         tor_buffer_at_status[2];
+  fe_t         tor_buffer_last     [2];
+
+  function automatic fe_t engine_result(input int k);
+    return (k == 0) ? dut.u_ctx0.u_engine.result_q : dut.u_ctx1.u_engine.result_q;
+  endfunction
+
+  always @(posedge clk) begin
+    xfer_t x;
+    if (!rst_n) begin
+      tor_w_order.delete();
+    end else if (tor_watch) begin
+      for (int k = 0; k < 2; k++) begin
+        if (engine_result(k) != '0) tor_buffer_last[k] = engine_result(k);
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        if (tor_w_order.size() == 0) fail("write beat taken with no write address");
+        x = tor_w_order[0];
+        if (x.kind == XFER_RESULT) tor_result_beats[x.ctx]++;
+        if (x.kind == XFER_STATUS) begin
+          tor_buffer_at_status[x.ctx] = engine_result(x.ctx);
+          tor_status_beats[x.ctx]++;
+        end
+        if (axi_req.w_last) void'(tor_w_order.pop_front());
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        tor_w_order.push_back(classify(axi_req.aw.addr, 1'b1));
+      end
+      if (alarm) fail("alarm raised while VARMUL ran on torsion points");
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Steps
+  // --------------------------------------------------------------------------
+  int unsigned tor_mark_status   [2];
+  int unsigned tor_mark_beats    [2];
+  int unsigned tor_mark_responses[2];
+
+  task automatic torsion_mark(input int k);
+    tor_mark_status[k]    = tor_status_beats[k];
+    tor_mark_beats[k]     = tor_result_beats[k];
+    tor_mark_responses[k] = result_responses[k];
+    tor_buffer_last[k]    = '0;
+  endtask
+
+  function automatic job_t torsion_job(input int k, input curve_e curve, input point_t pt,
+                                       input fe_t scalar);
+    decoded_t dec = decompress(curve, compress(pt));
+    if (dec.verdict != DEC_SUBGROUP) begin
+      fail($sformatf("%s: model decodes the torsion point as %s", curve.name(),
+                     dec.verdict.name()));
+    end
+    return job_point(k, MODE_VARMUL, curve, compress(pt), scalar);
+  endfunction
+
+  // Encoding of k' P, from the entropy words the job took
+  function automatic fe_t blinded_encoding(input job_t j, input word_list_t words);
+    entropy_seq_t taken;
+    job_entropy_t entropy;
+    scalar_t s;
+    foreach (words[i]) taken.push_back(words[i]);
+    entropy = split_entropy(j.desc.mode, j.desc.curve, j.desc.num_bases, taken);
+    s = job_blinded(j.desc, j.opnd, 0, key_array(), entropy.rho[0]);
+    return compress(pt_mul_wide(j.desc.curve, wide_t'(s), decompress(j.desc.curve,
+                                                                      j.opnd[255:0]).pt));
+  endfunction
+
+  // A valid job shows that the hook is the result buffer
+  task automatic torsion_valid(inout job_t j);
+    torsion_mark(j.ctx);
+    run_job(j);
+    if (j.sw.code != ST_OK) fail($sformatf("valid VARMUL ended with %s", j.sw.code.name()));
+    if (tor_buffer_last[j.ctx] != j.result) begin
+      fail($sformatf("context %0d result buffer last held %h, the job wrote %h", j.ctx,
+                     tor_buffer_last[j.ctx], j.result));
+    end
+  endtask
+
+  task automatic torsion_check(input job_t j, input int unsigned valid_cycles, input string what);
+    int k = j.ctx;
+    string name = $sformatf("%s %s in context %0d", j.desc.curve.name(), what, k);
+    if (j.sw.code != ST_INVALID) fail($sformatf("%s ended with %s", name, j.sw.code.name()));
+    if (tor_status_beats[k] != tor_mark_status[k] + 1) begin
+      fail($sformatf("%s: %0d status beats seen, so the result buffer was not sampled", name,
+                     tor_status_beats[k] - tor_mark_status[k]));
+    end
+    if (tor_buffer_at_status[k] != '0) begin
+      fail($sformatf("%s: result buffer holds %h at the status write", name,
+                     tor_buffer_at_status[k]));
+    end
+    if (tor_result_beats[k] != tor_mark_beats[k] ||
+        result_responses[k] != tor_mark_responses[k]) begin
+      fail($sformatf("%s: %0d result beats on the bus", name,
+                     tor_result_beats[k] - tor_mark_beats[k]));
+    end
+    if (j.sw.cycles != valid_cycles) begin
+      fail($sformatf("%s took %0d compute cycles, a valid VARMUL %0d", name, j.sw.cycles,
+                     valid_cycles));
+    end
+    expect_alarm(1'b0);
+  endtask
+
+  // Other context idle, so every entropy word taken is this job's
+  task automatic torsion_run(inout job_t j, input int unsigned valid_cycles, input string what);
+    word_list_t no_script;
+    word_list_t words;
+    fe_t expected;
+    torsion_mark(j.ctx);
+    run_job_words(j, words, no_script);
+    torsion_check(j, valid_cycles, what);
+    expected = blinded_encoding(j, words);
+    if (tor_buffer_last[j.ctx] != expected) begin
+      fail($sformatf("%s %s: result buffer last held %h, k' P encodes as %h",
+                     j.desc.curve.name(), what, tor_buffer_last[j.ctx], expected));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test
+  // --------------------------------------------------------------------------
+  task automatic test_varmul_torsion();
+    curve_e curve;
+    string name;
+    point_t t8;
+    point_t t2;
+    job_t valid;
+    job_t busy[2];
+    job_t j;
+    status_word_t sw;
+    longint unsigned last_accept;
+    int unsigned valid_cycles;
+
+    key_write(2, rand_wide());
+    key_write(6, rand_wide());
+    tor_result_beats = '{0, 0};
+    tor_status_beats = '{0, 0};
+    tor_w_order.delete();
+    tor_watch = 1'b1;
+
+    for (int ci = 0; ci < 2; ci++) begin
+      curve = curve_e'(ci);
+      name = (curve == CURVE_JUBJUB) ? "jubjub" : "ed25519";
+      t8 = order8_point(curve);
+      t2 = order2_point(curve);
+
+      // Valid job for the reference count
+      valid = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+      torsion_valid(valid);
+      valid_cycles = valid.sw.cycles;
+      measured({"varmul_", name, "_valid_cycles"}, longint'(valid_cycles));
+
+      // Other context idle
+      j = torsion_job(0, curve, pt_add(curve, generator(curve), t8), rand_fe());
+      torsion_run(j, valid_cycles, "G + T8");
+      j = torsion_job(0, curve, pt_add(curve, rand_point(curve), t2), rand_fe());
+      torsion_run(j, valid_cycles, "P + T2");
+      j = torsion_job(0, curve, pt_add(curve, rand_point(curve), t8), rand_fe());
+      j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd2, scalar: 3'd0};
+      torsion_run(j, valid_cycles, "P + T8, k from key slot 2");
+      j = torsion_job(1, curve, pt_add(curve, generator(curve), t2), '1);
+      torsion_run(j, valid_cycles, "G + T2");
+      measured({"varmul_", name, "_torsion_cycles"}, longint'(j.sw.cycles));
+
+      // The same key and context give a valid result afterwards
+      valid = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+      valid.desc.key_sel[0] = '{en: 1'b1, slot: 3'd2, scalar: 3'd0};
+      torsion_valid(valid);
+
+      // Context 1 while context 0 runs two valid jobs back to back
+      busy[0] = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+      busy[1] = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
+      busy[1].desc.key_sel[0] = '{en: 1'b1, slot: 3'd6, scalar: 3'd0};
+      j = torsion_job(1, curve, pt_add(curve, rand_point(curve), (ci == 0) ? t8 : t2), rand_fe());
+      last_accept = desc_accept[0];
+      stage(busy[0]);
+      stage(busy[1]);
+      ring_doorbell(0);
+      wait_accept(0, last_accept);
+      repeat ($urandom_range(100, 3000)) @(posedge clk);
+      torsion_mark(1);
+      submit(j);
+      wait_status(j);
+      read_status(busy[1], sw);
+      if (sw.code != ST_NONE) fail("context 0 was idle when the context 1 job ended");
+      check_job(j);
+      torsion_check(j, valid_cycles, (ci == 0) ? "P + T8 beside context 0" :
+                                                 "P + T2 beside context 0");
+      for (int i = 0; i < 2; i++) begin
+        wait_status(busy[i]);
+        check_job(busy[i]);
+      end
+    end
+
+    tor_watch = 1'b0;
+    expect_alarm(1'b0);
+    reg_expect(REG_ALARM, 32'd0, 32'h0000_1ff1);
+    check_keys_intact(key_valid);
+  endtask
