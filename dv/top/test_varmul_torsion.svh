@@ -7,13 +7,14 @@
   // --------------------------------------------------------------------------
   // W beats follow the order of the accepted write addresses, because the
   // memory model takes no beat before its address. The result buffer of a
-  // context is sampled in the cycle its status beat is taken. A valid job
-  // clears the buffer before its result burst, so the last value it held is
-  // kept as well.
+  // context is sampled in the first cycle its status write is offered. A
+  // valid job clears the buffer before its result burst, so the last nonzero
+  // value it held is kept as well.
   bit          tor_watch = 1'b0;
   xfer_t       tor_w_order         [$];
   int unsigned tor_result_beats    [2];
-  int unsigned tor_status_beats    [2];
+  int unsigned tor_status_offers   [2];
+  bit          tor_status_pending  [2];
   fe_t         tor_buffer_at_status[2];
   fe_t         tor_buffer_last     [2];
 
@@ -25,18 +26,28 @@
     xfer_t x;
     if (!rst_n) begin
       tor_w_order.delete();
+      tor_status_pending = '{1'b0, 1'b0};
     end else if (tor_watch) begin
       for (int k = 0; k < 2; k++) begin
         if (engine_result(k) != '0) tor_buffer_last[k] = engine_result(k);
       end
+
+      // Status write offered
+      if (axi_req.aw_valid) begin
+        x = classify(axi_req.aw.addr, 1'b1);
+        if (x.kind == XFER_STATUS && !tor_status_pending[x.ctx]) begin
+          tor_buffer_at_status[x.ctx] = engine_result(x.ctx);
+          tor_status_offers[x.ctx]++;
+          tor_status_pending[x.ctx] = 1'b1;
+        end
+        if (x.kind == XFER_STATUS && axi_rsp.aw_ready) tor_status_pending[x.ctx] = 1'b0;
+      end
+
+      // Result beats
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         if (tor_w_order.size() == 0) fail("write beat taken with no write address");
         x = tor_w_order[0];
         if (x.kind == XFER_RESULT) tor_result_beats[x.ctx]++;
-        if (x.kind == XFER_STATUS) begin
-          tor_buffer_at_status[x.ctx] = engine_result(x.ctx);
-          tor_status_beats[x.ctx]++;
-        end
         if (axi_req.w_last) void'(tor_w_order.pop_front());
       end
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
@@ -49,12 +60,12 @@
   // --------------------------------------------------------------------------
   // Steps
   // --------------------------------------------------------------------------
-  int unsigned tor_mark_status   [2];
+  int unsigned tor_mark_offers   [2];
   int unsigned tor_mark_beats    [2];
   int unsigned tor_mark_responses[2];
 
   task automatic torsion_mark(input int k);
-    tor_mark_status[k]    = tor_status_beats[k];
+    tor_mark_offers[k]    = tor_status_offers[k];
     tor_mark_beats[k]     = tor_result_beats[k];
     tor_mark_responses[k] = result_responses[k];
     tor_buffer_last[k]    = '0;
@@ -97,12 +108,12 @@
     int k = j.ctx;
     string name = $sformatf("%s %s in context %0d", j.desc.curve.name(), what, k);
     if (j.sw.code != ST_INVALID) fail($sformatf("%s ended with %s", name, j.sw.code.name()));
-    if (tor_status_beats[k] != tor_mark_status[k] + 1) begin
-      fail($sformatf("%s: %0d status beats seen, so the result buffer was not sampled", name,
-                     tor_status_beats[k] - tor_mark_status[k]));
+    if (tor_status_offers[k] != tor_mark_offers[k] + 1) begin
+      fail($sformatf("%s: %0d status writes offered, so the result buffer was not sampled", name,
+                     tor_status_offers[k] - tor_mark_offers[k]));
     end
     if (tor_buffer_at_status[k] != '0) begin
-      fail($sformatf("%s: result buffer holds %h at the status write", name,
+      fail($sformatf("%s: result buffer holds %h when the status write is offered", name,
                      tor_buffer_at_status[k]));
     end
     if (tor_result_beats[k] != tor_mark_beats[k] ||
@@ -150,7 +161,8 @@
     key_write(2, rand_wide());
     key_write(6, rand_wide());
     tor_result_beats = '{0, 0};
-    tor_status_beats = '{0, 0};
+    tor_status_offers = '{0, 0};
+    tor_status_pending = '{1'b0, 1'b0};
     tor_w_order.delete();
     tor_watch = 1'b1;
 
