@@ -10,13 +10,13 @@
   // context is sampled in the first cycle its status write is offered. A
   // valid job clears the buffer before its result burst, so the last nonzero
   // value it held is kept as well.
-  bit          tor_watch = 1'b0;
-  xfer_t       tor_w_order         [$];
-  int unsigned tor_result_beats    [2];
-  int unsigned tor_status_offers   [2];
-  bit          tor_status_pending  [2];
-  fe_t         tor_buffer_at_status[2];
-  fe_t         tor_buffer_last     [2];
+  bit          torsion_watch = 1'b0;
+  xfer_t       torsion_write_order     [$];
+  int unsigned torsion_result_beats    [2];
+  int unsigned torsion_status_offers   [2];
+  bit          torsion_status_pending  [2];
+  fe_t         torsion_buffer_at_status[2];
+  fe_t         torsion_buffer_last     [2];
 
   function automatic fe_t engine_result(input int k);
     return (k == 0) ? dut.u_ctx0.u_engine.result_q : dut.u_ctx1.u_engine.result_q;
@@ -25,33 +25,33 @@
   always @(posedge clk) begin
     xfer_t x;
     if (!rst_n) begin
-      tor_w_order.delete();
-      tor_status_pending = '{1'b0, 1'b0};
-    end else if (tor_watch) begin
+      torsion_write_order.delete();
+      torsion_status_pending = '{1'b0, 1'b0};
+    end else if (torsion_watch) begin
       for (int k = 0; k < 2; k++) begin
-        if (engine_result(k) != '0) tor_buffer_last[k] = engine_result(k);
+        if (engine_result(k) != '0) torsion_buffer_last[k] = engine_result(k);
       end
 
       // Status write offered
       if (axi_req.aw_valid) begin
         x = classify(axi_req.aw.addr, 1'b1);
-        if (x.kind == XFER_STATUS && !tor_status_pending[x.ctx]) begin
-          tor_buffer_at_status[x.ctx] = engine_result(x.ctx);
-          tor_status_offers[x.ctx]++;
-          tor_status_pending[x.ctx] = 1'b1;
+        if (x.kind == XFER_STATUS && !torsion_status_pending[x.ctx]) begin
+          torsion_buffer_at_status[x.ctx] = engine_result(x.ctx);
+          torsion_status_offers[x.ctx]++;
+          torsion_status_pending[x.ctx] = 1'b1;
         end
-        if (x.kind == XFER_STATUS && axi_rsp.aw_ready) tor_status_pending[x.ctx] = 1'b0;
+        if (x.kind == XFER_STATUS && axi_rsp.aw_ready) torsion_status_pending[x.ctx] = 1'b0;
       end
 
       // Result beats
       if (axi_req.w_valid && axi_rsp.w_ready) begin
-        if (tor_w_order.size() == 0) fail("write beat taken with no write address");
-        x = tor_w_order[0];
-        if (x.kind == XFER_RESULT) tor_result_beats[x.ctx]++;
-        if (axi_req.w_last) void'(tor_w_order.pop_front());
+        if (torsion_write_order.size() == 0) fail("write beat taken with no write address");
+        x = torsion_write_order[0];
+        if (x.kind == XFER_RESULT) torsion_result_beats[x.ctx]++;
+        if (axi_req.w_last) void'(torsion_write_order.pop_front());
       end
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
-        tor_w_order.push_back(classify(axi_req.aw.addr, 1'b1));
+        torsion_write_order.push_back(classify(axi_req.aw.addr, 1'b1));
       end
       if (alarm) fail("alarm raised while VARMUL ran on torsion points");
     end
@@ -60,15 +60,15 @@
   // --------------------------------------------------------------------------
   // Steps
   // --------------------------------------------------------------------------
-  int unsigned tor_mark_offers   [2];
-  int unsigned tor_mark_beats    [2];
-  int unsigned tor_mark_responses[2];
+  int unsigned torsion_offers_before   [2];
+  int unsigned torsion_beats_before    [2];
+  int unsigned torsion_responses_before[2];
 
   task automatic torsion_mark(input int k);
-    tor_mark_offers[k]    = tor_status_offers[k];
-    tor_mark_beats[k]     = tor_result_beats[k];
-    tor_mark_responses[k] = result_responses[k];
-    tor_buffer_last[k]    = '0;
+    torsion_offers_before[k]    = torsion_status_offers[k];
+    torsion_beats_before[k]     = torsion_result_beats[k];
+    torsion_responses_before[k] = result_responses[k];
+    torsion_buffer_last[k]      = '0;
   endtask
 
   function automatic job_t torsion_job(input int k, input curve_e curve, input point_t pt,
@@ -98,9 +98,9 @@
     torsion_mark(j.ctx);
     run_job(j);
     if (j.sw.code != ST_OK) fail($sformatf("valid VARMUL ended with %s", j.sw.code.name()));
-    if (tor_buffer_last[j.ctx] != j.result) begin
+    if (torsion_buffer_last[j.ctx] != j.result) begin
       fail($sformatf("context %0d result buffer last held %h, the job wrote %h", j.ctx,
-                     tor_buffer_last[j.ctx], j.result));
+                     torsion_buffer_last[j.ctx], j.result));
     end
   endtask
 
@@ -108,18 +108,18 @@
     int k = j.ctx;
     string name = $sformatf("%s %s in context %0d", j.desc.curve.name(), what, k);
     if (j.sw.code != ST_INVALID) fail($sformatf("%s ended with %s", name, j.sw.code.name()));
-    if (tor_status_offers[k] != tor_mark_offers[k] + 1) begin
+    if (torsion_status_offers[k] != torsion_offers_before[k] + 1) begin
       fail($sformatf("%s: %0d status writes offered, so the result buffer was not sampled", name,
-                     tor_status_offers[k] - tor_mark_offers[k]));
+                     torsion_status_offers[k] - torsion_offers_before[k]));
     end
-    if (tor_buffer_at_status[k] != '0) begin
+    if (torsion_buffer_at_status[k] != '0) begin
       fail($sformatf("%s: result buffer holds %h when the status write is offered", name,
-                     tor_buffer_at_status[k]));
+                     torsion_buffer_at_status[k]));
     end
-    if (tor_result_beats[k] != tor_mark_beats[k] ||
-        result_responses[k] != tor_mark_responses[k]) begin
+    if (torsion_result_beats[k] != torsion_beats_before[k] ||
+        result_responses[k] != torsion_responses_before[k]) begin
       fail($sformatf("%s: %0d result beats on the bus", name,
-                     tor_result_beats[k] - tor_mark_beats[k]));
+                     torsion_result_beats[k] - torsion_beats_before[k]));
     end
     if (j.sw.cycles != valid_cycles) begin
       fail($sformatf("%s took %0d compute cycles, a valid VARMUL %0d", name, j.sw.cycles,
@@ -137,9 +137,9 @@
     run_job_words(j, words, no_script);
     torsion_check(j, valid_cycles, what);
     expected = blinded_encoding(j, words);
-    if (tor_buffer_last[j.ctx] != expected) begin
+    if (torsion_buffer_last[j.ctx] != expected) begin
       fail($sformatf("%s %s: result buffer last held %h, k' P encodes as %h",
-                     j.desc.curve.name(), what, tor_buffer_last[j.ctx], expected));
+                     j.desc.curve.name(), what, torsion_buffer_last[j.ctx], expected));
     end
   endtask
 
@@ -160,11 +160,11 @@
 
     key_write(2, rand_wide());
     key_write(6, rand_wide());
-    tor_result_beats = '{0, 0};
-    tor_status_offers = '{0, 0};
-    tor_status_pending = '{1'b0, 1'b0};
-    tor_w_order.delete();
-    tor_watch = 1'b1;
+    torsion_result_beats = '{0, 0};
+    torsion_status_offers = '{0, 0};
+    torsion_status_pending = '{1'b0, 1'b0};
+    torsion_write_order.delete();
+    torsion_watch = 1'b1;
 
     for (int ci = 0; ci < 2; ci++) begin
       curve = curve_e'(ci);
@@ -220,7 +220,7 @@
       end
     end
 
-    tor_watch = 1'b0;
+    torsion_watch = 1'b0;
     expect_alarm(1'b0);
     reg_expect(REG_ALARM, 32'd0, 32'h0000_1ff1);
     check_keys_intact(key_valid);
