@@ -71,15 +71,15 @@
     torsion_buffer_last[k]      = '0;
   endtask
 
-  function automatic job_t torsion_job(input int k, input curve_e curve, input point_t pt,
-                                       input fe_t scalar);
+  task automatic torsion_job(output job_t j, input int k, input curve_e curve, input point_t pt,
+                             input fe_t scalar);
     decoded_t dec = decompress(curve, compress(pt));
     if (dec.verdict != DEC_SUBGROUP) begin
       fail($sformatf("%s: model decodes the torsion point as %s", curve.name(),
                      dec.verdict.name()));
     end
-    return job_point(k, MODE_VARMUL, curve, compress(pt), scalar);
-  endfunction
+    j = job_point(k, MODE_VARMUL, curve, compress(pt), scalar);
+  endtask
 
   // Encoding of k' P, from the entropy words the job took
   function automatic fe_t blinded_encoding(input job_t j, input word_list_t words);
@@ -179,14 +179,14 @@
       measured({"varmul_", name, "_valid_cycles"}, longint'(valid_cycles));
 
       // Other context idle
-      j = torsion_job(0, curve, pt_add(curve, generator(curve), t8), rand_fe());
+      torsion_job(j, 0, curve, pt_add(curve, generator(curve), t8), rand_fe());
       torsion_run(j, valid_cycles, "G + T8");
-      j = torsion_job(0, curve, pt_add(curve, rand_point(curve), t2), rand_fe());
+      torsion_job(j, 0, curve, pt_add(curve, rand_point(curve), t2), rand_fe());
       torsion_run(j, valid_cycles, "P + T2");
-      j = torsion_job(0, curve, pt_add(curve, rand_point(curve), t8), rand_fe());
+      torsion_job(j, 0, curve, pt_add(curve, rand_point(curve), t8), rand_fe());
       j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd2, scalar: 3'd0};
       torsion_run(j, valid_cycles, "P + T8, k from key slot 2");
-      j = torsion_job(1, curve, pt_add(curve, generator(curve), t2), '1);
+      torsion_job(j, 1, curve, pt_add(curve, generator(curve), t2), '1);
       torsion_run(j, valid_cycles, "G + T2");
       measured({"varmul_", name, "_torsion_cycles"}, longint'(j.sw.cycles));
 
@@ -199,7 +199,7 @@
       busy[0] = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
       busy[1] = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
       busy[1].desc.key_sel[0] = '{en: 1'b1, slot: 3'd6, scalar: 3'd0};
-      j = torsion_job(1, curve, pt_add(curve, rand_point(curve), (ci == 0) ? t8 : t2), rand_fe());
+      torsion_job(j, 1, curve, pt_add(curve, rand_point(curve), (ci == 0) ? t8 : t2), rand_fe());
       last_accept = desc_accept[0];
       stage(busy[0]);
       stage(busy[1]);
