@@ -1450,7 +1450,8 @@ package bdl_ref_pkg;
       dec = decompress(c, compress(mixed[i]));
       small_order = is_identity(pt_mul(c, fe_t'(8), mixed[i]));
       if (small_order || dec.verdict != DEC_SUBGROUP || !pt_equal(dec.pt, mixed[i])) begin
-        $display("MODEL %s: G + T%0d decodes as %s", name, (i == 0) ? 8 : 2, dec.verdict.name());
+        $display("MODEL %s: G + T%0d decodes with verdict %0d", name, (i == 0) ? 8 : 2,
+                 dec.verdict);
         errors++;
       end
     end
