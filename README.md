@@ -40,8 +40,8 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.1 of the block, and the VERSION register reads
-0x0001_0100. Its features are listed below.
+This is release 1.1.1 of the block, and the VERSION register reads
+0x0001_0101. Its features are listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
@@ -61,7 +61,10 @@ This is release 1.1 of the block, and the VERSION register reads
   entries, 16 columns on Ed25519 and 14 on Jubjub), and each table of a slot
   is stored under its own 5-bit mask, drawn by BUILD and kept with a parity
   bit beside the slot state. VARMUL's k chain reads a table of odd multiples
-  under a fresh 3-bit mask, with the l chain spread over it. A mask parity
+  under a fresh 3-bit mask, with the l chain spread over it. On Ed25519 the
+  last 16 windows of the l chain run beside the final inversion, and the
+  subgroup verdict then ends a job on a point with a torsion component as
+  INVALID, with no result and a cleared result buffer. A mask parity
   error is a fault with its own alarm cause, and a mask or table-word parity
   error also empties the slot. The masks give no single-trace protection
   (`doc/interface.rst`, section 11.7).
@@ -129,14 +132,13 @@ those of one run.
 | COMMIT2 span, idle | 10,228 | 10,389 | |
 | COMMIT2 span, other context busy | 10,272 | 10,401 | at most 11,000 |
 | COMMIT2 span, random AXI backpressure | 10,277 | 10,419 | at most 11,000 |
-| VARMUL compute cycles | 36,181 | 35,648 | |
-| VARMUL span, idle | 36,220 | 35,687 | at most 36,000 |
-| VARMUL span, random AXI backpressure | 36,243 | 35,701 | at most 36,000 |
+| VARMUL compute cycles | 35,421 | 35,648 | |
+| VARMUL span, idle | 35,460 | 35,687 | at most 36,000 |
+| VARMUL span, random AXI backpressure | 35,481 | 35,701 | at most 36,000 |
 | abort to aborted status written (test `timing`) | 13 | 12 | at most 64 |
 | abort while the scalars are blinded, to idle | 16 | 19 | at most 64 |
 
-The Ed25519 VARMUL span misses its target by 220 cycles (see the known
-issues). The status-word counts showed zero spread over random inputs, rho
+Every span meets its target. The status-word counts showed zero spread over random inputs, rho
 at both extremes, all four start phases and the other context's load, and
 the idle span showed zero spread (tests `timing`, `varmul_span_ed` and
 `varmul_span_jj`). Every top-level test also compares each job's count with
@@ -157,16 +159,21 @@ blinding in the scalar unit.
 | COMMITN, 1 base | 8,838 | 9,151 |
 | COMMITN, 2 bases | 11,952 | 11,881 |
 | COMMITN, 8 bases | 30,630 | 28,255 |
-| VARMUL | 36,181 | 35,648 |
-| VALIDATE | 20,311 | 21,763 |
-| BUILD | 67,321 | 67,497 |
+| VARMUL | 35,421 | 35,648 |
+| VALIDATE | 20,310 | 21,762 |
+| BUILD | 67,319 | 67,497 |
 
 The lone point schedules, inversions, square roots and VARMUL pieces take
 the cycles below, from the first issue to the last result, as printed by the
 same model (`python3 scripts/gen_ucode.py --check`, table `schedule`).
 Inside the job routines they overlap with other work, so a job is not the
-sum of them. A spread group is six k windows and four l windows on Ed25519,
-five and four on Jubjub, and VARMUL runs 16 of them.
+sum of them. VARMUL runs 16 spread groups. A group is six k windows and
+three l windows on Ed25519, five k and four l windows on Jubjub. Ed25519
+then runs its last 16 l windows as 16 tail steps of its final inversion,
+where each step raises the running power to 2^15 and multiplies it by
+z^(2^15 - 1) beside one l window. Jubjub's inversion has no such run of
+equal steps and runs alone, as in release 1.1. The split is described in
+`doc/microcode.rst`.
 
 | Schedule | Ed25519 | Jubjub |
 |---|---|---|
@@ -175,7 +182,8 @@ five and four on Jubjub, and VARMUL runs 16 of them.
 | full addition with a cached entry (add) | 47 | 47 |
 | one k window, alone | 226 | 226 |
 | k and l tables of P | 842 | 842 |
-| spread group of VARMUL | 1,633 | 1,413 |
+| spread group of VARMUL | 1,559 | 1,413 |
+| tail step of VARMUL (inversion step and l window) | 294 | |
 | inversion by the fixed addition chain | 4,770 | 5,563 |
 | square root of u/v | 4,864 | 6,318 |
 
@@ -429,19 +437,21 @@ and short and long entropy stalls. The longest tests under Verilator were
 
 `make formal` proves the properties below with SymbiYosys, each also bound
 into the simulation as concurrent assertions (`dv/formal/README.rst` gives
-the abstractions and the reduced sizes). Every proof is unbounded, and an
-undecided proof fails the target. One run took 4 min 50 s on two cores of a
-shared machine. The run time of `ring_status` varies from run to run, from
-4 minutes to 23 minutes in the runs of this release, because ABC's PDR gives
-up on an output after a time limit and retries it in its next pass, so the
-path it takes follows the load of the machine.
+the abstractions and the lemmas). Every proof is unbounded, and an undecided
+proof fails the target. The ring proofs run at the full ring, tag and
+address sizes. Lemmas that tie the checkers' state to the ring, fetch and
+manager registers let the ring and slot-isolation proofs close by
+k-induction of depth 2, so their run time no longer follows the load of the
+machine as PDR's retries did. Three runs of `taskset -c 4,5 make formal` on
+two cores of a shared machine took 62 to 77 s of wall-clock time and 96 to
+113 s of processor time.
 
 | Job | Property | Engine |
 |---|---|---|
-| `slot_iso` | context 0 issues in the same cycles whatever context 1 does | abc pdr |
-| `ring_order` | descriptor reads in ring order, one offer a descriptor, CONS equal to the status writes with OKAY, for both rings | abc pdr |
-| `ring_status` | one status write per descriptor read, to its status address, with its tag and a legal code | abc pdr |
-| `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words and mask word zero within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr |
+| `slot_iso` | context 0 issues in the same cycles whatever context 1 does | k-induction, depth 2 |
+| `ring_order` | descriptor reads in ring order, one offer a descriptor, CONS equal to the status writes with OKAY, for both rings | k-induction, depth 2 |
+| `ring_status` | one status write per descriptor read, to its status address, with its tag and a legal code, and ABORTED exactly when the abort came before the commit point | k-induction, depth 2 |
+| `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words and mask word zero within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
 | `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
 | `zero_mgr` | the AXI4 manager's data registers are zero whenever they hold no beat | abc pdr |
 
@@ -472,18 +482,16 @@ saves about a sixth of it.
 Each item below is a limit of this release, with its reason. None of them
 corrupts data or hangs a job in normal operation.
 
-- VARMUL on Ed25519 misses its target. Its span is 36,220 cycles idle and
-  36,243 under backpressure against at most 36,000 (compute 36,181, test
-  `varmul_span_ed`, listed in `dv/known_issues.txt`). Jubjub VARMUL
-  (35,687) and COMMIT2 on both curves meet their targets. The hardened k
-  chain has 96 windows against 64 before, and a spread group of six k and
-  four l windows takes 1,633 cycles against a slot bound of about 1,440,
-  because the in-order issue leaves the k chain alone, latency bound, for
-  part of each group. Two rounds of schedule work (skipped additions at the
-  zero digits of l, both tables of P built as two chains, the entry-buffer
-  halves tracked apart, a shorter k-table walk) took it from 36,959 to
-  36,181 compute cycles. A schedule found by search rather than by the
-  greedy list scheduler, or an L_MUL of 17, would be the next levers.
+- VARMUL meets its target on both curves, but not the architecture's
+  estimate of about 33,200 cycles on Ed25519 and 32,200 on Jubjub. Each l
+  window in a spread group still adds about 75 cycles, because a doubling
+  issues four products at once and holds every slot of the context, and the
+  in-order schedule finds few gaps for the l chain. Moving 32 windows to
+  the tail would cost more than it saves. Jubjub runs no l window under its
+  inversion, because its p - 2 has no long run of ones to split into equal
+  loop steps and the unrolled chain does not fit the ROM (4,017 of 4,096
+  words used). A digit-indexed power table in scratch rows would be the
+  next lever there (`doc/microcode.rst`).
 - The masks give no single-trace protection. Within one run they cancel
   between lookups of one table, so an observer of every table-RAM address
   of a run has 2^20 mask candidates per slot, or 2^3 for the VARMUL k
@@ -491,14 +499,6 @@ corrupts data or hangs a job in normal operation.
 - BUILD and VALIDATE share the table routine of VARMUL, so they also write
   the k table (with mask 0), which nothing reads. It costs about 850 cycles
   in jobs that have no cycle target.
-- No test flips a bit of the VARMUL k-table mask copy, for which the
-  specification names no test hook, and no test gives a parity error on a
-  slot row read by BUILD's own normalization. Both paths are covered by the
-  unit tests of the scalar unit and the table unit only. The k-table write
-  rows of VARMUL are compared at the ports under three masks (test
-  `hard_rows`) and in the instruction-level model under random ones
-  (`python3 scripts/gen_ucode.py --check`), and BUILD and VALIDATE write
-  the k table with mask 0.
 - The two-slot build is laid out unit by unit, because it is far past the
   size of one router run. The few gates of the top level between the units
   (the descriptor hand-off check, the entropy arbitration and the mask and
@@ -513,13 +513,11 @@ corrupts data or hangs a job in normal operation.
   deck nor LVS has been run on the layouts. The gate-level tests of
   `make gate` run the synthesized two-slot netlist without timing.
 - The formal proofs leave out the following (`dv/formal/README.rst`,
-  sections 2.4 and 3.4). Ring order is proved as safety only, so that every
+  sections 2.5 and 3.4). Ring order is proved as safety only, so that every
   descriptor is eventually fetched and answered rests on the tests. The
-  check that the commit point decides between ABORTED and the job's code
-  runs in simulation only, because its proof did not finish. The ring proof
-  runs with at most 8 entries and compares 2 tag bits, status address bits
-  4 and 3 and read address bits 9 to 0 (the simulation checker compares all
-  bits). The zeroization bound does not cover a result held after a clean
+  simulation checks the ring lemmas only until the first illegal state code,
+  which some tests force on purpose, and the lemma on legal state codes is
+  proved only. The zeroization bound does not cover a result held after a clean
   end until the ring has written it, nor a W beat offered before an abort
   and not yet taken by the bus, and the multiplier pipeline and table RAM
   are outside it. The slot masks of the table unit are slot state and are
@@ -529,10 +527,12 @@ corrupts data or hangs a job in normal operation.
   statements, an abort while the ring requests the status write of a
   descriptor that started no job, the arm of a table-unit check that only a
   build with fewer than eight slots can reach (the tests run eight), and
-  case arms of package functions that return. A
-  fault that clears the ring's aborted flag in the status-request abort
-  branch is caught by no test, although dropping the ABORTED code there is
-  caught by `abort_requests`.
+  case arms of package functions that return. A fault that clears the
+  ring's aborted flag in the status-request abort branch changes nothing at
+  the ports: the flag is read there only by the operand fetch, and it is
+  set again before the next job. A miter of the ring with and without the
+  fault was proved equal once with SymbiYosys, outside the project's
+  targets, and `abort_status_req` exercises the branch in both rings.
 - The random two-state start state is run under Verilator (`make
   coverage`). The simulator runs every test from unknown values only. The
   nine tests of `VL_SKIP` run in the simulator only in CI, so they are not
