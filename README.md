@@ -202,11 +202,11 @@ with ideal clocks, as `make synth` prints them.
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack | +0.188 ns | at least 0 |
+| Worst setup slack | +0.186 ns | at least 0 |
 | Total negative slack | 0.000 ns | 0 |
-| Cells | 813,456 | |
+| Cells | 816,325 | |
 | Registers | 50,832 | |
-| Area, cells and macros | 13.19 mm2 | |
+| Area, cells and macros | 13.23 mm2 | |
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
@@ -216,47 +216,49 @@ context's intake (`bdl_ctx_intake`) in the context controller.
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
 | multiplier (`bdl_mont_mul`) | 2 | 388,764 | 11,352 | 4,183,410 |
-| table RAM with macros, slot claims and masks (`bdl_comb`) | 1 | 4,961 | 517 | 3,606,958 |
-| register bank (`bdl_frf`) | 2 | 138,092 | 12,290 | 1,809,055 |
-| scalar unit with blinding (`bdl_scalar`) | 2 | 56,536 | 8,370 | 856,095 |
-| context controller with its intake and engine glue (`bdl_ctx`) | 2 | 53,001 | 8,580 | 813,538 |
-| modular ALU (`bdl_alu`) | 2 | 57,390 | 1,158 | 565,369 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 58,230 | 0 | 507,289 |
-| key slots (`bdl_keyslot`) | 1 | 28,302 | 4,224 | 438,326 |
-| descriptor ring (`bdl_ring`) | 2 | 10,893 | 2,224 | 184,501 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,311 | 346 | 58,863 |
-| memory-op unit (`bdl_memop`) | 2 | 3,522 | 580 | 54,537 |
-| sequencer (`bdl_pseq`) | 2 | 2,769 | 600 | 48,262 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,306 | 317 | 24,196 |
-| register port (`bdl_csr`) | 1 | 1,358 | 258 | 22,819 |
-| top level glue, bus and fault unit | 1 | 2,538 | 12 | 16,003 |
-| table builder (`bdl_tbuild`) | 2 | 483 | 4 | 4,648 |
+| table RAM with macros, slot claims and masks (`bdl_comb`) | 1 | 5,041 | 517 | 3,607,642 |
+| register bank (`bdl_frf`) | 2 | 137,678 | 12,290 | 1,811,052 |
+| scalar unit with blinding (`bdl_scalar`) | 2 | 56,834 | 8,370 | 859,705 |
+| context controller with its intake and engine glue (`bdl_ctx`) | 2 | 53,577 | 8,580 | 821,174 |
+| modular ALU (`bdl_alu`) | 2 | 57,666 | 1,158 | 567,984 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 59,975 | 0 | 521,590 |
+| key slots (`bdl_keyslot`) | 1 | 28,587 | 4,224 | 441,926 |
+| descriptor ring (`bdl_ring`) | 2 | 10,933 | 2,224 | 184,421 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,377 | 346 | 59,763 |
+| memory-op unit (`bdl_memop`) | 2 | 3,549 | 580 | 54,599 |
+| sequencer (`bdl_pseq`) | 2 | 2,818 | 600 | 48,584 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,304 | 317 | 24,123 |
+| register port (`bdl_csr`) | 1 | 1,354 | 258 | 22,832 |
+| top level glue, bus and fault unit | 1 | 2,373 | 12 | 15,353 |
+| table builder (`bdl_tbuild`) | 2 | 495 | 4 | 4,721 |
 
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
-grew from about 2,400 to 4,012 words with the hardened routines. The ten
+grew from about 2,400 to 4,012 words with the hardened routines, and to
+4,017 words with the VARMUL tail of this release. The ten
 worst endpoints, as `make synth` prints them, all lie in the two
 multipliers, from the reduced word to the settled word.
 
 | Start | End | Slack |
 |---|---|---|
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[393]` | +0.188 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[393]` | +0.188 ns |
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[263]` | +0.226 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[263]` | +0.226 ns |
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[374]` | +0.253 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[374]` | +0.253 ns |
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[375]` | +0.301 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[375]` | +0.301 ns |
-| `u_mul1/reduced_q[386]` | `u_mul1/settled_q[35]` | +0.369 ns |
-| `u_mul0/reduced_q[386]` | `u_mul0/settled_q[35]` | +0.369 ns |
+| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[393]` | +0.186 ns |
+| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[393]` | +0.186 ns |
+| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[263]` | +0.224 ns |
+| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[263]` | +0.224 ns |
+| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[374]` | +0.251 ns |
+| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[374]` | +0.251 ns |
+| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[375]` | +0.299 ns |
+| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[375]` | +0.299 ns |
+| `u_mul1/reduced_q[386]` | `u_mul1/settled_q[35]` | +0.367 ns |
+| `u_mul0/reduced_q[386]` | `u_mul0/settled_q[35]` | +0.367 ns |
 
 Successive runs of `make synth` on the same RTL have given different worst
 slacks (from +0.251 ns to +0.499 ns on release 1.0), because the tool trades
 the slack it estimates for area. The figures above are from one run on the
-RTL of this release, which took 90 seconds with four threads. The
-multipliers did not change, and the new paths of the scalar unit and the
-table unit have more slack than the ten listed.
+RTL of this release, which took 169 seconds with six threads on a machine
+shared with other work. The multipliers did not change since release 1.0,
+and the ROM and the engine's digit index, which changed in this release,
+have more slack than the ten paths listed.
 
 No layout of the whole design has been run, so these slacks are not a
 timing sign-off.
@@ -266,7 +268,7 @@ timing sign-off.
 `make pnr` lays out the two-slot build (`syn/bdl_ecp_pnr.sv`, configuration
 `BDL_CFG_PNR`, a 1,024-row table RAM) on IHP SG13G2 at 12.5 ns. The build
 is far larger than one run of the router should take (a synthesis of the
-eight-slot top gave 813,456 cells), so it is laid out unit by unit. Each
+eight-slot top gave 816,325 cells), so it is laid out unit by unit. Each
 unit is synthesized alone, placed and routed by the stock
 OpenROAD-flow-scripts flow on the `ihp-sg13g2` platform from the one
 `pnr/config.mk` and the one `pnr/constraint.sdc`, and its routed netlist is
@@ -313,33 +315,33 @@ not pass. The commit column names the commit that each unit was
 synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 `pnr/` held uncommitted changes at the time.
 
-The units whose RTL changed in this release were laid out again by
-`make pnr PNR_UNITS="ctx comb rom bus csr fault"` on three cores of a
-shared 8-core machine, which took 17 minutes, and the table unit once more
-after its hold margin was raised (`make pnr PNR_UNITS=comb`). The other
-four units were laid out by one `make pnr` run for release 1.0 on four
-cores, from commit d39f704c4c, and their RTL has not changed since. Cells
-exclude fillers, and the cell area includes the SRAM macros.
+The units whose RTL changed in this release (the ROM, the context unit
+with the engine's digit index, and the register port with the VERSION
+value) were laid out again by `make pnr PNR_UNITS="rom ctx csr"
+PNR_CORES=4` on a shared 8-core machine, which took 25 minutes. The comb,
+bus and fault units were laid out for release 1.1 and the other four units
+by one `make pnr` run for release 1.0 on four cores, from commit
+d39f704c4c, and their RTL has not changed since (assertion labels aside).
+Cells exclude fillers, and the cell area includes the SRAM macros.
 
 | Unit | Commit | Cells | Cell area (um2) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Unrouted | Equal | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mul | d39f704c4c | 188,830 | 2,081,570 | 47% | +1.993 | +0.457 | +5.305 | +0.194 | 0 | 0 | yes | pass |
 | comb | e16ca02ae2+ | 6,764 | 1,181,031 | 51% | +2.779 | +0.221 | +4.084 | +0.216 | 0 | 0 | yes | pass |
-| ctx | dff19ab4f8 | 197,241 | 2,397,717 | 50% | +0.224 | +0.261 | +3.128 | +0.197 | 0 | 0 | yes | pass |
-| rom | dff19ab4f8 | 51,918 | 445,277 | 47% | +0.849 | +0.531 | +3.310 | +0.221 | 0 | 0 | yes | pass |
+| ctx | efac3f8636 | 188,941 | 2,369,704 | 50% | +0.559 | +0.381 | +3.225 | +0.197 | 0 | 0 | yes | pass |
+| rom | efac3f8636 | 52,886 | 450,891 | 47% | +0.645 | +0.482 | +3.226 | +0.203 | 0 | 0 | yes | pass |
 | bus | e16ca02ae2 | 14,580 | 231,980 | 52% | +3.540 | +0.357 | +4.562 | +0.198 | 0 | 0 | yes | pass |
 | keyslot | d39f704c4c | 34,658 | 478,684 | 51% | +1.873 | +0.349 | +3.714 | +0.198 | 0 | 0 | yes | pass |
-| csr | e16ca02ae2 | 2,378 | 30,411 | 62% | +4.899 | +0.247 | +6.431 | +0.189 | 0 | 0 | yes | pass |
+| csr | efac3f8636 | 2,322 | 29,901 | 61% | +4.954 | +0.228 | +6.463 | +0.178 | 0 | 0 | yes | pass |
 | sched | d39f704c4c | 10,776 | 97,571 | 13% | +2.011 | +0.331 | +3.747 | +0.189 | 0 | 0 | yes | pass |
 | fault | e16ca02ae2 | 61 | 1,003 | 7% | +6.914 | +0.294 | +7.256 | +0.212 | 0 | 0 | yes | pass |
 | rstsync | d39f704c4c | 8 | 158 | 1% | +8.895 | +0.527 | +9.533 | +0.220 | 0 | 0 | yes | pass |
 
-The ctx, comb and rom runs took their RTL from commits that differ from the
-released RTL only in documents and tests, and the bus, csr and fault runs
-from one that differs only in the mutant table. The comb entry's plus sign
-is the raised hold margin of `pnr/config.mk`, committed after the run. The
-first comb run of this release, with the 0.2 ns margin, had a slow-corner
-hold slack of -0.018 ns and failed.
+The ctx, rom and csr runs took their RTL from a commit whose RTL is that of
+this release. The comb entry's plus sign is the raised hold margin of
+`pnr/config.mk`, committed after its run for release 1.1. The first comb run
+of release 1.1, with the 0.2 ns margin, had a slow-corner hold slack of
+-0.018 ns and failed.
 
 ## Gate level
 
@@ -371,13 +373,13 @@ a timing sign-off.
 
 | Quantity | Value |
 |---|---|
-| two-slot netlist, cells (registers) | 809,731 (50,650) |
-| worst setup slack reported by synthesis, slow corner | +0.397 ns, total negative 0 |
-| synthesis run time | 173 s |
-| test `reset`, run time | 4 s |
-| test `commit2_ed25519`, run time (77,812 cycles) | 30 s |
-| `make gate`, whole run | 3 min 30 s |
-| BUILD compute cycles, Ed25519, on the netlist | 67,321 |
+| two-slot netlist, cells (registers) | 811,663 (50,650) |
+| worst setup slack reported by synthesis, slow corner | +0.396 ns, total negative 0 |
+| synthesis run time | 137 s |
+| test `reset`, run time | 8 s |
+| test `commit2_ed25519`, run time (77,797 cycles) | 55 s |
+| `make gate`, whole run | 3 min 26 s |
+| BUILD compute cycles, Ed25519, on the netlist | 67,319 |
 | COMMIT2 compute cycles, Ed25519, on the netlist | 10,189 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
 
