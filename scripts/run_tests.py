@@ -12,7 +12,8 @@ suite. A known issue that passes is reported so that its entry can be removed.
 With --verilator the images are built by `make vl-build`, and each test runs
 by `make vl-run` from a random initial state whose seed is derived from the
 test name and --init-seed. Builds and runs share --jobs workers, and the
-tests of an image start as soon as it is built.
+tests of an image start as soon as it is built, those of --first ahead of
+the others.
 """
 import argparse
 import collections
@@ -68,11 +69,17 @@ def main():
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--init-seed", type=int, default=1)
     parser.add_argument("--skip", default="", help="test names left out of this run")
+    parser.add_argument("--first", default="", help="test names started first, longest first")
     options = parser.parse_args()
     build_target, run_target = ("vl-build", "vl-run") if options.verilator else \
         ("sim-build", "sim-run")
 
     tests = read_list(options.list)
+    first = [name for name in options.first.split(",") if name]
+    # An unknown name changes only the order, so it is reported and the run goes on
+    unknown = sorted(set(first) - {test[0] for test in tests})
+    if unknown:
+        print(f"run_tests: --first names no test of {options.list}: {' '.join(unknown)}")
     if options.only:
         wanted = set(options.only.split(","))
         tests = [test for test in tests if test[0] in wanted]
@@ -80,6 +87,8 @@ def main():
         unwanted = set(options.skip.split(","))
         tests = [test for test in tests if test[0] not in unwanted]
     known = read_known(options.known)
+    queued = sorted(tests, key=lambda test: first.index(test[0]) if test[0] in first
+                    else len(first))
     build = pathlib.Path(options.build)
     build.mkdir(parents=True, exist_ok=True)
 
@@ -125,7 +134,7 @@ def main():
             obj, code, seconds = build_one(image, compile_jobs)
             print(f"{'built' if code == 0 else 'BUILD-FAIL':10s} {obj.name:32s} {seconds:7.1f} s",
                   flush=True)
-            for test in tests:
+            for test in queued:
                 if (test[1], test[2]) != image:
                     continue
                 if code == 0:
