@@ -11,7 +11,8 @@ or all from one class with --class. With --since REV only lines added or
 changed since that revision are candidates. Rows are only ever appended; a
 line already in the table is not drawn again.
 
-run: each row is applied to its own copy of the tree under build/mutants/.
+run: each row is applied to its own copy of the tree under build/mutants/
+(or --build).
 A row's test runs there through `make test ONLY=<test>`, and a failing test
 kills the mutant. A row whose test reads eqy:MODULE is instead checked by eqy
 against the unmutated copy on that module alone. A build error, a wall-clock
@@ -334,7 +335,7 @@ def run_proof(base, work, top, mutated, timeout):
 
 def run_row(row, base, waivers, options):
     ident, klass, name, number, old, new, test = row
-    work = ROOT / "build" / "mutants" / ident
+    work = pathlib.Path(options.build).resolve() / ident
     copy_tree(work)
     path = work / name
     lines = path.read_text().splitlines()
@@ -363,7 +364,7 @@ def run(options):
     started = time.time()
 
     # Every named test must pass on the unmutated copy, or a failure kills nothing
-    base = ROOT / "build" / "mutants" / "base"
+    base = pathlib.Path(options.build).resolve() / "base"
     copy_tree(base)
     tests = sorted({row[6] for row in rows if not row[6].startswith(PROOF_PREFIX)})
     if tests:
@@ -418,6 +419,7 @@ def main():
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=300)
     running.add_argument("--proof-timeout", type=int, default=900)
+    running.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     following = sub.add_parser("follow")
     following.add_argument("--since", required=True)
     options = parser.parse_args()
