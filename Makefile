@@ -34,9 +34,16 @@ lint:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# The longest tests in both simulators, started first so that no long test
+# is left running alone at the end
+LONG_TESTS := top_ring_wrap,top_page_cross,top_hard_results,top_hard_rows,top_entropy_both, \
+              top_validate_invalid,top_entropy_stall,top_abort_hardened,top_fairness, \
+              top_corner_invariants
+
 test:
 	python3 scripts/run_tests.py --list dv/tests.txt --known dv/known_issues.txt \
-	  --build $(BUILD)/test --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+	  --build $(BUILD)/test --jobs $(JOBS) --first $(subst $(space),,$(LONG_TESTS)) \
+	  $(if $(ONLY),--only $(ONLY))
 
 # ----------------------------------------------------------------------------
 # Verilator images of the tests
@@ -197,23 +204,30 @@ pnr-unit:
 # ----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys); each property also runs as SVA in make test
 # ----------------------------------------------------------------------------
-FORMAL_JOBS := slot_iso ring_order ring_status zero_ctx zero_eng zero_mgr
-FORMAL_PAR  ?= 2
+# Every job file of dv/formal is a job. The long ones start first, so that a
+# run of one job at a time ends on the short ones.
+FORMAL_ALL   := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+FORMAL_FIRST := ring_status ring_order
+FORMAL_JOBS  := $(foreach job,$(FORMAL_FIRST),$(filter $(job),$(FORMAL_ALL))) \
+                $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
+FORMAL_PAR   ?= 2
 
 formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no job file in dv/formal"; exit 1; }
 	@$(MAKE) -s --no-print-directory -j$(FORMAL_PAR) $(addprefix formal-,$(FORMAL_JOBS))
 
 formal-%:
 	@rm -rf $(BUILD)/formal/$*; mkdir -p $(BUILD)/formal
-	@(cd dv/formal && sby -f $*.sby -d $(CURDIR)/$(BUILD)/formal/$*) > $(BUILD)/formal/$*.log 2>&1; \
-	  grep -q "DONE (PASS" $(BUILD)/formal/$*.log || { tail -20 $(BUILD)/formal/$*.log; echo "formal: $* not proved"; exit 1; }
-	@echo "formal: $* proved"
+	@start=$$(date +%s); \
+	  (cd dv/formal && sby -f $*.sby -d $(abspath $(BUILD))/formal/$*) > $(BUILD)/formal/$*.log 2>&1; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$*.log || { tail -20 $(BUILD)/formal/$*.log; echo "formal: $* not proved"; exit 1; }; \
+	  echo "formal: $* proved in $$(( $$(date +%s) - start )) s"
 
 # ----------------------------------------------------------------------------
 # Mutants: the table of dv/mutants/table.tsv against its tests
 # ----------------------------------------------------------------------------
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants
 
 # ----------------------------------------------------------------------------
 # Coverage: every test under Verilator from a random initial state, merged
@@ -230,7 +244,7 @@ VL_SKIP_LIST = $(subst $(space),,$(VL_SKIP))
 coverage:
 	python3 scripts/run_tests.py --verilator --list dv/tests.txt --known dv/known_issues.txt \
 	  --build $(BUILD)/cov --jobs $(JOBS) --init-seed $(SEED) --skip $(VL_SKIP_LIST) \
-	  $(if $(ONLY),--only $(ONLY))
+	  --first $(subst $(space),,$(LONG_TESTS)) $(if $(ONLY),--only $(ONLY))
 	python3 scripts/coverage.py --list dv/tests.txt --build $(BUILD)/cov \
 	  --exclude dv/coverage_exclusions.txt --known dv/known_issues.txt --skip $(VL_SKIP_LIST) \
 	  $(if $(ONLY),--only $(ONLY))
