@@ -50,8 +50,10 @@ def read_known(path):
     return known
 
 
-def make(target, variables, log):
+def make(target, variables, log, niceness=0):
     args = ["make", "-s", "--no-print-directory", target]
+    if niceness:
+        args = ["nice", "-n", str(niceness)] + args
     args += [f"{key}={value}" for key, value in variables.items()]
     with open(log, "w") as handle:
         started = time.time()
@@ -97,18 +99,21 @@ def main():
     # as soon as it is built, so the small images and their tests fill the
     # cores while the largest image compiles. Only the first build runs the
     # compile jobs of --jobs, so that the pool stays near --jobs processes.
+    # The later builds run at a lower priority, so that they take only the
+    # cores that the first build leaves idle and its tests start sooner.
     counts = collections.Counter((flist, top) for _, flist, top, _ in tests)
     images = sorted(counts, key=lambda image: (-counts[image], image))
     lock = threading.Lock()
     results = {}
 
-    def build_one(image, compile_jobs):
+    def build_one(image, leading):
         flist, top = image
         obj = build / (pathlib.Path(flist).parent.name + "_" + top)
         variables = {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj}
         if options.verilator:
-            variables["VL_JOBS"] = compile_jobs
-        code, seconds = make(build_target, variables, obj.with_suffix(".build.log"))
+            variables["VL_JOBS"] = options.jobs if leading else 1
+        code, seconds = make(build_target, variables, obj.with_suffix(".build.log"),
+                             0 if leading else 10)
         return obj, code, seconds
 
     def run_one(test, obj):
@@ -130,8 +135,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
         # The build's own worker queues the tests before its future completes,
         # so every test is queued once the builds are done
-        def build_and_queue(image, compile_jobs):
-            obj, code, seconds = build_one(image, compile_jobs)
+        def build_and_queue(image, leading):
+            obj, code, seconds = build_one(image, leading)
             print(f"{'built' if code == 0 else 'BUILD-FAIL':10s} {obj.name:32s} {seconds:7.1f} s",
                   flush=True)
             for test in queued:
@@ -147,7 +152,7 @@ def main():
                 with lock:
                     results[test[0]] = future
 
-        builds = [pool.submit(build_and_queue, image, options.jobs if number == 0 else 1)
+        builds = [pool.submit(build_and_queue, image, number == 0)
                   for number, image in enumerate(images)]
         for future in builds:
             future.result()
