@@ -236,7 +236,8 @@ mutants:
 # Verilator showed that the other tests reach every line, branch and cover
 # bin that these reach, and leaving them out keeps CI within its time limit.
 VL_SKIP := top_validate_invalid,top_hard_results,top_hard_rows,top_entropy_both, \
-           top_corner_scalars,top_corner_invariants,top_abort_hardened,top_hard_build,top_ed_vectors
+           top_corner_scalars,top_corner_invariants,top_abort_hardened,top_hard_build,top_ed_vectors, \
+           top_page_cross
 empty :=
 space := $(empty) $(empty)
 VL_SKIP_LIST = $(subst $(space),,$(VL_SKIP))
