@@ -94,13 +94,12 @@ def main():
     build = pathlib.Path(options.build)
     build.mkdir(parents=True, exist_ok=True)
 
-    # Build each (file list, top) pair once, the image with the most tests
-    # first. Builds and runs share one pool: the tests of an image are queued
-    # as soon as it is built, so the small images and their tests fill the
-    # cores while the largest image compiles. Only the first build runs the
-    # compile jobs of --jobs, so that the pool stays near --jobs processes.
-    # The later builds run at a lower priority, so that they take only the
-    # cores that the first build leaves idle and its tests start sooner.
+    # Build each (file list, top) pair once. The image with the most tests is
+    # built first in the pool of --jobs workers, with --jobs compile jobs, and
+    # the others one after another on a side worker at a lower priority, so
+    # that they take only the cores that the first build leaves idle. The
+    # tests of an image join the pool as soon as it is built, so the tests of
+    # the first image never wait behind the later builds.
     counts = collections.Counter((flist, top) for _, flist, top, _ in tests)
     images = sorted(counts, key=lambda image: (-counts[image], image))
     lock = threading.Lock()
@@ -132,7 +131,8 @@ def main():
     def verdict(ok):
         return "BUILD-FAIL" if ok is None else ("PASS" if ok else "FAIL")
 
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(1) as side:
         # The build's own worker queues the tests before its future completes,
         # so every test is queued once the builds are done
         def build_and_queue(image, leading):
@@ -152,7 +152,7 @@ def main():
                 with lock:
                     results[test[0]] = future
 
-        builds = [pool.submit(build_and_queue, image, number == 0)
+        builds = [(pool if number == 0 else side).submit(build_and_queue, image, number == 0)
                   for number, image in enumerate(images)]
         for future in builds:
             future.result()
