@@ -34,11 +34,12 @@ lint:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# The longest tests in both simulators, started first so that no long test
-# is left running alone at the end
-LONG_TESTS := top_ring_wrap,top_page_cross,top_hard_results,top_hard_rows,top_entropy_both, \
-              top_validate_invalid,top_entropy_stall,top_abort_hardened,top_fairness, \
-              top_corner_invariants
+# The longest tests, started first so that no long test is left running alone
+# at the end. The order is that of their times under Verilator, then of the
+# tests that run in the simulator only.
+LONG_TESTS := top_ring_wrap,top_page_cross,top_fairness,top_timing,top_entropy_stall, \
+              top_mask_fault,top_slot_busy,top_abort_states,top_hard_results,top_hard_rows, \
+              top_entropy_both,top_validate_invalid,top_abort_hardened,top_corner_invariants
 
 test:
 	python3 scripts/run_tests.py --list dv/tests.txt --known dv/known_issues.txt \
