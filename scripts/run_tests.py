@@ -12,7 +12,8 @@ suite. A known issue that passes is reported so that its entry can be removed.
 With --verilator the images are built by `make vl-build`, and each test runs
 by `make vl-run` from a random initial state whose seed is derived from the
 test name and --init-seed. Builds and runs share --jobs workers, and the
-tests of an image start as soon as it is built.
+tests of an image start as soon as it is built, those of --first ahead of
+the others.
 """
 import argparse
 import collections
@@ -49,8 +50,10 @@ def read_known(path):
     return known
 
 
-def make(target, variables, log):
+def make(target, variables, log, niceness=0):
     args = ["make", "-s", "--no-print-directory", target]
+    if niceness:
+        args = ["nice", "-n", str(niceness)] + args
     args += [f"{key}={value}" for key, value in variables.items()]
     with open(log, "w") as handle:
         started = time.time()
@@ -68,11 +71,17 @@ def main():
     parser.add_argument("--verilator", action="store_true")
     parser.add_argument("--init-seed", type=int, default=1)
     parser.add_argument("--skip", default="", help="test names left out of this run")
+    parser.add_argument("--first", default="", help="test names started first, longest first")
     options = parser.parse_args()
     build_target, run_target = ("vl-build", "vl-run") if options.verilator else \
         ("sim-build", "sim-run")
 
     tests = read_list(options.list)
+    first = [name for name in options.first.split(",") if name]
+    # An unknown name changes only the order, so it is reported and the run goes on
+    unknown = sorted(set(first) - {test[0] for test in tests})
+    if unknown:
+        print(f"run_tests: --first names no test of {options.list}: {' '.join(unknown)}")
     if options.only:
         wanted = set(options.only.split(","))
         tests = [test for test in tests if test[0] in wanted]
@@ -80,26 +89,30 @@ def main():
         unwanted = set(options.skip.split(","))
         tests = [test for test in tests if test[0] not in unwanted]
     known = read_known(options.known)
+    queued = sorted(tests, key=lambda test: first.index(test[0]) if test[0] in first
+                    else len(first))
     build = pathlib.Path(options.build)
     build.mkdir(parents=True, exist_ok=True)
 
-    # Build each (file list, top) pair once, the image with the most tests
-    # first. Builds and runs share one pool: the tests of an image are queued
-    # as soon as it is built, so the small images and their tests fill the
-    # cores while the largest image compiles. Only the first build runs the
-    # compile jobs of --jobs, so that the pool stays near --jobs processes.
+    # Build each (file list, top) pair once. The image with the most tests is
+    # built first in the pool of --jobs workers, with --jobs compile jobs, and
+    # the others one after another on a side worker at a lower priority, so
+    # that they take only the cores that the first build leaves idle. The
+    # tests of an image join the pool as soon as it is built, so the tests of
+    # the first image never wait behind the later builds.
     counts = collections.Counter((flist, top) for _, flist, top, _ in tests)
     images = sorted(counts, key=lambda image: (-counts[image], image))
     lock = threading.Lock()
     results = {}
 
-    def build_one(image, compile_jobs):
+    def build_one(image, leading):
         flist, top = image
         obj = build / (pathlib.Path(flist).parent.name + "_" + top)
         variables = {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj}
         if options.verilator:
-            variables["VL_JOBS"] = compile_jobs
-        code, seconds = make(build_target, variables, obj.with_suffix(".build.log"))
+            variables["VL_JOBS"] = options.jobs if leading else 1
+        code, seconds = make(build_target, variables, obj.with_suffix(".build.log"),
+                             0 if leading else 10)
         return obj, code, seconds
 
     def run_one(test, obj):
@@ -118,14 +131,15 @@ def main():
     def verdict(ok):
         return "BUILD-FAIL" if ok is None else ("PASS" if ok else "FAIL")
 
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(1) as side:
         # The build's own worker queues the tests before its future completes,
         # so every test is queued once the builds are done
-        def build_and_queue(image, compile_jobs):
-            obj, code, seconds = build_one(image, compile_jobs)
+        def build_and_queue(image, leading):
+            obj, code, seconds = build_one(image, leading)
             print(f"{'built' if code == 0 else 'BUILD-FAIL':10s} {obj.name:32s} {seconds:7.1f} s",
                   flush=True)
-            for test in tests:
+            for test in queued:
                 if (test[1], test[2]) != image:
                     continue
                 if code == 0:
@@ -138,7 +152,7 @@ def main():
                 with lock:
                     results[test[0]] = future
 
-        builds = [pool.submit(build_and_queue, image, options.jobs if number == 0 else 1)
+        builds = [(pool if number == 0 else side).submit(build_and_queue, image, number == 0)
                   for number, image in enumerate(images)]
         for future in builds:
             future.result()
