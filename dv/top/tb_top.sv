@@ -721,16 +721,75 @@ module tb_top;
   endtask
 
   // Builds slots from random points, both contexts at once
-  task automatic build_random(input curve_e curve, input int first, input int count);
+  longint unsigned slot_build_cycles = 0;
+
+  task automatic build_slots(input curve_e curves[$], input int slot_numbers[$]);
+    longint unsigned start = cycle;
     clear_queues();
-    for (int i = 0; i < count; i++) begin
-      queue_jobs[i%2].push_back(job_build(i % 2, curve, first + i, compress(rand_point(curve))));
+    foreach (slot_numbers[i]) begin
+      queue_jobs[i%2].push_back(job_build(i % 2, curves[i], slot_numbers[i],
+                                          compress(rand_point(curves[i]))));
     end
     run_queued();
-    for (int i = 0; i < count; i++) begin
-      if (!slots[first+i].ready) fail($sformatf("slot %0d not built", first + i));
+    foreach (slot_numbers[i]) begin
+      if (!slots[slot_numbers[i]].ready) fail($sformatf("slot %0d not built", slot_numbers[i]));
     end
     clear_queues();
+    slot_build_cycles += cycle - start;
+  endtask
+
+  task automatic build_random(input curve_e curve, input int first, input int count);
+    curve_e curves[$];
+    int slot_numbers[$];
+    for (int i = 0; i < count; i++) begin
+      curves.push_back(curve);
+      slot_numbers.push_back(first + i);
+    end
+    build_slots(curves, slot_numbers);
+  endtask
+
+  // Slots that an earlier check of the run left READY on their curve are
+  // used as they stand, after their state is read back, and the others are
+  // built together
+  curve_e share_curves[$];
+  int     share_numbers[$];
+
+  task automatic share_add(input curve_e curve, input int first, input int count);
+    for (int i = first; i < first + count; i++) begin
+      share_curves.push_back(curve);
+      share_numbers.push_back(i);
+    end
+  endtask
+
+  task automatic share_build();
+    curve_e curves[$];
+    int slot_numbers[$];
+    logic [31:0] value;
+    reg_read(REG_SLOT_STATE, value);
+    foreach (share_numbers[i]) begin
+      if (!slots[share_numbers[i]].ready || slots[share_numbers[i]].curve != share_curves[i]) begin
+        curves.push_back(share_curves[i]);
+        slot_numbers.push_back(share_numbers[i]);
+      end else if (value[4*share_numbers[i]+:3] != {share_curves[i], SLOT_READY}) begin
+        fail($sformatf("slot %0d reads %h, kept as READY on %s", share_numbers[i],
+                       value[4*share_numbers[i]+:4], share_curves[i].name()));
+      end
+    end
+    share_curves.delete();
+    share_numbers.delete();
+    if (slot_numbers.size() != 0) build_slots(curves, slot_numbers);
+  endtask
+
+  task automatic share_slots(input curve_e curve, input int first, input int count);
+    share_add(curve, first, count);
+    share_build();
+  endtask
+
+  // Ed25519 in slots 0 and 1, Jubjub in slots 2 and 3
+  task automatic share_common_slots();
+    share_add(CURVE_ED25519, 0, 2);
+    share_add(CURVE_JUBJUB, 2, 2);
+    share_build();
   endtask
 
   task automatic check_slot_state(input int slot, input slot_state_e state);
@@ -897,8 +956,9 @@ module tb_top;
     point_t sum;
     point_t terms[3];
     int where[3][3][2];
+    int first = 2 * int'(curve);
 
-    build_random(curve, 0, 2);
+    share_slots(curve, first, 2);
     clear_queues();
     for (int t = 0; t < 3; t++) begin
       a = (t == 0) ? rand_fe() : rand_scalar(curve);
@@ -909,19 +969,19 @@ module tb_top;
       s[0] = a;
       s[1] = b;
       where[t][0] = '{0, queue_jobs[0].size()};
-      queue_jobs[0].push_back(job_commit(0, curve, 2, slot_list(0, 1), s));
+      queue_jobs[0].push_back(job_commit(0, curve, 2, slot_list(first, first + 1), s));
       s[0] = c;
       s[1] = d;
       where[t][1] = '{1, queue_jobs[1].size()};
-      queue_jobs[1].push_back(job_commit(1, curve, 2, slot_list(0, 1), s));
+      queue_jobs[1].push_back(job_commit(1, curve, 2, slot_list(first, first + 1), s));
       s[0] = s_add(curve, a, c);
       s[1] = s_add(curve, b, d);
       where[t][2] = '{t % 2, queue_jobs[t%2].size()};
-      queue_jobs[t%2].push_back(job_commit(t % 2, curve, 2, slot_list(0, 1), s));
+      queue_jobs[t%2].push_back(job_commit(t % 2, curve, 2, slot_list(first, first + 1), s));
     end
     s[0] = rand_fe();
     s[1] = rand_fe();
-    queue_jobs[1].push_back(job_commit(1, curve, 2, slot_list(1, 1), s));
+    queue_jobs[1].push_back(job_commit(1, curve, 2, slot_list(first + 1, first + 1), s));
     run_queued();
 
     // Outputs on the curve and in the subgroup, and the homomorphism
@@ -1206,8 +1266,7 @@ module tb_top;
     longint span_max;
     longint unsigned last_word;
 
-    build_random(CURVE_ED25519, 0, 2);
-    build_random(CURVE_JUBJUB, 2, 2);
+    share_common_slots();
 
     for (int ci = 0; ci < 2; ci++) begin
       curve = curve_e'(ci);
@@ -1382,7 +1441,7 @@ module tb_top;
     fe_t [7:0] s;
     fe_t k;
 
-    build_random(CURVE_JUBJUB, 0, 2);
+    share_slots(CURVE_JUBJUB, 0, 2);
     for (int i = 1; i < 5; i++) key_write(i, rand_wide());
     check_keys_intact(8'b0001_1110);
 
@@ -1478,7 +1537,7 @@ module tb_top;
     int bit_index = 256 + $urandom_range(0, 3);
 
     for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
-    build_random(CURVE_ED25519, 0, 2);
+    share_slots(CURVE_ED25519, 0, 2);
     last_accept = desc_accept[1];
 
     // Context 1 runs while context 0 reads a bad row
@@ -1602,7 +1661,7 @@ module tb_top;
     longint unsigned last_accept;
     int unsigned writes;
 
-    build_random(CURVE_JUBJUB, 0, 2);
+    share_slots(CURVE_JUBJUB, 0, 2);
     s = '0;
     s[0] = rand_fe();
     s[1] = rand_fe();
@@ -1702,7 +1761,7 @@ module tb_top;
     status_word_t sw;
     fe_t [7:0] s;
 
-    build_random(CURVE_JUBJUB, 0, 1);
+    share_slots(CURVE_JUBJUB, 0, 1);
     build = job_build(0, CURVE_JUBJUB, 3, compress(pt));
     u_mem.set_holds(0, 0, 0, 0, 1);
     submit(build);
@@ -2048,6 +2107,95 @@ module tb_top;
     endcase
   endtask
 
+  // --------------------------------------------------------------------------
+  // Groups
+  // --------------------------------------------------------------------------
+  // The checks of a group run one after the other in one run, and the slots
+  // that one check builds serve the next. A failing check ends the run under
+  // its own name, so the checks after it do not run.
+  string group_checks[$];
+
+  function automatic bit find_group(input string name);
+    group_checks.delete();
+    unique case (name)
+      "group_spans": begin
+        group_checks.push_back("commit2_ed25519");
+        group_checks.push_back("commit2_jubjub");
+        group_checks.push_back("timing");
+        group_checks.push_back("entropy_stall");
+        group_checks.push_back("fairness");
+        group_checks.push_back("page_cross");
+      end
+      "group_faults": begin
+        group_checks.push_back("slot_parity");
+        group_checks.push_back("mask_fault");
+        group_checks.push_back("illegal_rebuild");
+        group_checks.push_back("fault_ctx1");
+        group_checks.push_back("fault");
+      end
+      "group_claims": begin
+        group_checks.push_back("abort");
+        group_checks.push_back("illegal_handoff");
+        group_checks.push_back("slot_release");
+        group_checks.push_back("keys");
+        group_checks.push_back("illegal_table");
+        group_checks.push_back("slot_busy");
+      end
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // After each test of a group: no alarm and both rings idle and running,
+  // then the testbench settings of a fresh run, no key, no interrupt and
+  // empty port logs
+  task automatic settle_test();
+    logic [31:0] value;
+    expect_alarm(1'b0);
+    for (int k = 0; k < 2; k++) begin
+      reg_read(ctx_reg(k, CTX_STATUS), value);
+      if (value[1:0] != 2'b00) fail($sformatf("context %0d left busy or halted", k));
+      reg_expect(ctx_reg(k, CTX_CTRL), 32'd1, 32'h0000_0003);
+    end
+
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    u_mem.set_holds(0, 0, 0, 0, 0);
+    u_mem.clear_errors();
+    u_entropy.set_max_gap(8);
+    u_entropy.set_word_limit(-1);
+    u_entropy.clear_script();
+    u_host.set_max_delay(3);
+    ram_log_on = 1'b0;
+    missed_targets.delete();
+    clear_queues();
+    key_clear(8'hff);
+    reg_write(REG_IRQ_ENABLE, 32'd0);
+    reg_write(REG_IRQ_STATUS, 32'h1f);
+
+    // Address checks scan the whole log, and the ring indices of a later test
+    // reuse the operand and result addresses of earlier ones
+    ar_log.delete();
+    aw_log.delete();
+  endtask
+
+  task automatic run_group(input string group);
+    longint unsigned start;
+    longint unsigned builds;
+    foreach (group_checks[i]) begin
+      test_name = group_checks[i];
+      start = cycle;
+      builds = slot_build_cycles;
+      watchdog_limit = cycle + WatchdogCycles;
+      run_test(test_name);
+      settle_test();
+      check_quiet();
+      $display("INFO %s: %0d cycles, %0d of them in slot builds", test_name, cycle - start,
+               slot_build_cycles - builds);
+      $display("PASS tb_top %s", test_name);
+    end
+    test_name = group;
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2066,9 +2214,11 @@ module tb_top;
     ring_setup(0);
     ring_setup(1);
 
-    run_test(test_name);
+    if (find_group(test_name)) run_group(test_name);
+    else run_test(test_name);
 
     check_quiet();
+    $display("INFO %0d cycles, %0d of them in slot builds", cycle, slot_build_cycles);
     $display("PASS tb_top %s", test_name);
     $finish;
   end

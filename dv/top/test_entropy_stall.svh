@@ -38,8 +38,7 @@
     int unsigned long_wait = 1600;
     mode_e modes[3] = '{MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL};
 
-    build_random(CURVE_ED25519, 0, 2);
-    build_random(CURVE_JUBJUB, 2, 2);
+    share_common_slots();
     u_mem.set_stalls(0, 0, 0, 0, 0);
     u_entropy.set_max_gap(0);
     for (int ci = 0; ci < 2; ci++) begin

@@ -110,8 +110,7 @@
     string key;
 
     watchdog_limit = cycle + 3_000_000;
-    build_random(CURVE_ED25519, 0, 2);
-    build_random(CURVE_JUBJUB, 2, 2);
+    share_common_slots();
     u_mem.set_stalls(FairStall, FairStall, FairStall, FairStall, FairStall);
     fair_done[0] = 0;
     fair_done[1] = 0;

@@ -10,7 +10,7 @@
     int bit_index = 256 + $urandom_range(0, 3);
 
     for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
-    build_random(CURVE_JUBJUB, 2, 2);
+    share_slots(CURVE_JUBJUB, 2, 2);
     last_accept = desc_accept[0];
 
     // Context 0 runs while context 1 reads a bad row

@@ -107,8 +107,10 @@
     job_t j = job_build(k, curve, slot, compress(pt));
     word_list_t script;
     word_list_t words;
+    longint unsigned start = cycle;
     script = '{$urandom(), mask_word};
     run_job_words(j, words, script);
+    slot_build_cycles += cycle - start;
     if (j.sw.code != ST_OK) fail($sformatf("BUILD of slot %0d ended with %s", slot, j.sw.code.name()));
     if (slot_mask_word[slot] != mask_word) begin
       fail($sformatf("BUILD of slot %0d took mask word %h, scripted %h", slot,

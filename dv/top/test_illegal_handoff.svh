@@ -90,7 +90,7 @@
   endtask
 
   task automatic test_illegal_handoff();
-    build_random(CURVE_JUBJUB, 0, 1);
+    share_slots(CURVE_JUBJUB, 0, 1);
     illegal_handoff(0, 1'b0, 8'h2a);
     illegal_handoff(1, 1'b1, 8'd0);
     illegal_handoff(0, 1'b1, 8'(MAX_BASES + 4));

@@ -56,7 +56,7 @@
 
     for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
     check_keys_intact(8'hff);
-    build_random(CURVE_JUBJUB, 0, 3);
+    share_slots(CURVE_JUBJUB, 0, 3);
     for (int slot = 0; slot < 3; slot++) check_slot_state(slot, SLOT_READY);
 
     // A READY slot that no job holds, while context 0 runs on slots 0 and 2
@@ -138,7 +138,7 @@
     fe_t [7:0] s;
     longint unsigned last_accept;
 
-    build_random(CURVE_ED25519, 0, 2);
+    share_slots(CURVE_ED25519, 0, 2);
     u_entropy.set_word_limit(0);
     repeat (4) @(posedge clk);
     if (entropy_valid) begin

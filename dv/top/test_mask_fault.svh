@@ -87,19 +87,16 @@
     int bit_index;
 
     for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
-    build_masked(0, CURVE_JUBJUB, 0, rand_point(CURVE_JUBJUB), $urandom());
-    build_masked(1, CURVE_JUBJUB, 1, rand_point(CURVE_JUBJUB), $urandom());
-    build_masked(0, CURVE_ED25519, 2, rand_point(CURVE_ED25519), $urandom());
-    build_masked(1, CURVE_ED25519, 3, rand_point(CURVE_ED25519), $urandom());
+    share_common_slots();
     for (int i = 0; i < 8; i++) s[i] = rand_fe();
 
     // A mask bit of slot 1 under a COMMIT2 of context 0, context 1 running
-    other = job_point(1, MODE_VARMUL, CURVE_ED25519, compress(rand_point(CURVE_ED25519)), rand_fe());
+    other = job_point(1, MODE_VARMUL, CURVE_JUBJUB, compress(rand_point(CURVE_JUBJUB)), rand_fe());
     submit(other);
     t = $urandom_range(0, 3);
     bit_index = 5 * t + $urandom_range(0, 4);
     flip_mask_bit(1, bit_index);
-    j = job_commit(0, CURVE_JUBJUB, 2, slot_list(0, 1), s);
+    j = job_commit(0, CURVE_ED25519, 2, slot_list(0, 1), s);
     j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd4, scalar: 3'd1};
     j.custom_expect = 1'b1;
     j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
@@ -113,7 +110,7 @@
     // A parity bit of slot 3, named twice by a COMMITN of context 1
     t = $urandom_range(0, 3);
     flip_mask_bit(3, 20 + t);
-    j = job_commitn(1, CURVE_ED25519, 3, slot_list(3, 2, 3), s);
+    j = job_commitn(1, CURVE_JUBJUB, 3, slot_list(3, 2, 3), s);
     j.custom_expect = 1'b1;
     j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
     run_job(j);
@@ -121,10 +118,10 @@
     check_slot_after_fault(j);
 
     // The good slots still serve, and a rebuilt slot gets fresh masks
-    build_masked(0, CURVE_JUBJUB, 1, rand_point(CURVE_JUBJUB), $urandom());
-    j = job_commit(1, CURVE_JUBJUB, 2, slot_list(1, 0), s);
+    build_masked(0, CURVE_ED25519, 1, rand_point(CURVE_ED25519), $urandom());
+    j = job_commit(1, CURVE_ED25519, 2, slot_list(1, 0), s);
     run_job(j);
-    j = job_commitn(0, CURVE_ED25519, 1, slot_list(2), s);
+    j = job_commitn(0, CURVE_JUBJUB, 1, slot_list(2), s);
     run_job(j);
   endtask
 
@@ -137,10 +134,7 @@
     int t, coord, bit_index;
 
     for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
-    build_masked(0, CURVE_ED25519, 0, rand_point(CURVE_ED25519), $urandom());
-    build_masked(1, CURVE_ED25519, 1, rand_point(CURVE_ED25519), $urandom());
-    build_masked(0, CURVE_JUBJUB, 2, rand_point(CURVE_JUBJUB), $urandom());
-    build_masked(1, CURVE_JUBJUB, 3, rand_point(CURVE_JUBJUB), $urandom());
+    share_common_slots();
     for (int i = 0; i < 8; i++) s[i] = rand_fe();
 
     // A parity bit in table t of slot 1 under a COMMIT2 of context 0

@@ -108,8 +108,7 @@
     int lowest;
     job_t j;
 
-    build_random(CURVE_ED25519, 0, 2);
-    build_random(CURVE_JUBJUB, 2, 2);
+    share_common_slots();
 
     // Every 8-byte offset in the last 64 bytes of a page, each job on its
     // own pair of pages

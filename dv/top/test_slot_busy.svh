@@ -70,8 +70,9 @@
   endtask
 
   task automatic test_slot_busy();
-    build_random(CURVE_JUBJUB, 0, 2);
-    build_random(CURVE_ED25519, 4, 2);
+    share_add(CURVE_JUBJUB, 0, 2);
+    share_add(CURVE_ED25519, 4, 2);
+    share_build();
     busy_case(0, CURVE_JUBJUB, 0);
     busy_case(1, CURVE_ED25519, 4);
   endtask
