@@ -291,9 +291,11 @@
     // About 2.6 million cycles are used at a 5 percent stall rate
     watchdog_limit = cycle + 5_000_000;
 
-    // Slots and keys for the real jobs, on the full ring
-    build_random(CURVE_JUBJUB, 0, 4);
-    build_random(CURVE_ED25519, 4, 4);
+    // Slots and keys for the real jobs, on the full ring. Slots 3 and 7 are
+    // left to the BUILD among the real jobs, which comes before their first use.
+    share_add(CURVE_JUBJUB, 0, 3);
+    share_add(CURVE_ED25519, 4, 3);
+    share_build();
     for (int i = 0; i < 4; i++) key_write(i, rand_wide());
     u_mem.set_stalls(5, 5, 5, 5, 5);
 
