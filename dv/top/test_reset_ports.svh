@@ -287,8 +287,7 @@
     u_host.set_max_delay(3);
   endtask
 
-  task automatic test_reset_ports(input bit readies);
-    int rounds = readies ? 1 : 4;
+  task automatic test_reset_ports(input int rounds);
     for (int round = 0; round < rounds; round++) rp_round(round, round == rounds - 1);
     $display("INFO %0d edges in synchronized reset checked", rp_reset_edges);
     if (rp_port_faults != 0) begin
@@ -296,8 +295,7 @@
                      rp_port_faults));
     end
     if (rp_ready_faults != 0) begin
-      $display("INFO %0d edges in synchronized reset with AXI4 RREADY or BREADY high",
-               rp_ready_faults);
-      if (readies) fail("AXI4 RREADY or BREADY high in synchronized reset");
+      fail($sformatf("%0d edges in synchronized reset with AXI4 RREADY or BREADY high",
+                     rp_ready_faults));
     end
   endtask
