@@ -720,7 +720,7 @@ module tb_top;
     if (alarm !== value) fail($sformatf("alarm_o is %b, expected %b", alarm, value));
   endtask
 
-  // Builds slots from random points, both contexts at once
+  // Slot builds from random points, both contexts at once
   longint unsigned slot_build_cycles = 0;
 
   task automatic build_slots(input curve_e curves[$], input int slot_numbers[$]);
@@ -748,9 +748,9 @@ module tb_top;
     build_slots(curves, slot_numbers);
   endtask
 
-  // Slots that an earlier check of the run left READY on their curve are
-  // used as they stand, after their state is read back, and the others are
-  // built together
+  // Slots that an earlier test of the run left READY on their curve are used
+  // as they stand once SLOT_STATE confirms them, and the others are built
+  // together
   curve_e share_curves[$];
   int     share_numbers[$];
 
@@ -2110,36 +2110,36 @@ module tb_top;
   // --------------------------------------------------------------------------
   // Groups
   // --------------------------------------------------------------------------
-  // The checks of a group run one after the other in one run, and the slots
-  // that one check builds serve the next. A failing check ends the run under
-  // its own name, so the checks after it do not run.
-  string group_checks[$];
+  // The tests of a group run one after the other in one run, and the slots
+  // that one test builds serve the next. A failing test ends the run under
+  // its own name, so the tests after it do not run.
+  string group_tests[$];
 
   function automatic bit find_group(input string name);
-    group_checks.delete();
+    group_tests.delete();
     unique case (name)
       "group_spans": begin
-        group_checks.push_back("commit2_ed25519");
-        group_checks.push_back("commit2_jubjub");
-        group_checks.push_back("timing");
-        group_checks.push_back("entropy_stall");
-        group_checks.push_back("fairness");
-        group_checks.push_back("page_cross");
+        group_tests.push_back("commit2_ed25519");
+        group_tests.push_back("commit2_jubjub");
+        group_tests.push_back("timing");
+        group_tests.push_back("entropy_stall");
+        group_tests.push_back("fairness");
+        group_tests.push_back("page_cross");
       end
       "group_faults": begin
-        group_checks.push_back("slot_parity");
-        group_checks.push_back("mask_fault");
-        group_checks.push_back("illegal_rebuild");
-        group_checks.push_back("fault_ctx1");
-        group_checks.push_back("fault");
+        group_tests.push_back("slot_parity");
+        group_tests.push_back("mask_fault");
+        group_tests.push_back("illegal_rebuild");
+        group_tests.push_back("fault_ctx1");
+        group_tests.push_back("fault");
       end
       "group_claims": begin
-        group_checks.push_back("abort");
-        group_checks.push_back("illegal_handoff");
-        group_checks.push_back("slot_release");
-        group_checks.push_back("keys");
-        group_checks.push_back("illegal_table");
-        group_checks.push_back("slot_busy");
+        group_tests.push_back("abort");
+        group_tests.push_back("illegal_handoff");
+        group_tests.push_back("slot_release");
+        group_tests.push_back("keys");
+        group_tests.push_back("illegal_table");
+        group_tests.push_back("slot_busy");
       end
       default: return 1'b0;
     endcase
@@ -2178,22 +2178,29 @@ module tb_top;
     aw_log.delete();
   endtask
 
-  task automatic run_group(input string group);
+  // Each task is inlined into its caller in the Verilator image, so run_test
+  // has this one call site, which keeps the image and its compile memory at
+  // their size
+  task automatic run_named(input string name);
+    bit grouped = find_group(name);
     longint unsigned start;
     longint unsigned builds;
-    foreach (group_checks[i]) begin
-      test_name = group_checks[i];
+    if (!grouped) group_tests.push_back(name);
+    foreach (group_tests[i]) begin
+      test_name = group_tests[i];
       start = cycle;
       builds = slot_build_cycles;
-      watchdog_limit = cycle + WatchdogCycles;
+      if (grouped) watchdog_limit = cycle + WatchdogCycles;
       run_test(test_name);
-      settle_test();
-      check_quiet();
-      $display("INFO %s: %0d cycles, %0d of them in slot builds", test_name, cycle - start,
-               slot_build_cycles - builds);
-      $display("PASS tb_top %s", test_name);
+      if (grouped) begin
+        settle_test();
+        check_quiet();
+        $display("INFO %s: %0d cycles, %0d of them in slot builds", test_name, cycle - start,
+                 slot_build_cycles - builds);
+        $display("PASS tb_top %s", test_name);
+      end
     end
-    test_name = group;
+    test_name = name;
   endtask
 
   // ==========================================================================
@@ -2214,8 +2221,7 @@ module tb_top;
     ring_setup(0);
     ring_setup(1);
 
-    if (find_group(test_name)) run_group(test_name);
-    else run_test(test_name);
+    run_named(test_name);
 
     check_quiet();
     $display("INFO %0d cycles, %0d of them in slot builds", cycle, slot_build_cycles);
