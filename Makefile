@@ -16,7 +16,7 @@ SLANG      ?= slang
 
 include tools/flow.mk
 
-.PHONY: all lint test elab coverage formal mutants synth synth-mul pnr clean \
+.PHONY: all check lint test elab coverage formal mutants synth synth-mul pnr clean \
         sim-build sim-run vl-build vl-run elab-run tools-check synth-run \
         pnr-unit pnr-synth pnr-layout pnr-equiv
 
@@ -37,8 +37,8 @@ lint:
 # The longest tests, started first so that no long test is left running alone
 # at the end. The order is that of their times under Verilator, then of the
 # tests that run in the simulator only.
-LONG_TESTS := top_ring_wrap,top_page_cross,top_fairness,top_timing,top_entropy_stall, \
-              top_mask_fault,top_slot_busy,top_abort_states,top_hard_results,top_hard_rows, \
+LONG_TESTS := top_group_spans,top_ring_wrap,top_group_claims,top_group_faults, \
+              top_varmul_torsion,top_abort_states,top_hard_results,top_hard_rows, \
               top_entropy_both,top_validate_invalid,top_abort_hardened,top_corner_invariants
 
 test:
@@ -203,6 +203,22 @@ pnr-unit:
 	  PNR_UNIT_TOP=$(pnr_top_$(PNR_UNIT)) PNR_UNIT_PARAMS="$(pnr_params_$(PNR_UNIT))"
 
 # ----------------------------------------------------------------------------
+# Whole check, as continuous integration runs it
+# ----------------------------------------------------------------------------
+# The proofs are single-threaded, so they run on one core beside the
+# simulations and are waited for at the end. Coverage comes first because the
+# compile of its top-level image and its longest test are the longest chain.
+check:
+	@mkdir -p $(BUILD)
+	@$(MAKE) -s --no-print-directory formal FORMAL_PAR=1 > $(BUILD)/formal-check.log 2>&1 & \
+	  formal_pid=$$!; \
+	  $(MAKE) --no-print-directory lint elab coverage test mutants; status=$$?; \
+	  wait $$formal_pid; formal_status=$$?; \
+	  cat $(BUILD)/formal-check.log; \
+	  if [ $$formal_status -ne 0 ]; then echo "check: make formal failed"; status=1; fi; \
+	  exit $$status
+
+# ----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys); each property also runs as SVA in make test
 # ----------------------------------------------------------------------------
 # Every job file of dv/formal is a job. The long ones start first, so that a
@@ -237,8 +253,7 @@ mutants:
 # Verilator showed that the other tests reach every line, branch and cover
 # bin that these reach, and leaving them out keeps CI within its time limit.
 VL_SKIP := top_validate_invalid,top_hard_results,top_hard_rows,top_entropy_both, \
-           top_corner_scalars,top_corner_invariants,top_abort_hardened,top_hard_build,top_ed_vectors, \
-           top_page_cross
+           top_corner_scalars,top_corner_invariants,top_abort_hardened,top_hard_build,top_ed_vectors
 empty :=
 space := $(empty) $(empty)
 VL_SKIP_LIST = $(subst $(space),,$(VL_SKIP))

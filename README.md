@@ -90,14 +90,18 @@ and `doc/design_review.rst`.
 The test command, which continuous integration runs through `.ci/run`, is:
 
 ```
-make lint elab test formal coverage mutants
+make check
 ```
+
+It runs `make lint elab coverage test mutants` with `make formal` beside them
+on one core, and fails if any of them fails.
 
 The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 `make gate` run outside CI.
 
 | Target | What it does |
 |---|---|
+| `make check` | the test command above |
 | `make lint` | Verilator `-Wall` and slang on the 8-slot top and the 2-slot layout wrapper |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
