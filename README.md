@@ -394,9 +394,20 @@ slot scheduler, sequencer, scalar unit with the blinding, memory-op unit
 with the table builder, register port with key slots and fault unit, table
 RAM with the slot masks, rings with the AXI4 manager, context controller), a
 random run of the slot-isolation miter with its property as concurrent SVA
-(`slot_iso`), and 43 top-level tests, listed with the review findings they
-cover in `dv/top/README.rst`. 53 pass, and `varmul_span_ed` fails as the
-listed known issue of `dv/known_issues.txt` (the Ed25519 VARMUL span).
+(`slot_iso`), and 33 top-level runs that hold 48 top-level tests, listed with
+the review findings they cover in `dv/top/README.rst`. Tests that only need
+READY slots as the ground for their checks run in three groups (`group_spans`,
+`group_faults`, `group_claims`), one run per group, so that the slots built
+for one test serve the next. Each test of a group prints its own PASS line,
+and any test still runs alone with `+test=NAME`. Every run passes, and
+`dv/known_issues.txt` is empty. New in this release are `varmul_torsion`
+(DR15: VARMUL of G + T8, of subgroup points plus T2 and plus T8 on both
+curves, INVALID with no alarm, no result beat, the compute count of a valid
+point and a zero result buffer at completion), `abort_tail` (aborts in the
+final inversion of VARMUL on both curves with the other context running),
+`varmul_mask_fault` (a flipped bit of the VARMUL mask copy) and
+`build_norm_parity` (a parity error in BUILD's normalization), and
+`abort_status_req` (aborts while the status request waits).
 Expected values come from the reference model `dv/model/bdl_ref_pkg.sv`,
 which also predicts every secret-indexed table-RAM row of a job from its
 scalars and entropy words, and from Ed25519 public keys derived by Python's
@@ -411,35 +422,32 @@ except nine long top-level tests (`VL_SKIP` in the Makefile:
 `ed_vectors`), which run in the simulator only, so that CI stays within its
 time limit. Every flop, RAM word and variable without an initial value
 starts from a random two-state value drawn before reset, and each log gives
-the seed (`INIT_SEED`, derived from the test name and `SEED`). Every test
-passed in both simulators in one full run, except the known issue, which
-fails in both and writes no coverage data, so the merge leaves it out by
-name. Lines and branches are
-counted in `rtl/` only, over all instances of a module, and merged over the
-tests. A branch is one arm of an if, a case item or a conditional operator.
-The ranges of `dv/coverage_exclusions.txt`, each with its reason, are left
-out. They are functions called only at elaboration and one property. The
-decode functions of the ALU, the register bank, the sequencer and the table
-unit now have one exit each, so their arms are counted.
+the seed (`INIT_SEED`, derived from the test name and `SEED`). Lines and
+branches are counted in `rtl/` only, over all instances of a module, and
+merged over the tests. A branch is one arm of an if, a case item or a
+conditional operator. The ranges of `dv/coverage_exclusions.txt`, each with
+its reason, are left out. They are functions called only at elaboration and
+one property.
 
-The figures below were measured by one full run of the Verilator tests
-(`make coverage JOBS=4`, before the nine tests were left out) on 8 cores
-shared with other work, which took 31 minutes. The merge of the same data
-without the nine tests gives the same line, branch and bin figures over 44
-tests, which is what `make coverage` now checks.
+The figures below were measured by `make coverage JOBS=2` on the grouped
+test list, on two cores of an 8-core machine shared with other work, before
+the new tests of this release and the new VARMUL schedule were merged (29
+runs merged, 55 minutes). The same merge before the grouping gave 10,070
+lines and 8,800 branches, so the grouping left one line and one branch of
+`rtl/` unreached (`build/cov/uncovered.txt` lists them after a run). The
+merged tree of this release was not measured by a finished `make coverage`
+run before this release was written down. CI runs it and fails below 90 %
+or on a bin never hit.
 
 | Quantity | Value | Target |
 |---|---|---|
-| RTL lines covered | 99.7 % (10,072 of 10,101) | at least 90 % |
-| RTL branches covered | 99.8 % (8,800 of 8,819) | at least 90 % |
+| RTL lines covered | 99.7 % (10,069 of 10,101) | at least 90 % |
+| RTL branches covered | 99.8 % (8,799 of 8,819) | at least 90 % |
 | cover bins of `dv/top/bdl_cover.sv` hit | 149 of 149 | every bin |
-| tests merged | 53 in the full run, 44 in `make coverage` | |
-| largest process (the C++ compile of the top-level testbench) | 6.8 GB | |
+| runs merged | 29 | |
 
 The bins include each hardened mode on each curve, the mask-parity fault
-and short and long entropy stalls. The longest tests under Verilator were
-`ring_wrap` (865 s), `page_cross` (584 s), `validate_invalid` (409 s),
-`hard_results` (397 s) and `hard_rows` (309 s).
+and short and long entropy stalls.
 
 `make formal` proves the properties below with SymbiYosys, each also bound
 into the simulation as concurrent assertions (`dv/formal/README.rst` gives
@@ -461,27 +469,42 @@ two cores of a shared machine took 62 to 77 s of wall-clock time and 96 to
 | `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
 | `zero_mgr` | the AXI4 manager's data registers are zero whenever they hold no beat | abc pdr |
 
-`make mutants` applies each of the 36 one-line faults of
+`make mutants` applies each of the 37 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
-faults, never a switch in the product. 31 are killed by their tests, 4 (three
+faults, never a switch in the product. 32 are killed by their tests, 4 (three
 loop bounds over the register bank and one over the key selects of the
 context's intake) are proved equivalent by eqy on their module alone, and one
 (M42, a bit of the scalar unit that no routine reads) is waived with its
-reason. Six rows were drawn on the lines of the side-channel hardening, and
-six replaced rows whose lines left with the one-exit decode functions
+reason. The draw on the lines changed in this release found one candidate,
+the engine's per-curve l group select (M46, killed by `top_varmul_span_jj`).
+The ROM and the packages are not among the drawn units
 (`dv/mutants/README.rst`).
 
-One `.ci/run` on a clean clone with an empty HOME, on 8 cores shared with
-other work, ran commit ed2ef79, before the nine long tests left the
-Verilator run. Lint, elab, 54 tests with the one known issue, six proofs,
-coverage over 53 tests (99.7 % of lines, 99.8 % of branches, 149 of 149
-bins) and the 36 mutant rows (31 killed, 4 proved, 1 waived) passed in 66
-min 24 s of wall-clock time and 227 minutes of processor time, of which
-`ring_status` took 23 minutes and the Verilator run 33 minutes, 10 of them
-in the compile of the top-level testbench. No run restricted to two cores
-was made. By its processor time a two-core machine needs at least 113
-minutes for that commit, and leaving the nine tests out of the Verilator run
-saves about a sixth of it.
+`make check`, which `.ci/run` calls, runs the proofs on one core in the
+background and `make lint elab coverage test mutants` beside them. Coverage
+comes first, because the compile of the top-level Verilator image and its
+longest test form the longest chain, and the runs of `LONG_TESTS` in the
+Makefile start first in `make test` and `make coverage`. The unit images
+compile one at a time on a side worker at a lower priority. The proofs took
+4 min 30 s beside the other work in one two-core run.
+
+The CI time on two cores was measured in parts, and no full `.ci/run` on
+two cores ran to its end before this release was written down. The figures
+are listed below. Each was measured on two cores of an 8-core machine
+shared with other work, so they vary by up to two thirds from run to run.
+
+| Part | Command | Wall-clock time |
+|---|---|---|
+| `make lint` and `make elab` | `taskset -c 6,7 make lint elab` | 20 s |
+| `make test` | `taskset -c 6,7 make test JOBS=2` (release 1.1 list) | 10 min 21 s, 17.7 min of processor time |
+| `make formal` | `taskset -c 4,5 make formal` | 62 to 77 s, 96 to 113 s of processor time |
+| `make coverage` | `taskset -c 6,7 make coverage JOBS=2` (release 1.1 list, before the groups) | 62 min 11 s, 108 min of processor time |
+| compile of the top-level Verilator image | `.ci/run` under `taskset -c 4,5`, this release's tree | 2,324 s |
+
+The compile of the top-level Verilator image has grown with every test,
+because Verilator inlines every testbench task into one function of the
+testbench process, and the one C++ file that holds it (57 MB) compiles on
+one core. It is now the longest single step of CI (see the known issues).
 
 ## Known issues
 
@@ -543,17 +566,22 @@ corrupts data or hangs a job in normal operation.
   coverage`). The simulator runs every test from unknown values only. The
   nine tests of `VL_SKIP` run in the simulator only in CI, so they are not
   run from a random two-state start there. They passed under Verilator in
-  the one full run above, and their lines and bins are reached by the other
-  tests too. The
+  one full run of release 1.1, and their lines and bins are reached by the
+  other tests too. They were not run under Verilator on this release. The
   top-level testbench holds the synchronized reset high for the first 2 ns,
   so that the asynchronous reset falls after a random start in Verilator
   too.
-- CI takes far longer than the half hour it aims at, mostly in `make
-  coverage`, whose top-level tests run at about 5,000 cycles a second under
-  Verilator, and in `ring_status`. Its time on two cores was not measured
-  (see Verification), and by processor time it may come close to or pass
-  the 120-minute limit of a CI run even with the nine longest top-level
-  tests left out of the Verilator run.
+- CI does not fit 60 minutes on two cores, and may come near the
+  120-minute limit of a CI run on a two-core machine. The flow now runs the
+  proofs beside the simulations, starts the longest runs first and groups
+  the tests that share READY slots, but by the parts measured (see
+  Verification) a two-core run needs about 40 minutes for the serial
+  compile of the top-level Verilator image and about 45 more for the
+  Verilator runs, before `make test` (about 10) and `make mutants`. No full
+  `.ci/run` on two cores was timed. The next levers are a testbench process
+  that calls its tests through smaller functions, so that the image splits
+  into files that compile in parallel, and shorter equivalence runs of the
+  three `bdl_frf` mutant rows (about 10 minutes of processor time each).
 - The fairness of the AXI4 manager is asserted as a bound in grants (a
   waiting request sees at most one grant to the other context), not in
   cycles, because the wait in cycles follows the subordinate. The write
