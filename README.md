@@ -123,9 +123,11 @@ arithmetic.
 
 ### Cycles
 
-The figures below were measured by `make test` (top-level tests `timing`,
-`varmul_span_ed` and `varmul_span_jj`, which print them as `MEASURED` lines
-in their logs) with the hardening on. Compute cycles are the status-word
+The figures below were measured by one `make test` run (top-level tests
+`timing`, which runs in the group `group_spans`, `varmul_span_ed` and
+`varmul_span_jj`, which print them as `MEASURED` lines in their logs) with
+the hardening on. Aborts of VARMUL in its final inversion took 19 to 23
+cycles to idle (test `abort_tail`). Compute cycles are the status-word
 count. The span runs from descriptor accepted to status written at the
 ports. Spans under backpressure vary from run to run, and the figures are
 those of one run.
@@ -134,13 +136,13 @@ those of one run.
 |---|---|---|---|
 | COMMIT2 compute cycles | 10,189 | 10,350 | |
 | COMMIT2 span, idle | 10,228 | 10,389 | |
-| COMMIT2 span, other context busy | 10,272 | 10,401 | at most 11,000 |
-| COMMIT2 span, random AXI backpressure | 10,277 | 10,419 | at most 11,000 |
+| COMMIT2 span, other context busy | 10,288 | 10,409 | at most 11,000 |
+| COMMIT2 span, random AXI backpressure | 10,275 | 10,402 | at most 11,000 |
 | VARMUL compute cycles | 35,421 | 35,648 | |
 | VARMUL span, idle | 35,460 | 35,687 | at most 36,000 |
 | VARMUL span, random AXI backpressure | 35,481 | 35,701 | at most 36,000 |
-| abort to aborted status written (test `timing`) | 13 | 12 | at most 64 |
-| abort while the scalars are blinded, to idle | 16 | 19 | at most 64 |
+| abort to aborted status written (test `timing`) | 12 | 12 | at most 64 |
+| abort while the scalars are blinded, to idle | 18 | 20 | at most 64 |
 
 Every span meets its target. The status-word counts showed zero spread over random inputs, rho
 at both extremes, all four start phases and the other context's load, and
