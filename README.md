@@ -523,6 +523,18 @@ corrupts data or hangs a job in normal operation.
   loop steps and the unrolled chain does not fit the ROM (4,017 of 4,096
   words used). A digit-indexed power table in scratch rows would be the
   next lever there (`doc/microcode.rst`).
+- The VARMUL span under backpressure "with the other context loaded"
+  (tests `varmul_span_ed` and `varmul_span_jj`) has a lighter load than
+  its name says. The other context runs one VARMUL and one COMMIT2, and the
+  COMMIT2 names slots that the test never builds, so it ends at once with
+  the slot status. The compute count does not depend on the other context
+  by construction (the slot schedule and `slot_iso`), but the bus
+  contention in that span comes from one job only.
+- Coverage of one line and one branch of the context controller (an abort
+  that meets a job held in its done state) depends on the testbench's random
+  start state. The test groups cut the number of random starts sampled by
+  Verilator from 34 runs to 19, and the merged figures lost that line and
+  branch.
 - The masks give no single-trace protection. Within one run they cancel
   between lookups of one table, so an observer of every table-RAM address
   of a run has 2^20 mask candidates per slot, or 2^3 for the VARMUL k
