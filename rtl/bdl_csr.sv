@@ -351,6 +351,8 @@ module bdl_csr
     logic [31:0] base_lo;
     logic [31:0] base_hi;
     logic [15:0] prod_next;
+    logic        cons_hit;
+    logic [15:0] cons_next;
     logic [ 3:0] size_next;
 
     assign this_ctx = write_ok && write_hit.ctx == 1'(ctx);
@@ -361,6 +363,18 @@ module bdl_csr
       pick(prod_q[ctx][15:8], w_data_q[15:8], w_strb_q[1]),
       pick(prod_q[ctx][7:0], w_data_q[7:0], w_strb_q[0])
     };
+    assign cons_hit = this_ctx && (write_hit.sel == R_CONS);
+
+    // CONS lives in the ring, which takes or refuses the merged value
+    always_comb begin
+      cons_next = '0;
+      if (cons_hit) begin
+        cons_next = {
+          pick(ring_sts_i[ctx].cons_idx[15:8], w_data_q[15:8], w_strb_q[1]),
+          pick(ring_sts_i[ctx].cons_idx[7:0], w_data_q[7:0], w_strb_q[0])
+        };
+      end
+    end
     assign size_next = (w_data_q[3:0] > MaxRingLog2) ? MaxRingLog2 : w_data_q[3:0];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -407,7 +421,9 @@ module bdl_csr
             ring_log2: ring_log2_q[ctx],
             prod_idx: prod_q[ctx],
             run: run_q[ctx],
-            abort_req: abort_q[ctx]
+            abort_req: abort_q[ctx],
+            cons_write: cons_hit,
+            cons_value: cons_next
         };
   end
 
@@ -564,6 +580,12 @@ module bdl_csr
 
     a_abort_is_pulse :
     assert property (@(posedge clk_i) disable iff (!rst_ni) abort_q[ctx] |=> !abort_q[ctx]);
+
+    a_cons_write_pulse :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      ring_cfg_o[ctx].cons_write |=> !ring_cfg_o[ctx].cons_write
+    );
 
     a_irq_set_wins :
     assert property (

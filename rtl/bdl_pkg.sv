@@ -445,7 +445,7 @@ package bdl_pkg;
   localparam logic [11:0] REG_KEY_STRIDE  = 12'h040;
 
   localparam logic [31:0] BDL_ID_VALUE      = 32'h4244_4C45;
-  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0101;
+  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0102;
 
   // Alarm causes, ALARM bit 4 + cause
   localparam int unsigned FAULT_W     = 9;
@@ -467,7 +467,9 @@ package bdl_pkg;
     logic [3:0]  ring_log2;
     logic [15:0] prod_idx;
     logic        run;
-    logic        abort_req;  // one-cycle pulse
+    logic        abort_req;   // one-cycle pulse
+    logic        cons_write;  // one-cycle pulse, taken by a stopped idle ring
+    logic [15:0] cons_value;
   } bdl_ring_cfg_t;
 
   typedef struct packed {

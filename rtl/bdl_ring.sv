@@ -152,6 +152,8 @@ module bdl_ring
   logic           done_fire;
   logic           with_result;
   status_e        done_code;
+  logic           busy;
+  logic           cons_load;
 
   assign ring_mask = ~(16'hffff << cfg_i.ring_log2);
   assign entry = cons_q & ring_mask;
@@ -168,6 +170,11 @@ module bdl_ring
   assign done_fire = done_valid_i && done_ready_o;
   assign with_result = done_i.has_result && job_result && !aborted_q;
   assign done_code = aborted_q ? ST_ABORTED : done_i.code;
+
+  // The host sets CONS only on a stopped ring with nothing in flight, which
+  // cannot start a fetch in the same cycle
+  assign busy = (state_q != RING_IDLE) || (rd_count_i != '0) || (wr_count_i != '0) || dropping;
+  assign cons_load = cfg_i.cons_write && !cfg_i.run && !busy;
 
   // ==========================================================================
   // Descriptor and operand reads
@@ -305,6 +312,8 @@ module bdl_ring
         RING_IDLE: begin
           if (fetch_start) begin
             state_q <= RING_DESC_REQ;
+          end else if (cons_load) begin
+            cons_q <= cfg_i.cons_value;
           end
         end
 
@@ -504,7 +513,7 @@ module bdl_ring
   always_comb begin
     sts_o = '0;
     sts_o.cons_idx = cons_q;
-    sts_o.busy = (state_q != RING_IDLE) || (rd_count_i != '0) || (wr_count_i != '0) || dropping;
+    sts_o.busy = busy;
     sts_o.halted = halted_q;
     sts_o.err_code = err_code_q;
     sts_o.err_idx = err_idx_q;
@@ -588,7 +597,7 @@ module bdl_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_take_i && aborted_q && (state_q == RING_RES_DATA) |-> (wr_strb_o == '0) && (wr_data_o == '0));
 
-  // Consumer index moves by one after an acknowledged status
+  // Consumer index moves by one after an acknowledged status, or by a write
   a_cons_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cons_q != $past(
       cons_q
@@ -596,7 +605,41 @@ module bdl_ring
       cons_q
   ) + 16'd1) && $past(
       state_q == RING_STAT_RSP
+  ) || $past(
+      cons_load
+  ) && (cons_q == $past(
+      cfg_i.cons_value
+  )));
+
+  // Consumer index writes
+  a_cons_load_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cons_load |-> (state_q == RING_IDLE) && !fetch_start && (rd_count_i == '0) &&
+      (wr_count_i == '0) && !dropping);
+  a_cons_load_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cons_load |=> (cons_q == $past(
+      cfg_i.cons_value
+  )));
+  a_cons_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_i.cons_write && (cfg_i.run || busy) |=> (cons_q == $past(
+      cons_q
+  )) || (cons_q == $past(
+      cons_q
+  ) + 16'd1));
+  a_cons_keeps_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cons_load && !abort |=> $stable(
+      halted_q
+  ) && $stable(
+      err_code_q
+  ) && $stable(
+      err_idx_q
   ));
+
+  // A stopped idle ring stays idle, so a CONS write after busy reads 0 is taken
+  a_stopped_stays_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !cfg_i.run && !busy |=> !busy || state_illegal);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
