@@ -110,7 +110,7 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0101, release 1.1.1 ([31:16] major,
+0x004    VERSION     RO      0x0001_0102, release 1.1.2 ([31:16] major,
                              [15:8] minor, [7:0] patch)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)
@@ -141,15 +141,38 @@ Offset   Name       Access  Fields
 +0x08    RING_SIZE  RW      [3:0] log2 of the entry count, 0 to 12 (larger
                             values read back as 12)
 +0x0C    PROD       RW      [15:0] producer index
-+0x10    CONS       RO      [15:0] consumer index
++0x10    CONS       RW      [15:0] consumer index
 +0x14    CTRL       RW/W1   [0] RUN, write 1 to [1] to abort (reads 0)
 +0x18    STATUS     RO      [0] busy, [1] halted, [15:8] last error code,
                             [31:16] ring index of the error
 +0x1C    CYCLES     RO      compute cycles of the last status written
 =======  =========  ======  ==================================================
 
-RING_LO, RING_HI and RING_SIZE ignore writes while RUN is 1 or the context is
-busy. All context registers reset to 0.
+All context registers reset to 0.
+
+RING_LO, RING_HI, RING_SIZE and CONS take a write only while RUN is 0 and the
+context is not busy. A write at any other time is ignored and gets OKAY. The
+register port performs one write at a time, in the order the writes were
+issued, and applies this rule in the cycle it performs the write, which is
+the cycle before its BVALID is asserted. The rule then reads the same RUN and
+busy values that a read of CTRL and STATUS in that cycle would return.
+
+STATUS[0] (busy) is 1 while the ring works on a descriptor, from the cycle
+its fetch starts until the ring is done with it, and while a read or write of
+the context is outstanding on the AXI4 manager port, read data still to be
+dropped after an abort included. When a status write gets its response, CONS
+advances and busy falls in the same cycle, the second after the B handshake,
+unless another transfer of the context is outstanding. A ring with RUN at 0
+starts no fetch, so once busy reads 0 with RUN at 0, it stays 0 until RUN is
+written 1. A host that has written RUN 0 and then read busy as 0 can
+therefore write these registers, and every such write is taken.
+
+A CONS write that is taken sets the consumer index to the written value, with
+WSTRB applied to bytes 0 and 1. Bits [31:16] are ignored. The write changes
+nothing else. It raises no interrupt, and a halted ring keeps its halt bit,
+error code and error index until RUN is written from 0 to 1. A read of CONS
+whose address is accepted in the cycle the write's BVALID is asserted, or
+later, returns the written value.
 
 4.4 Key window
 --------------
@@ -179,6 +202,15 @@ ring order, one job at a time. The two contexts are independent.
 A job ends with a status word written to its status address. CONS advances by
 one after the status write gets an OKAY response, and the done event is raised
 then.
+
+A driver that sets up a ring again writes RUN 0, waits until STATUS[0] reads
+0, then writes RING_LO, RING_HI, RING_SIZE, CONS and PROD in any order and
+writes RUN 1 (section 4.3). The first fetch after that reads the entry at the
+written CONS, and CONS counts on from the written value, through the 16-bit
+wrap from 0xFFFF to 0x0000. The rule on PROD - CONS holds for written values
+as well and is taken modulo 2^16. The ring does not check it. With a larger
+difference the ring fetches until CONS reaches PROD, and reads each entry
+again every time the index comes round the ring.
 
 5.2 Descriptor format
 ---------------------
@@ -231,8 +263,10 @@ checks give, and the context never sees the descriptor. STATUS then holds
 BAD_DESC (0x03) in its error code and the ring index of the descriptor, and
 the error event is raised. No operand is read, no result and no status word
 is written, and CONS does not advance. Writing RUN 0 and then 1 fetches the
-same descriptor again, so the host must correct the entry, or reset the ring,
-before the restart.
+same descriptor again, so before the restart the host must correct the entry,
+set the ring up again, or skip the entry. To skip it, the host writes CONS to
+the error index plus one while RUN is 0 and the context is not busy (section
+4.3). A skipped entry gets no status word and raises no done event.
 
 6. Jobs
 =======
@@ -362,7 +396,11 @@ DECERR on a descriptor read or a status write halts the ring. STATUS then
 holds BUS_ERR and the ring index, the error event is raised, and CONS does not
 advance. A descriptor with a misaligned status address halts the ring in the
 same way, with BAD_DESC in STATUS and nothing written (section 5.3). A halted
-ring restarts when RUN is written 0 and then 1.
+ring restarts when RUN is written 0 and then 1, and fetches the entry at CONS
+again. A host that gives up on that entry writes CONS to the error index in
+STATUS[31:16] plus one between the two CTRL writes, once STATUS[0] reads 0
+(section 4.3). The restart clears the halt bit, the error code and the error
+index, and the ring goes on from the written CONS.
 
 7.2 Abort
 ---------
@@ -440,7 +478,8 @@ except a beat already offered, which is written as offered (as for an abort,
 section 7.2). CONS does not advance, so after the alarm is cleared and RUN is
 written 0 and then 1, the same descriptor is fetched and its job runs again. A
 status beat that was already offered is therefore written a second time by
-that run.
+that run. A host that writes CONS past the entry while RUN is 0 (section 7.1)
+skips the job instead.
 
 The AXI4 manager in an illegal write-burst state completes the burst in
 progress with WSTRB low on every remaining beat, because the subordinate may
@@ -753,6 +792,36 @@ contexts                           at most four reads outstanding in
 abort and a misaligned status      the abort wins, the ring halts with no
 address in one cycle               error code and the descriptor is
                                    fetched again after a restart
+CONS write and a CTRL write that   the writes are performed in the order
+sets RUN                           issued, so a CONS write issued before
+                                   the RUN write is judged with the old
+                                   RUN and one issued after it is
+                                   ignored, and the first fetch reads the
+                                   entry at the CONS taken before
+CONS write while the context is    ignored with OKAY, and CONS goes on
+busy (fetch, job, result or        counting status words
+status write, reads to drop)
+CONS write and a descriptor fetch  ignored while RUN is 1, and a fetch
+that has not started               that has not started when RUN is
+                                   written 0 never starts, so a CONS
+                                   write taken after that sets the entry
+                                   of the next fetch
+CONS write and the response of a   a CONS write performed in the cycle of
+status write                       the B handshake on the AXI4 manager
+                                   port or in the cycle after it is
+                                   ignored, and from the second cycle
+                                   after it CONS holds the advanced value
+                                   and busy reads 0 (with nothing else
+                                   outstanding), so a later write
+                                   replaces that value
+CONS write and the alarm           the alarm blocks fetches but not
+                                   register writes, so the write is taken
+                                   on a stopped idle ring
+CONS write and reset               reset sets CONS to 0 whatever was
+                                   written before, a write still without
+                                   its response is dropped, and a write
+                                   in the first cycle after reset is
+                                   taken
 both contexts wait for an entropy  context 0 takes the word, context 1
 word in one cycle                  waits
 =================================  ========================================

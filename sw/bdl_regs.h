@@ -54,7 +54,7 @@
  * ----------------------------------------------------------------------------
  */
 #define BDL_ID_VALUE            0x42444C45u
-#define BDL_VERSION_VALUE       0x00010101u
+#define BDL_VERSION_VALUE       0x00010102u
 
 #define BDL_CONFIG_SLOTS_SHIFT  0u
 #define BDL_CONFIG_SLOTS_MASK   0x0000000Fu
@@ -94,7 +94,10 @@
 #define BDL_SLOT_BUILDING       1u
 #define BDL_SLOT_READY          2u
 
-/* RING_LO, RING_SIZE, PROD and CONS */
+/* RING_LO, RING_SIZE, PROD and CONS. RING_LO, RING_HI, RING_SIZE and CONS
+ * take a write only while CTRL.RUN is 0 and STATUS.busy reads 0, and ignore
+ * it otherwise.
+ */
 #define BDL_RING_ALIGN          64u
 #define BDL_RING_LO_MASK        0xFFFFFFC0u
 #define BDL_RING_SIZE_MASK      0x0000000Fu

@@ -40,8 +40,8 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.1.1 of the block, and the VERSION register reads
-0x0001_0101. Its features are listed below.
+This is release 1.1.2 of the block, and the VERSION register reads
+0x0001_0102. Its features are listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
