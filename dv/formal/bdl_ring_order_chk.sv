@@ -13,7 +13,7 @@ module bdl_ring_order_chk
     parameter int unsigned       EntryAddrW  = 64,
     parameter int unsigned       StatusAddrW = 64,
     parameter int unsigned       CountW      = 3,
-    parameter logic        [7:0] Checks      = '1,
+    parameter logic        [8:0] Checks      = '1,
     parameter bit                Lemmas      = 1'b1
 ) (
     input logic clk_i,
@@ -167,6 +167,7 @@ module bdl_ring_order_chk
   logic [NUM_CTX-1:0] ok_cons;
   logic [NUM_CTX-1:0] ok_one_write;
   logic [NUM_CTX-1:0] ok_abort_code;
+  logic [NUM_CTX-1:0] ok_idle;
   logic [NUM_CTX-1:0] inv_state;
   logic [NUM_CTX-1:0] inv_read;
   logic [NUM_CTX-1:0] inv_fetch;
@@ -199,6 +200,7 @@ module bdl_ring_order_chk
     logic                      done_take;
     logic                      wr_grant;
     logic                      b_mine;
+    logic                      cons_take;
     logic    [           15:0] ring_mask;
     logic    [           63:0] entry_addr;
     status_e                   beat_code;
@@ -209,6 +211,8 @@ module bdl_ring_order_chk
     assign done_take = done_valid_i[ctx] && done_ready_i[ctx];
     assign wr_grant = wr_req_valid_i[ctx] && wr_req_ready_i[ctx];
     assign b_mine = axi_rsp_i.b_valid && (axi_rsp_i.b_id == axi_id_t'(ctx));
+    assign cons_take = ring_cfg_i[ctx].cons_write && !ring_cfg_i[ctx].run &&
+        !ring_sts_i[ctx].busy;
     assign ring_mask = ~(16'hffff << ring_cfg_i[ctx].ring_log2);
     assign entry_addr = ring_cfg_i[ctx].ring_base
         + {42'd0, ring_sts_i[ctx].cons_idx & ring_mask, 6'd0};
@@ -272,9 +276,12 @@ module bdl_ring_order_chk
             status_out_q  <= 1'b1;
           end
         end
-        // The manager and the ring each register the response once
+        // The manager and the ring each register the response once. A CONS
+        // write taken by a stopped idle ring restarts the count.
         ack_q <= b_mine && status_out_q && b_ok;
-        if (ack_q) begin
+        if (cons_take) begin
+          acked_q <= ring_cfg_i[ctx].cons_value;
+        end else if (ack_q) begin
           acked_q <= acked_q + 16'd1;
         end
         if (b_mine) begin
@@ -309,7 +316,7 @@ module bdl_ring_order_chk
                        (beat_code == ST_BUS_ERR))
                     : (beat_code == ST_BAD_DESC)));
 
-    // CONS counts the acknowledged status words, nothing else
+    // CONS counts the acknowledged status words from the last value taken
     assign ok_cons[ctx] = (ring_sts_i[ctx].cons_idx == acked_q);
 
     // A ring has one write in flight at most
@@ -337,6 +344,13 @@ module bdl_ring_order_chk
     assign ok_abort_code[ctx] = !(status_beat && offered_q) ||
         (abort_seen_q ? (beat_code == ST_ABORTED) :
                         ((beat_code == done_code_q) || (beat_code == ST_BUS_ERR)));
+
+    // A ring that reports idle has nothing of its own in flight, so a CONS
+    // write taken then meets no transfer
+    assign ok_idle[ctx] = ring_sts_i[ctx].busy ||
+        (!rd_req_valid_i[ctx] && !wr_req_valid_i[ctx] && !desc_valid_i[ctx] && !job_q &&
+         !write_out_q && (reads_q[ctx] == '0) &&
+         !(axi_req_i.ar_valid && (axi_req_i.ar.id[0] == 1'(ctx))));
 
     // ------------------------------------------------------------------------
     // Lemmas
@@ -458,6 +472,7 @@ module bdl_ring_order_chk
       if (Checks[5]) assert (&ok_cons);
       if (Checks[6]) assert (&ok_one_write);
       if (Checks[7]) assert (&ok_abort_code);
+      if (Checks[8]) assert (&ok_idle);
       if (Lemmas) begin
         assert (&inv_state);
         assert (&inv_read);
@@ -487,6 +502,8 @@ module bdl_ring_order_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_one_write);
   abort_code_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_abort_code);
+  idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &ok_idle);
 
   // Lemmas of the proof. The testbenches force illegal state codes, which
   // no run reaches, so the lemmas are not checked from the first illegal

@@ -3,7 +3,9 @@
 // ============================================================================
 
 // The memory, the register file and both contexts are free inputs, held only
-// to the AXI4 rules and the specification's rules on the ring registers.
+// to the AXI4 rules and the specification's rules on the ring registers. CONS
+// writes are free in every cycle, because the ring itself refuses those that
+// come while RUN is 1 or it is busy.
 module bdl_ring_order_env
   import bdl_pkg::*;
 #(
@@ -11,7 +13,7 @@ module bdl_ring_order_env
     parameter int unsigned       TagW        = 16,
     parameter int unsigned       EntryAddrW  = 64,
     parameter int unsigned       StatusAddrW = 64,
-    parameter logic        [7:0] Checks      = '1,
+    parameter logic        [8:0] Checks      = '1,
     parameter bit                Lemmas      = 1'b1
 ) (
     input logic                        clk_i,

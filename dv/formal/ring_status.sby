@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -G Checks=8'b10011000 bdl_pkg.sv bdl_axi_mgr.sv bdl_ring.sv bdl_ring_fetch.sv bdl_bus.sv bdl_ring_order_chk.sv bdl_ring_order_env.sv --top bdl_ring_order_env
+read_slang -D FORMAL -G Checks=9'b010011000 bdl_pkg.sv bdl_axi_mgr.sv bdl_ring.sv bdl_ring_fetch.sv bdl_bus.sv bdl_ring_order_chk.sv bdl_ring_order_env.sv --top bdl_ring_order_env
 prep -top bdl_ring_order_env
 async2sync
 chformal -assume -early

@@ -465,7 +465,7 @@ two cores of a shared machine took 62 to 77 s of wall-clock time and 96 to
 | Job | Property | Engine |
 |---|---|---|
 | `slot_iso` | context 0 issues in the same cycles whatever context 1 does | k-induction, depth 2 |
-| `ring_order` | descriptor reads in ring order, one offer a descriptor, CONS equal to the status writes with OKAY, for both rings | k-induction, depth 2 |
+| `ring_order` | descriptor reads in ring order, one offer a descriptor, CONS equal to the last CONS write taken plus the status writes with OKAY since, no transfer in flight while a ring reports idle, for both rings | k-induction, depth 2 |
 | `ring_status` | one status write per descriptor read, to its status address, with its tag and a legal code, and ABORTED exactly when the abort came before the commit point | k-induction, depth 2 |
 | `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words and mask word zero within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
 | `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
