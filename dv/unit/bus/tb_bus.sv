@@ -410,6 +410,7 @@ module tb_bus;
   int unsigned commit_count   [NUM_CTX];
   int unsigned ring_faults    [NUM_CTX];
   int unsigned axi_faults = 0;
+  longint      last_b_cycle   [NUM_CTX];
   longint      w_first = 0;
   logic        w_wait = 1'b0;
   int          w_ctx_q        [      $];
@@ -454,7 +455,10 @@ module tb_bus;
         if ((axi_req.w_strb == 8'h00) && (axi_req.w_data != '0)) fail("data on a cut beat");
       end
       w_wait = axi_req.w_valid && !axi_rsp.w_ready;
-      if (axi_rsp.b_valid && axi_req.b_ready) writes_out[axi_rsp.b_id[0]]--;
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        writes_out[axi_rsp.b_id[0]]--;
+        last_b_cycle[axi_rsp.b_id[0]] = cycle;
+      end
 
       for (int c = 0; c < NUM_CTX; c++) begin
         if (ring_sts[c].done_pulse) done_count[c]++;
@@ -724,6 +728,30 @@ module tb_bus;
     ring_cfg[ctx].abort_req <= 1'b0;
   endtask
 
+  // One CONS write as the register port passes it on, in the next cycle
+  task automatic write_cons(input int ctx, input logic [15:0] value);
+    @(posedge clk);
+    ring_cfg[ctx].cons_write <= 1'b1;
+    ring_cfg[ctx].cons_value <= value;
+    @(posedge clk);
+    ring_cfg[ctx].cons_write <= 1'b0;
+    ring_cfg[ctx].cons_value <= '0;
+    @(posedge clk);
+  endtask
+
+  // Stop an empty ring and set both indices for the next descriptors
+  task automatic reset_indices(input int ctx, input logic [15:0] index, input string what);
+    set_run(ctx, 1'b0);
+    wait_quiet(ctx);
+    write_cons(ctx, index);
+    if (ring_sts[ctx].cons_idx != index) begin
+      fail($sformatf("%s: CONS %h after a write of %h on a stopped ring", what,
+                     ring_sts[ctx].cons_idx, index));
+    end
+    write_idx[ctx] = index;
+    publish(ctx, index);
+  endtask
+
   task automatic wait_cons(input int ctx, input logic [15:0] target);
     int unsigned n;
     n = 0;
@@ -773,16 +801,20 @@ module tb_bus;
   endtask
 
   // Publish every written descriptor, never more than the ring holds
+  // The differences are held in 16 bits, because a cast to int would widen
+  // them and break the count across the index wrap.
   task automatic feed(input int ctx);
     logic [15:0] size;
     logic [15:0] prod;
+    logic [15:0] room;
     int unsigned n;
     size = 16'd1 << ring_cfg[ctx].ring_log2;
     prod = ring_cfg[ctx].prod_idx;
     n = 0;
     while ((prod != write_idx[ctx]) && (n < WaitCycles)) begin
       if ((prod - ring_sts[ctx].cons_idx) < size) begin
-        prod = prod + 16'($urandom_range(1, int'(size - (prod - ring_sts[ctx].cons_idx))));
+        room = size - (prod - ring_sts[ctx].cons_idx);
+        prod = prod + 16'($urandom_range(1, int'(room)));
         if ((write_idx[ctx] - ring_sts[ctx].cons_idx) < (prod - ring_sts[ctx].cons_idx)) begin
           prod = write_idx[ctx];
         end
@@ -1600,6 +1632,193 @@ module tb_bus;
   endtask
 
   // --------------------------------------------------------------------------
+  // Consumer index writes
+  // --------------------------------------------------------------------------
+  task automatic test_cons_write();
+    desc_raw_t raw;
+    exp_t e;
+    logic [15:0] cons;
+    logic [15:0] value;
+    logic [15:0] bad_idx;
+    int unsigned refused;
+    int unsigned dones;
+    bit status_wait;
+    bit was_busy;
+    longint fall_cycle;
+
+    // Ignored while RUN is 1, on an idle ring and beside a new PROD
+    cons = ring_sts[0].cons_idx;
+    write_cons(0, cons + 16'd5);
+    if (ring_sts[0].cons_idx != cons) fail("CONS write taken with RUN 1");
+    add_job(0, MODE_REDUCE);
+    store_entries(0, write_idx[0]);
+    @(posedge clk);
+    ring_cfg[0].prod_idx   <= write_idx[0];
+    ring_cfg[0].cons_write <= 1'b1;
+    ring_cfg[0].cons_value <= cons + 16'd9;
+    @(posedge clk);
+    ring_cfg[0].cons_write <= 1'b0;
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+
+    // Taken on a stopped ring with the alarm set, then fetches from there
+    halt <= 1'b1;
+    reset_indices(0, 16'h3a35, "stopped ring");
+    halt <= 1'b0;
+    check_sts(0, 1'b0, ST_NONE, '0, "CONS write on a stopped ring");
+    for (int j = 0; j < 11; j++) add_job(0, random_mode());
+    set_run(0, 1'b1);
+    feed(0);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+
+    // Ignored while busy, up to and including the cycle after the status
+    // write response; taken in the cycle busy falls, when CONS has advanced
+    cons = ring_sts[0].cons_idx;
+    add_job(0, MODE_REDUCE);
+    push_plan(0, PLAN_NORMAL, 0, 120);
+    publish(0, write_idx[0]);
+    wait_state(0, C_COMPUTE);
+    set_run(0, 1'b0);
+    refused = 0;
+    status_wait = 1'b0;
+    value = 16'($urandom);
+    ring_cfg[0].cons_write <= 1'b1;
+    ring_cfg[0].cons_value <= value;
+    do begin
+      @(posedge clk);
+      was_busy = ring_sts[0].busy;
+      if (dut.g_ring[0].u_ring.state_q == 5'b10100) status_wait = 1'b1;
+      if (was_busy) begin
+        refused++;
+        if (ring_sts[0].cons_idx != cons) fail("CONS moved while the ring was busy");
+        value = 16'($urandom);
+        ring_cfg[0].cons_value <= value;
+      end else begin
+        fall_cycle = cycle;
+        if (ring_sts[0].cons_idx != cons + 16'd1) begin
+          fail($sformatf("busy fell with CONS %h, expected %h", ring_sts[0].cons_idx,
+                         cons + 16'd1));
+        end
+      end
+    end while (was_busy && (refused < WaitCycles));
+    ring_cfg[0].cons_write <= 1'b0;
+    @(posedge clk);
+    if (!status_wait) fail("busy CONS writes never met a pending status write");
+    if (fall_cycle != last_b_cycle[0] + 2) begin
+      fail($sformatf("busy fell %0d cycles after the status response",
+                     fall_cycle - last_b_cycle[0]));
+    end
+    if (ring_sts[0].cons_idx != value) begin
+      fail($sformatf("CONS %h after busy fell, written %h", ring_sts[0].cons_idx, value));
+    end
+    check_ctx(0);
+    write_idx[0] = value;
+    publish(0, value);
+
+    // Ignored on a stopped ring that is idle but still drains the reads of
+    // an aborted fetch
+    cons = value;
+    set_run(0, 1'b1);
+    add_job(0, MODE_REDUCE);
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+    publish(0, write_idx[0]);
+    while (ring_sts[0].busy == 1'b0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    pulse_abort(0);
+    set_run(0, 1'b0);
+    repeat (4) @(posedge clk);
+    if ((dut.g_ring[0].u_ring.state_q != 5'b00000) || !ring_sts[0].busy) begin
+      fail("aborted fetch: ring not idle with reads to drop");
+    end
+    write_cons(0, cons + 16'h0200);
+    if (ring_sts[0].cons_idx != cons) fail("CONS write taken while reads were draining");
+    u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    wait_quiet(0);
+    set_run(0, 1'b1);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+    set_run(0, 1'b0);
+    wait_quiet(0);
+
+    // Across the 16-bit wrap on both rings, each with real fetches
+    reset_indices(0, 16'hfffb, "wrap ring 0");
+    reset_indices(1, 16'hfffe, "wrap ring 1");
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int j = 0; j < 13; j++) add_job(c, random_mode());
+      set_run(c, 1'b1);
+    end
+    fork
+      feed(0);
+      feed(1);
+    join
+    wait_cons(0, write_idx[0]);
+    wait_cons(1, write_idx[1]);
+    if ((write_idx[0] != 16'h0008) || (write_idx[1] != 16'h000b)) fail("wrap: wrong end index");
+    check_ctx(0);
+    check_ctx(1);
+
+    // A write in the cycle RUN rises is ignored; one cycle earlier it is taken
+    set_run(0, 1'b0);
+    wait_quiet(0);
+    cons = ring_sts[0].cons_idx;
+    for (int j = 0; j < 2; j++) add_job(0, random_mode());
+    publish(0, write_idx[0]);
+    @(posedge clk);
+    ring_cfg[0].run        <= 1'b1;
+    ring_cfg[0].cons_write <= 1'b1;
+    ring_cfg[0].cons_value <= cons + 16'h0100;
+    @(posedge clk);
+    ring_cfg[0].cons_write <= 1'b0;
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+
+    set_run(0, 1'b0);
+    wait_quiet(0);
+    value = ring_sts[0].cons_idx + 16'h0100;
+    @(posedge clk);
+    ring_cfg[0].prod_idx   <= value;
+    ring_cfg[0].cons_write <= 1'b1;
+    ring_cfg[0].cons_value <= value;
+    @(posedge clk);
+    ring_cfg[0].run        <= 1'b1;
+    ring_cfg[0].cons_write <= 1'b0;
+    @(posedge clk);
+    if (ring_sts[0].cons_idx != value) fail("CONS write a cycle before RUN rose was dropped");
+    write_idx[0] = value;
+    for (int j = 0; j < 2; j++) add_job(0, random_mode());
+    publish(0, write_idx[0]);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+
+    // A halted ring keeps its halt and error through the write, and the
+    // restart skips the entry
+    make_job(0, MODE_COMMIT2, raw, e);
+    raw = set_word(raw, 5, e.status_addr + 64'd4);
+    e.raw = raw;
+    e.idx = write_idx[0];
+    bad_idx = e.idx;
+    write_idx[0]++;
+    ring_q[0].push_back(e);
+    for (int j = 0; j < 3; j++) add_job(0, random_mode());
+    dones = done_count[0];
+    publish(0, write_idx[0]);
+    wait_halted(0);
+    check_sts(0, 1'b1, ST_BAD_DESC, bad_idx, "halted before the skip");
+    set_run(0, 1'b0);
+    wait_quiet(0);
+    write_cons(0, bad_idx + 16'd1);
+    if (ring_sts[0].cons_idx != bad_idx + 16'd1) fail("CONS write refused on a halted ring");
+    check_sts(0, 1'b1, ST_BAD_DESC, bad_idx, "halted ring after a CONS write");
+    if (done_count[0] != dones) fail("CONS write raised a done event");
+    set_run(0, 1'b1);
+    wait_cons(0, write_idx[0]);
+    check_sts(0, 1'b0, ST_NONE, '0, "restart after a skip");
+    check_status(e.status_addr, Sentinel, "skipped entry");
+    check_ctx(0);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Illegal states, forced for one clock edge
   // --------------------------------------------------------------------------
   logic [4:0] forced_ring_state;
@@ -1824,9 +2043,10 @@ module tb_bus;
     // cycle later, when no handshake of the old traffic can still land.
     rst_n <= 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      ring_cfg[c].run      <= 1'b0;
-      ring_cfg[c].prod_idx <= '0;
-      ring_cfg[c].abort_req    <= 1'b0;
+      ring_cfg[c].run        <= 1'b0;
+      ring_cfg[c].prod_idx   <= '0;
+      ring_cfg[c].abort_req  <= 1'b0;
+      ring_cfg[c].cons_write <= 1'b0;
     end
     @(posedge clk);
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -1851,13 +2071,21 @@ module tb_bus;
     rst_n <= 1'b1;
     ring_cfg[0].run <= 1'b1;
     ring_cfg[0].prod_idx <= 16'd1;
+    ring_cfg[1].cons_write <= 1'b1;
+    ring_cfg[1].cons_value <= 16'h1234;
     released = cycle;
+    @(posedge clk);
+    ring_cfg[1].cons_write <= 1'b0;
     while ((ar_count == mark) && (cycle < released + 100)) @(posedge clk);
     if (cycle > released + 20)
       fail($sformatf("first fetch %0d cycles after reset", cycle - released));
+    if (ring_sts[1].cons_idx != 16'h1234) fail("CONS write in the first cycle after reset lost");
     wait_cons(0, 16'd1);
     check_ctx(0);
+    write_idx[1] = 16'h1234;
+    publish(1, 16'h1234);
     ring_cfg[1].run <= 1'b1;
+    @(posedge clk);
   endtask
 
   // ==========================================================================
@@ -1925,6 +2153,9 @@ module tb_bus;
     test_status_align(0);
     test_status_align(1);
     $display("tb_bus: test_status_align done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_cons_write();
+    $display("tb_bus: test_cons_write done at cycle %0d, %0d descriptors checked, %0d errors",
              cycle, checked, errors);
     test_illegal_ring();
     $display("tb_bus: test_illegal_ring done at cycle %0d, %0d descriptors checked, %0d errors",

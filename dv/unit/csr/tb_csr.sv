@@ -116,6 +116,8 @@ module tb_csr;
   logic        [        15:0] m_prod       [ NUM_CTX];
   logic                       m_run        [ NUM_CTX];
   int unsigned                m_aborts     [ NUM_CTX];
+  int unsigned                m_cons_writes[ NUM_CTX];
+  logic        [        15:0] m_cons_value [ NUM_CTX];
   key_t                       m_key        [NUM_KEYS];
   logic        [        15:0] m_written    [NUM_KEYS];
   logic        [NUM_KEYS-1:0] m_valid;
@@ -212,7 +214,7 @@ module tb_csr;
       default: begin
         unique case (word)
           12'h000: return 32'h4244_4C45;
-          12'h004: return 32'h0001_0101;
+          12'h004: return 32'h0001_0102;
           12'h008: return {16'h0, 8'd8, 4'd2, Cfg.num_slots};
           12'h010: return 32'(m_irq_status);
           12'h014: return 32'(m_irq_enable);
@@ -270,6 +272,12 @@ module tb_csr;
           6'h0C: begin
             value = merge(32'(m_prod[ctx]), data, strb);
             m_prod[ctx] = value[15:0];
+          end
+          // Passed to the ring whatever RUN and busy are, the ring decides
+          6'h10: begin
+            value = merge(32'(ring_sts[ctx].cons_idx), data, strb);
+            m_cons_writes[ctx]++;
+            m_cons_value[ctx] = value[15:0];
           end
           6'h14: begin
             if (strb != 4'hF) return SLVERR;
@@ -329,6 +337,9 @@ module tb_csr;
   int unsigned done_cycle       [NUM_CTX];
   int unsigned error_cycle      [NUM_CTX];
   int unsigned seen_aborts      [NUM_CTX];
+  int unsigned seen_cons        [NUM_CTX];
+  logic [15:0] seen_cons_value  [NUM_CTX];
+  int unsigned cons_cycle       [NUM_CTX];
   logic        b_seen;
   logic        alarm_seen;
   logic        copy_check;
@@ -345,6 +356,10 @@ module tb_csr;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       seen_aborts[ctx] = 0;
       m_aborts[ctx] = 0;
+      seen_cons[ctx] = 0;
+      seen_cons_value[ctx] = '0;
+      m_cons_writes[ctx] = 0;
+      m_cons_value[ctx] = '0;
     end
   end
 
@@ -358,6 +373,14 @@ module tb_csr;
       if (ring_sts[ctx].done_pulse) done_cycle[ctx] = cycle;
       if (ring_sts[ctx].error_pulse) error_cycle[ctx] = cycle;
       if (rst_n && ring_cfg[ctx].abort_req) seen_aborts[ctx]++;
+      if (rst_n && ring_cfg[ctx].cons_write) begin
+        seen_cons[ctx]++;
+        seen_cons_value[ctx] = ring_cfg[ctx].cons_value;
+        cons_cycle[ctx] = cycle;
+      end else if (ring_cfg[ctx].cons_value !== '0) begin
+        fail($sformatf("CONS value %h offered to ring %0d without a write", ring_cfg[ctx].cons_value,
+                       ctx));
+      end
     end
 
     // A copy in the word-0 cycle sees the slot as it was before the write
@@ -389,6 +412,11 @@ module tb_csr;
       if (ring_cfg[ctx].ring_base !== m_base[ctx] || ring_cfg[ctx].ring_log2 !== m_log2[ctx] ||
           ring_cfg[ctx].prod_idx !== m_prod[ctx] || ring_cfg[ctx].run !== m_run[ctx]) begin
         fail($sformatf("ring_cfg_o[%0d] differs from the model", ctx));
+      end
+      if (seen_cons[ctx] != m_cons_writes[ctx] || seen_cons_value[ctx] !== m_cons_value[ctx]) begin
+        fail($sformatf("ring %0d: %0d CONS writes, last %h, expected %0d, last %h", ctx,
+                       seen_cons[ctx], seen_cons_value[ctx], m_cons_writes[ctx],
+                       m_cons_value[ctx]));
       end
     end
     if (irq_done !== |(m_irq_status[1:0] & m_irq_enable[1:0]) ||
@@ -616,7 +644,7 @@ module tb_csr;
   endtask
 
   task automatic test_read_only();
-    logic [11:0] ro[8] = '{12'h000, 12'h004, 12'h008, 12'h01C, 12'h020, 12'h110, 12'h118, 12'h15C};
+    logic [11:0] ro[8] = '{12'h000, 12'h004, 12'h008, 12'h01C, 12'h020, 12'h11C, 12'h118, 12'h15C};
     for (int index = 0; index < 8; index++) begin
       write_check(ro[index], 32'hFFFF_FFFF);
       read_check(ro[index]);
@@ -672,6 +700,45 @@ module tb_csr;
       write_check(base + 12'h04, 32'h0000_0001);
       write_check(base + 12'h08, 32'h3);
       for (int reg_index = 0; reg_index < 6; reg_index++) read_check(base + 12'(4 * reg_index));
+      check_outputs();
+    end
+  endtask
+
+  // Each CONS write reaches its ring once, in the cycle before BVALID rises,
+  // with the bytes merged over the ring's index, whatever RUN and busy are
+  task automatic test_cons_write();
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      logic [11:0] cons;
+      logic [11:0] ctrl;
+      logic [ 3:0] strb;
+      cons = 12'h110 + 12'(64 * ctx);
+      ctrl = 12'h114 + 12'(64 * ctx);
+      write_check(ctrl, 32'h0);
+      ring_sts[ctx].busy     <= 1'b0;
+      ring_sts[ctx].cons_idx <= 16'ha55a;
+      @(posedge clk);
+      write_check(cons, 32'hdead_1234);
+      idle(1);
+      if (cons_cycle[ctx] != b_rise_cycle - 1) begin
+        fail($sformatf("CONS write of ring %0d reached it %0d cycles before BVALID", ctx,
+                       b_rise_cycle - cons_cycle[ctx]));
+      end
+      for (int pattern = 0; pattern < 16; pattern++) begin
+        strb = 4'(pattern);
+        ring_sts[ctx].cons_idx <= 16'($urandom);
+        @(posedge clk);
+        write_check(cons, $urandom, strb);
+        read_check(cons);
+      end
+      write_check(ctrl, 32'h1);
+      write_check(cons, 32'h0000_0042);
+      write_check(ctrl, 32'h0);
+      ring_sts[ctx].busy <= 1'b1;
+      @(posedge clk);
+      write_check(cons, 32'h0000_4200);
+      ring_sts[ctx].busy <= 1'b0;
+      @(posedge clk);
+      read_check(cons);
       check_outputs();
     end
   endtask
@@ -1056,7 +1123,11 @@ module tb_csr;
       join
       @(posedge rst_n);
       model_reset();
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) seen_aborts[ctx] = m_aborts[ctx];
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        seen_aborts[ctx]   = m_aborts[ctx];
+        m_cons_writes[ctx] = seen_cons[ctx];
+        m_cons_value[ctx]  = seen_cons_value[ctx];
+      end
       idle($urandom_range(0, 2));
       check_outputs();
       test_reset_values();
@@ -1117,6 +1188,7 @@ module tb_csr;
     test_reset_values();
     test_read_write();
     test_ring_lock();
+    test_cons_write();
     test_ctrl();
     test_irq();
     test_set_wins();
