@@ -375,9 +375,70 @@ module tb_top;
   endfunction
 
   // ==========================================================================
+  // Test monitors and forces
+  // ==========================================================================
+`define TB_TOP_MODULE_ITEMS
+  `include "test_abort_requests.svh"
+  `include "test_reset_ports.svh"
+  `include "test_ring_wrap.svh"
+  `include "test_varmul_torsion.svh"
+  `include "test_illegal_handoff.svh"
+  `include "test_illegal_state.svh"
+  `include "test_illegal_table.svh"
+  `include "test_mask_fault.svh"
+  `include "test_varmul_mask_fault.svh"
+`undef TB_TOP_MODULE_ITEMS
+
+  // A force inside a class method becomes a plain assignment in the Verilator
+  // image, so the tests hand each force to this process and wait for its
+  // release.
+  typedef enum int {
+    FORCE_HANDOFF,
+    FORCE_ILLEGAL_STATE,
+    FORCE_SLOT_ILLEGAL,
+    FORCE_MASK_BIT,
+    FORCE_VAR_MASK_BIT
+  } force_kind_e;
+
+  force_kind_e force_kind;
+  int          force_args   [3];
+  bit          force_pending = 1'b0;
+
+  initial begin
+    forever begin
+      wait (force_pending);
+      unique case (force_kind)
+        FORCE_HANDOFF:       apply_force_handoff(force_args[0], force_args[1] != 0, 8'(force_args[2]));
+        FORCE_ILLEGAL_STATE: apply_force_illegal(illegal_target_e'(force_args[0]));
+        FORCE_SLOT_ILLEGAL:  apply_force_slot_illegal(force_args[0]);
+        FORCE_MASK_BIT:      apply_flip_mask_bit(force_args[0], force_args[1]);
+        default:             apply_flip_var_mask_bit(force_args[0], force_args[1]);
+      endcase
+      force_pending = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Test suite
+  // ==========================================================================
+  // The tests are static methods of a class because Verilator compiles each
+  // method as a function of its own, where it inlines module tasks into their
+  // callers. The image then splits into files that compile in parallel.
+  class tb_suite;
+
+  static task automatic force_request(input force_kind_e kind, input int arg0, input int arg1 = 0,
+                                      input int arg2 = 0);
+    if (force_pending) fail("force requested while another one runs");
+    force_kind    = kind;
+    force_args    = '{arg0, arg1, arg2};
+    force_pending = 1'b1;
+    wait (!force_pending);
+  endtask
+
+  // ==========================================================================
   // Driver tasks
   // ==========================================================================
-  task automatic reset_block(input int unsigned cycles);
+  static task automatic reset_block(input int unsigned cycles);
     @(negedge clk);
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
@@ -385,7 +446,7 @@ module tb_top;
     model_reset();
   endtask
 
-  task automatic ring_setup(input int k);
+  static task automatic ring_setup(input int k);
     logic [63:0] base = RingArea + ContextStride * k;
     reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
     reg_write(ctx_reg(k, CTX_RING_LO), base[31:0]);
@@ -395,20 +456,20 @@ module tb_top;
     reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
   endtask
 
-  task automatic ring_restart(input int k);
+  static task automatic ring_restart(input int k);
     reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
     reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
   endtask
 
-  task automatic abort_ctx(input int k);
+  static task automatic abort_ctx(input int k);
     reg_write(ctx_reg(k, CTX_CTRL), 32'd3);
   endtask
 
-  task automatic clear_alarm();
+  static task automatic clear_alarm();
     reg_write(REG_ALARM, 32'd1);
   endtask
 
-  task automatic key_write(input int slot, input key_t key, input int words = 16);
+  static task automatic key_write(input int slot, input key_t key, input int words = 16);
     for (int w = 0; w < words; w++) begin
       reg_write(REG_KEY_BASE + REG_KEY_STRIDE * 12'(slot) + 12'(4 * w), key[32*w+:32]);
     end
@@ -416,7 +477,7 @@ module tb_top;
     keys[slot] = (words == 16) ? key : '0;
   endtask
 
-  task automatic key_clear(input logic [7:0] mask);
+  static task automatic key_clear(input logic [7:0] mask);
     reg_write(REG_KEY_CLEAR, 32'(mask));
     for (int i = 0; i < NUM_KEYS; i++) begin
       if (mask[i]) begin
@@ -443,23 +504,23 @@ module tb_top;
     longint       span;
   } job_t;
 
-  function automatic logic [63:0] ring_addr(input int k, input logic [15:0] idx);
+  static function automatic logic [63:0] ring_addr(input int k, input logic [15:0] idx);
     return RingArea + ContextStride * k + 64'(DESC_BYTES) * 64'(idx % RingEntries);
   endfunction
 
-  function automatic logic [63:0] default_opnd_addr(input int k, input logic [15:0] idx);
+  static function automatic logic [63:0] default_opnd_addr(input int k, input logic [15:0] idx);
     return OpndArea + ContextStride * k + 64'd256 * 64'(idx % RingEntries);
   endfunction
 
-  function automatic logic [63:0] default_result_addr(input int k, input logic [15:0] idx);
+  static function automatic logic [63:0] default_result_addr(input int k, input logic [15:0] idx);
     return ResultArea + ContextStride * k + 64'd32 * 64'(idx % RingEntries);
   endfunction
 
-  function automatic logic [63:0] default_status_addr(input int k, input logic [15:0] idx);
+  static function automatic logic [63:0] default_status_addr(input int k, input logic [15:0] idx);
     return StatusArea + ContextStride * k + 64'd8 * 64'(idx % RingEntries);
   endfunction
 
-  function automatic desc_raw_t encode_desc(input bdl_desc_t d);
+  static function automatic desc_raw_t encode_desc(input bdl_desc_t d);
     desc_raw_t r = '0;
     r[7:0]   = d.mode;
     r[15:8]  = 8'(d.curve);
@@ -477,7 +538,7 @@ module tb_top;
     return r;
   endfunction
 
-  function automatic job_t new_job(input int k, input mode_e mode, input curve_e curve);
+  static function automatic job_t new_job(input int k, input mode_e mode, input curve_e curve);
     job_t j;
     j.ctx           = k;
     j.desc          = '0;
@@ -496,7 +557,7 @@ module tb_top;
     return j;
   endfunction
 
-  function automatic job_t job_commit(input int k, input curve_e curve, input int n,
+  static function automatic job_t job_commit(input int k, input curve_e curve, input int n,
                                       input logic [7:0][2:0] slot_list, input fe_t [7:0] scalars);
     job_t j = new_job(k, (n == 2) ? MODE_COMMIT2 : MODE_COMMITN, curve);
     j.desc.num_bases = 4'(n);
@@ -505,14 +566,14 @@ module tb_top;
     return j;
   endfunction
 
-  function automatic job_t job_commitn(input int k, input curve_e curve, input int n,
+  static function automatic job_t job_commitn(input int k, input curve_e curve, input int n,
                                        input logic [7:0][2:0] slot_list, input fe_t [7:0] scalars);
     job_t j = job_commit(k, curve, n, slot_list, scalars);
     j.desc.mode = MODE_COMMITN;
     return j;
   endfunction
 
-  function automatic job_t job_point(input int k, input mode_e mode, input curve_e curve,
+  static function automatic job_t job_point(input int k, input mode_e mode, input curve_e curve,
                                      input fe_t enc, input fe_t scalar = '0);
     job_t j = new_job(k, mode, curve);
     j.opnd[255:0] = enc;
@@ -520,14 +581,14 @@ module tb_top;
     return j;
   endfunction
 
-  function automatic job_t job_build(input int k, input curve_e curve, input int slot,
+  static function automatic job_t job_build(input int k, input curve_e curve, input int slot,
                                      input fe_t enc);
     job_t j = job_point(k, MODE_BUILD, curve, enc);
     j.desc.build_slot = 3'(slot);
     return j;
   endfunction
 
-  function automatic job_t job_reduce(input int k, input curve_e curve, input wide_t x);
+  static function automatic job_t job_reduce(input int k, input curve_e curve, input wide_t x);
     job_t j = new_job(k, MODE_REDUCE, curve);
     j.opnd[511:0] = x;
     return j;
@@ -535,7 +596,7 @@ module tb_top;
 
   // Writes operands, poisons the result area, clears the status word and
   // places the descriptor at PROD, without ringing
-  task automatic stage(inout job_t j);
+  static task automatic stage(inout job_t j);
     int unsigned k = j.ctx;
     int unsigned beats;
     desc_raw_t   raw;
@@ -556,22 +617,22 @@ module tb_top;
     prod[k] = prod[k] + 16'd1;
   endtask
 
-  task automatic ring_doorbell(input int k);
+  static task automatic ring_doorbell(input int k);
     reg_write(ctx_reg(k, CTX_PROD), 32'(prod[k]));
   endtask
 
-  task automatic submit(inout job_t j);
+  static task automatic submit(inout job_t j);
     stage(j);
     ring_doorbell(j.ctx);
   endtask
 
-  task automatic read_status(input job_t j, output status_word_t sw);
+  static task automatic read_status(input job_t j, output status_word_t sw);
     logic [63:0] word;
     u_mem.read_word(j.desc.status_addr, word);
     sw = status_word_t'(word);
   endtask
 
-  task automatic read_result(input logic [63:0] addr, output fe_t value);
+  static task automatic read_result(input logic [63:0] addr, output fe_t value);
     logic [63:0] word;
     for (int b = 0; b < 4; b++) begin
       u_mem.read_word(addr + 64'(8 * b), word);
@@ -580,7 +641,7 @@ module tb_top;
   endtask
 
   // Status word in memory, then CONS past the job
-  task automatic wait_status(inout job_t j, input longint unsigned timeout = 400_000);
+  static task automatic wait_status(inout job_t j, input longint unsigned timeout = 400_000);
     longint unsigned start = cycle;
     status_word_t sw;
     logic [31:0] cons;
@@ -606,13 +667,13 @@ module tb_top;
     j.span = last_span[j.ctx];
   endtask
 
-  function automatic string cycle_key(input job_t j);
+  static function automatic string cycle_key(input job_t j);
     int n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN}) ? int'(j.desc.num_bases) : 1;
     return $sformatf("%s_%s_%0d", j.desc.mode.name(), j.desc.curve.name(), n);
   endfunction
 
   // Equal counts for every job of one mode, curve and base count
-  task automatic check_cycles(input job_t j);
+  static task automatic check_cycles(input job_t j);
     string key = cycle_key(j);
     if (j.sw.code inside {ST_KEY, ST_SLOT, ST_BUSY}) begin
       if (j.sw.cycles != 0)
@@ -630,7 +691,7 @@ module tb_top;
     end
   endtask
 
-  task automatic check_job(inout job_t j);
+  static task automatic check_job(inout job_t j);
     job_expect_t exp;
     if (j.custom_expect) begin
       exp = j.exp;
@@ -678,16 +739,16 @@ module tb_top;
     end
   endtask
 
-  task automatic run_job(inout job_t j);
+  static task automatic run_job(inout job_t j);
     submit(j);
     wait_status(j);
     check_job(j);
   endtask
 
   // Jobs of both contexts, each context in ring order, one at a time
-  job_t queue_jobs[2][$];
+  static job_t queue_jobs[2][$];
 
-  task automatic run_context(input int k);
+  static task automatic run_context(input int k);
     for (int i = 0; i < queue_jobs[k].size(); i++) begin
       job_t j = queue_jobs[k][i];
       run_job(j);
@@ -695,19 +756,19 @@ module tb_top;
     end
   endtask
 
-  task automatic run_queued();
+  static task automatic run_queued();
     fork
       run_context(0);
       run_context(1);
     join
   endtask
 
-  task automatic clear_queues();
+  static task automatic clear_queues();
     queue_jobs[0].delete();
     queue_jobs[1].delete();
   endtask
 
-  task automatic check_quiet();
+  static task automatic check_quiet();
     int unsigned reads;
     int unsigned peak;
     int unsigned violations;
@@ -716,14 +777,14 @@ module tb_top;
     if (peak > 4) fail($sformatf("%0d reads outstanding", peak));
   endtask
 
-  task automatic expect_alarm(input logic value);
+  static task automatic expect_alarm(input logic value);
     if (alarm !== value) fail($sformatf("alarm_o is %b, expected %b", alarm, value));
   endtask
 
   // Slot builds from random points, both contexts at once
-  longint unsigned slot_build_cycles = 0;
+  static longint unsigned slot_build_cycles = 0;
 
-  task automatic build_slots(input curve_e curves[$], input int slot_numbers[$]);
+  static task automatic build_slots(input curve_e curves[$], input int slot_numbers[$]);
     longint unsigned start = cycle;
     clear_queues();
     foreach (slot_numbers[i]) begin
@@ -738,7 +799,7 @@ module tb_top;
     slot_build_cycles += cycle - start;
   endtask
 
-  task automatic build_random(input curve_e curve, input int first, input int count);
+  static task automatic build_random(input curve_e curve, input int first, input int count);
     curve_e curves[$];
     int slot_numbers[$];
     for (int i = 0; i < count; i++) begin
@@ -751,17 +812,17 @@ module tb_top;
   // Slots that an earlier test of the run left READY on their curve are used
   // as they stand once SLOT_STATE confirms them, and the others are built
   // together
-  curve_e share_curves[$];
-  int     share_numbers[$];
+  static curve_e share_curves[$];
+  static int     share_numbers[$];
 
-  task automatic share_add(input curve_e curve, input int first, input int count);
+  static task automatic share_add(input curve_e curve, input int first, input int count);
     for (int i = first; i < first + count; i++) begin
       share_curves.push_back(curve);
       share_numbers.push_back(i);
     end
   endtask
 
-  task automatic share_build();
+  static task automatic share_build();
     curve_e curves[$];
     int slot_numbers[$];
     logic [31:0] value;
@@ -780,19 +841,19 @@ module tb_top;
     if (slot_numbers.size() != 0) build_slots(curves, slot_numbers);
   endtask
 
-  task automatic share_slots(input curve_e curve, input int first, input int count);
+  static task automatic share_slots(input curve_e curve, input int first, input int count);
     share_add(curve, first, count);
     share_build();
   endtask
 
   // Ed25519 in slots 0 and 1, Jubjub in slots 2 and 3
-  task automatic share_common_slots();
+  static task automatic share_common_slots();
     share_add(CURVE_ED25519, 0, 2);
     share_add(CURVE_JUBJUB, 2, 2);
     share_build();
   endtask
 
-  task automatic check_slot_state(input int slot, input slot_state_e state);
+  static task automatic check_slot_state(input int slot, input slot_state_e state);
     logic [31:0] value;
     reg_read(REG_SLOT_STATE, value);
     if (value[4*slot+:2] != state) begin
@@ -800,7 +861,7 @@ module tb_top;
     end
   endtask
 
-  function automatic logic [7:0][2:0] slot_list(
+  static function automatic logic [7:0][2:0] slot_list(
       input int s0, input int s1 = 0, input int s2 = 0, input int s3 = 0, input int s4 = 0,
       input int s5 = 0, input int s6 = 0, input int s7 = 0);
     logic [7:0][2:0] l;
@@ -815,13 +876,13 @@ module tb_top;
     return l;
   endfunction
 
-  function automatic fe_t [7:0] scalar_list(input fe_t value, input int n);
+  static function automatic fe_t [7:0] scalar_list(input fe_t value, input int n);
     fe_t [7:0] s = '0;
     for (int i = 0; i < n; i++) s[i] = value;
     return s;
   endfunction
 
-  function automatic fe_t rand_raw_scalar();
+  static function automatic fe_t rand_raw_scalar();
     return rand_fe();
   endfunction
 
@@ -831,13 +892,13 @@ module tb_top;
   // --------------------------------------------------------------------------
   // Shared steps
   // --------------------------------------------------------------------------
-  function automatic fe_t le_bytes(input logic [255:0] text_order);
+  static function automatic fe_t le_bytes(input logic [255:0] text_order);
     fe_t value;
     for (int i = 0; i < 32; i++) value[8*i+:8] = text_order[8*(31-i)+:8];
     return value;
   endfunction
 
-  task automatic flip_table_bit(input int slot, input int table_index, input int entry,
+  static task automatic flip_table_bit(input int slot, input int table_index, input int entry,
                                 input int coord, input int bit_index);
     int row = int'(SLOT_ROWS) * slot + int'(ENTRY_ROWS) * (32 * table_index + entry) + coord;
     dut.u_comb.u_ram.flip_bit(row, bit_index);
@@ -845,12 +906,12 @@ module tb_top;
 
   // One bit in every entry of a table, so that any lookup of it reads a bad
   // row whatever the blinding and the table's mask
-  task automatic flip_table_column(input int slot, input int table_index, input int coord,
+  static task automatic flip_table_column(input int slot, input int table_index, input int coord,
                                    input int bit_index);
     for (int e = 0; e < 32; e++) flip_table_bit(slot, table_index, e, coord, bit_index);
   endtask
 
-  task automatic wait_accept(input int k, input longint unsigned after);
+  static task automatic wait_accept(input int k, input longint unsigned after);
     longint unsigned start = cycle;
     while (desc_accept[k] <= after) begin
       @(posedge clk);
@@ -858,7 +919,7 @@ module tb_top;
     end
   endtask
 
-  task automatic expect_no_status(input job_t j, input int unsigned cycles);
+  static task automatic expect_no_status(input job_t j, input int unsigned cycles);
     status_word_t sw;
     logic [31:0] cons;
     repeat (cycles) @(posedge clk);
@@ -870,7 +931,7 @@ module tb_top;
       fail($sformatf("CONS of context %0d is %0d, expected %0d", j.ctx, cons[15:0], j.idx));
   endtask
 
-  task automatic expect_halted(input int k, input logic [7:0] code, input logic [15:0] idx);
+  static task automatic expect_halted(input int k, input logic [7:0] code, input logic [15:0] idx);
     logic [31:0] value;
     reg_read(ctx_reg(k, CTX_STATUS), value);
     if (!value[1]) fail($sformatf("ring %0d not halted", k));
@@ -887,7 +948,7 @@ module tb_top;
     end
   endtask
 
-  function automatic bit logged(input logic [63:0] lo, input logic [63:0] hi, input bit write);
+  static function automatic bit logged(input logic [63:0] lo, input logic [63:0] hi, input bit write);
     if (write) begin
       foreach (aw_log[i]) if (aw_log[i] >= lo && aw_log[i] < hi) return 1'b1;
     end else begin
@@ -896,14 +957,14 @@ module tb_top;
     return 1'b0;
   endfunction
 
-  task automatic check_keys_intact(input logic [7:0] expected);
+  static task automatic check_keys_intact(input logic [7:0] expected);
     reg_expect(REG_KEY_VALID, 32'(expected), 32'h0000_00ff);
   endtask
 
   // --------------------------------------------------------------------------
   // ed_vectors
   // --------------------------------------------------------------------------
-  task automatic test_ed_vectors();
+  static task automatic test_ed_vectors();
     string path = "dv/tests/cases/ed25519_vectors.txt";
     string line;
     int fd;
@@ -950,7 +1011,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // commit2_jubjub, commit2_ed25519
   // --------------------------------------------------------------------------
-  task automatic test_commit2(input curve_e curve);
+  static task automatic test_commit2(input curve_e curve);
     fe_t a, b, c, d;
     fe_t [7:0] s;
     point_t sum;
@@ -1006,7 +1067,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // corner_scalars
   // --------------------------------------------------------------------------
-  task automatic test_corner_scalars();
+  static task automatic test_corner_scalars();
     curve_e curve;
     int first;
     fe_t l;
@@ -1101,7 +1162,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // reduce
   // --------------------------------------------------------------------------
-  task automatic test_reduce();
+  static task automatic test_reduce();
     wide_t x;
     clear_queues();
     for (int ci = 0; ci < 2; ci++) begin
@@ -1125,7 +1186,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // validate_invalid
   // --------------------------------------------------------------------------
-  task automatic test_validate_invalid();
+  static task automatic test_validate_invalid();
     curve_e curve;
     fe_t p;
     fe_t bad[7];
@@ -1197,7 +1258,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // varmul
   // --------------------------------------------------------------------------
-  task automatic test_varmul();
+  static task automatic test_varmul();
     job_t j;
     key_write(3, rand_wide());
     clear_queues();
@@ -1232,7 +1293,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // timing
   // --------------------------------------------------------------------------
-  task automatic run_background(input curve_e curve, input int jobs);
+  static task automatic run_background(input curve_e curve, input int jobs);
     job_t j;
     fe_t [7:0] s;
     for (int i = 0; i < jobs; i++) begin
@@ -1250,14 +1311,14 @@ module tb_top;
   endtask
 
   // Every span is measured before a missed target ends the test
-  string missed_targets[$];
+  static string missed_targets[$];
 
-  task automatic target_missed(input string what);
+  static task automatic target_missed(input string what);
     $display("INFO target missed: %s", what);
     missed_targets.push_back(what);
   endtask
 
-  task automatic test_timing();
+  static task automatic test_timing();
     curve_e curve;
     string name;
     job_t j;
@@ -1355,7 +1416,7 @@ module tb_top;
 
   // VARMUL spans of one curve (+curve=ed25519 or +curve=jubjub), idle and
   // under backpressure, each against the target
-  task automatic test_varmul_span();
+  static task automatic test_varmul_span();
     curve_e curve;
     string name;
     job_t j;
@@ -1412,7 +1473,7 @@ module tb_top;
   // keys
   // --------------------------------------------------------------------------
   // A long job on context 1 with a COMMIT2 on key slot key_slot queued behind
-  task automatic queue_on_key(input int key_slot, output job_t long_job, output job_t queued);
+  static task automatic queue_on_key(input int key_slot, output job_t long_job, output job_t queued);
     fe_t [7:0] s;
     longint unsigned last_accept = desc_accept[1];
     s = '0;
@@ -1429,14 +1490,14 @@ module tb_top;
     repeat (200) @(posedge clk);
   endtask
 
-  task automatic finish_on_key(inout job_t long_job, inout job_t queued);
+  static task automatic finish_on_key(inout job_t long_job, inout job_t queued);
     wait_status(long_job);
     check_job(long_job);
     wait_status(queued);
     check_job(queued);
   endtask
 
-  task automatic test_keys();
+  static task automatic test_keys();
     job_t long_job, queued, j, other;
     fe_t [7:0] s;
     fe_t k;
@@ -1529,7 +1590,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // fault
   // --------------------------------------------------------------------------
-  task automatic test_fault();
+  static task automatic test_fault();
     job_t j, varmul, tail[2];
     fe_t k;
     logic [31:0] value;
@@ -1592,7 +1653,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // powerup_ram
   // --------------------------------------------------------------------------
-  task automatic test_powerup_ram();
+  static task automatic test_powerup_ram();
     dut.u_comb.u_ram.randomize_contents(seed);
     clear_queues();
     queue_jobs[0].push_back(job_reduce(0, CURVE_JUBJUB, rand_wide()));
@@ -1609,7 +1670,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // result_align
   // --------------------------------------------------------------------------
-  task automatic test_result_align();
+  static task automatic test_result_align();
     job_t j;
     logic [63:0] bad[3] = '{64'h0000_1ff0, 64'h0000_1008, 64'h0000_1ff8};
     foreach (bad[i]) begin
@@ -1639,7 +1700,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // abort
   // --------------------------------------------------------------------------
-  task automatic aborted_job_checks(inout job_t j, input bit measure);
+  static task automatic aborted_job_checks(inout job_t j, input bit measure);
     longint unsigned abort_at = abort_cycle[j.ctx];
     j.custom_expect = 1'b1;
     j.exp = '{code: ST_ABORTED, has_result: 1'b0, result: '0};
@@ -1654,7 +1715,7 @@ module tb_top;
     expect_halted(j.ctx, 8'h00, '0);
   endtask
 
-  task automatic test_abort();
+  static task automatic test_abort();
     job_t j, next, other;
     fe_t [7:0] s;
     longint span_ref;
@@ -1755,7 +1816,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // slot_release
   // --------------------------------------------------------------------------
-  task automatic test_slot_release();
+  static task automatic test_slot_release();
     job_t build, user_job;
     point_t pt = rand_point(CURVE_JUBJUB);
     status_word_t sw;
@@ -1788,7 +1849,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // bus_errors
   // --------------------------------------------------------------------------
-  task automatic test_bus_errors();
+  static task automatic test_bus_errors();
     job_t j;
     logic [1:0] resp;
     int k;
@@ -1855,7 +1916,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // reset
   // --------------------------------------------------------------------------
-  task automatic check_reset_values();
+  static task automatic check_reset_values();
     reg_expect(REG_ID, BDL_ID_VALUE);
     reg_expect(REG_IRQ_STATUS, 32'd0);
     reg_expect(REG_IRQ_ENABLE, 32'd0);
@@ -1867,7 +1928,7 @@ module tb_top;
     end
   endtask
 
-  task automatic test_reset();
+  static task automatic test_reset();
     job_t j;
     logic [31:0] value;
 
@@ -1914,11 +1975,11 @@ module tb_top;
   // --------------------------------------------------------------------------
   // regs
   // --------------------------------------------------------------------------
-  task automatic expect_resp(input logic [1:0] got, input logic [1:0] want, input string what);
+  static task automatic expect_resp(input logic [1:0] got, input logic [1:0] want, input string what);
     if (got != want) fail($sformatf("%s: response %0d, expected %0d", what, got, want));
   endtask
 
-  task automatic test_regs();
+  static task automatic test_regs();
     logic [31:0] value;
     logic [1:0] resp;
     logic [11:0] unmapped[6] = '{12'h00c, 12'h028, 12'h0fc, 12'h120, 12'h180, 12'hffc};
@@ -2064,7 +2125,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
-  task automatic run_test(input string name);
+  static task automatic run_test(input string name);
     unique case (name)
       "ed_vectors":       test_ed_vectors();
       "commit2_jubjub":   test_commit2(CURVE_JUBJUB);
@@ -2123,9 +2184,9 @@ module tb_top;
   // The tests of a group run one after the other in one run, and the slots
   // that one test builds serve the next. A failing test ends the run under
   // its own name, so the tests after it do not run.
-  string group_tests[$];
+  static string group_tests[$];
 
-  function automatic bit find_group(input string name);
+  static function automatic bit find_group(input string name);
     group_tests.delete();
     unique case (name)
       "group_spans": begin
@@ -2159,7 +2220,7 @@ module tb_top;
   // After each test of a group: no alarm and both rings idle and running,
   // then the testbench settings of a fresh run, no key, no interrupt and
   // empty port logs
-  task automatic settle_test();
+  static task automatic settle_test();
     logic [31:0] value;
     expect_alarm(1'b0);
     for (int k = 0; k < 2; k++) begin
@@ -2188,10 +2249,7 @@ module tb_top;
     aw_log.delete();
   endtask
 
-  // Each task is inlined into its caller in the Verilator image, so run_test
-  // has this one call site, which keeps the image and its compile memory at
-  // their size
-  task automatic run_named(input string name);
+  static task automatic run_named(input string name);
     bit grouped = find_group(name);
     longint unsigned start;
     longint unsigned builds;
@@ -2213,6 +2271,8 @@ module tb_top;
     test_name = name;
   endtask
 
+  endclass
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -2226,15 +2286,15 @@ module tb_top;
     monitor_reset();
     check_constants();
 
-    reset_block(8);
+    tb_suite::reset_block(8);
     repeat (4) @(posedge clk);
-    ring_setup(0);
-    ring_setup(1);
+    tb_suite::ring_setup(0);
+    tb_suite::ring_setup(1);
 
-    run_named(test_name);
+    tb_suite::run_named(test_name);
 
-    check_quiet();
-    $display("INFO %0d cycles, %0d of them in slot builds", cycle, slot_build_cycles);
+    tb_suite::check_quiet();
+    $display("INFO %0d cycles, %0d of them in slot builds", cycle, tb_suite::slot_build_cycles);
     $display("PASS tb_top %s", test_name);
     $finish;
   end

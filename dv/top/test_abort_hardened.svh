@@ -6,7 +6,7 @@
   // abort_hardened
   // --------------------------------------------------------------------------
   // Abort of context k, then idle and ABORTED within the bound
-  task automatic abort_checked(inout job_t j, input string name);
+  static task automatic abort_checked(inout job_t j, input string name);
     logic [31:0] value;
     abort_ctx(j.ctx);
     do begin
@@ -24,7 +24,7 @@
 
   // Submits a job whose entropy is held after the Z word until hold cycles
   // after its descriptor was accepted, and returns when its last word is in
-  task automatic start_held(inout job_t j, input int unsigned hold,
+  static task automatic start_held(inout job_t j, input int unsigned hold,
                             output longint unsigned last_word);
     longint unsigned last_accept = desc_accept[j.ctx];
     int unsigned first = u_entropy.taken.size();
@@ -45,7 +45,7 @@
     last_word = u_entropy.taken_cycle[u_entropy.taken_cycle.size()-1];
   endtask
 
-  function automatic longint unsigned first_slot_access(input int k, input longint unsigned after);
+  static function automatic longint unsigned first_slot_access(input int k, input longint unsigned after);
     for (int i = 0; i < ram_log[k].size(); i++) begin
       if (ram_log[k][i].cycle > after && ram_log[k][i].row < NumSlots * SLOT_ROWS) begin
         return ram_log[k][i].cycle;
@@ -54,7 +54,7 @@
     return 0;
   endfunction
 
-  task automatic test_abort_hardened();
+  static task automatic test_abort_hardened();
     curve_e curve;
     string name;
     job_t j, other;

@@ -8,6 +8,7 @@
     HELD_STATUS
   } held_request_e;
 
+`ifdef TB_TOP_MODULE_ITEMS
   // Cycles in which each context had an AW request on the port, by kind
   int unsigned held_aw_offers[2][5];
 
@@ -18,13 +19,14 @@
       if (x.ctx >= 0) held_aw_offers[x.ctx][int'(x.kind)]++;
     end
   end
+`else
 
-  function automatic int unsigned held_offers(input int k, input xfer_e kind);
+  static function automatic int unsigned held_offers(input int k, input xfer_e kind);
     return held_aw_offers[k][int'(kind)];
   endfunction
 
   // Waits until the request of context k and the given kind sits on the port
-  task automatic held_wait_offer(input bit write, input int k, input xfer_e kind,
+  static task automatic held_wait_offer(input bit write, input int k, input xfer_e kind,
                                  input string what);
     longint unsigned start = cycle;
     xfer_t x;
@@ -39,7 +41,7 @@
   endtask
 
   // The request of the other context must still be on the port, untaken
-  task automatic held_expect_blocked(input bit write, input int other);
+  static task automatic held_expect_blocked(input bit write, input int other);
     xfer_t x;
     x.ctx = -1;
     if (write && axi_req.aw_valid) x = classify(axi_req.aw.addr, 1'b1);
@@ -52,7 +54,7 @@
 
   // The AXI4 manager holds context k's request off behind a request of the
   // other context that the memory does not take, and the abort arrives there
-  task automatic held_abort(input int k, input held_request_e point);
+  static task automatic held_abort(input int k, input held_request_e point);
     int other = 1 - k;
     curve_e curve = curve_e'($urandom_range(0, 1));
     job_t j, blocker, probe;
@@ -188,8 +190,9 @@
     reg_expect(ctx_reg(other, CTX_STATUS), 32'd0, 32'h0000_0003);
   endtask
 
-  task automatic test_abort_requests();
+  static task automatic test_abort_requests();
     for (int k = 0; k < 2; k++) begin
       for (int p = 0; p <= int'(HELD_STATUS); p++) held_abort(k, held_request_e'(p));
     end
   endtask
+`endif

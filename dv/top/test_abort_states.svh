@@ -11,7 +11,7 @@
     ABORT_STATUS_WRITE
   } abort_point_e;
 
-  task automatic abort_wait_read(input logic [63:0] lo, input logic [63:0] hi, input int first,
+  static task automatic abort_wait_read(input logic [63:0] lo, input logic [63:0] hi, input int first,
                                  input string what);
     longint unsigned start = cycle;
     bit seen = 1'b0;
@@ -24,7 +24,7 @@
 
   // Holds end with the abort, so that the context can be idle within the
   // specification's bound whatever it waited for
-  task automatic abort_and_release(input int k, input string name);
+  static task automatic abort_and_release(input int k, input string name);
     logic [31:0] value;
     abort_ctx(k);
     u_mem.set_holds(0, 0, 0, 0, 0);
@@ -39,7 +39,7 @@
   endtask
 
   // Nothing of context k after the abort: no status, CONS held, ring halted
-  task automatic abort_expect_nothing(input int k, input logic [15:0] cons_before,
+  static task automatic abort_expect_nothing(input int k, input logic [15:0] cons_before,
                                       input int first_aw);
     xfer_t x;
     repeat (300) @(posedge clk);
@@ -51,7 +51,7 @@
     expect_halted(k, 8'h00, '0);
   endtask
 
-  task automatic abort_at(input int k, input abort_point_e point);
+  static task automatic abort_at(input int k, input abort_point_e point);
     job_t j, other;
     curve_e curve = curve_e'($urandom_range(0, 1));
     longint unsigned last_accept = desc_accept[k];
@@ -172,7 +172,7 @@
     reg_expect(ctx_reg(1 - k, CTX_STATUS), 32'd0, 32'h0000_0003);
   endtask
 
-  task automatic test_abort_states();
+  static task automatic test_abort_states();
     for (int k = 0; k < 2; k++) begin
       for (int p = 0; p <= int'(ABORT_STATUS_WRITE); p++) abort_at(k, abort_point_e'(p));
     end

@@ -9,7 +9,7 @@
   // result request) while the other context's result write holds AW, which
   // the memory does not take. The job is aborted there, and with abort_twice
   // aborted again once its status request waits.
-  task automatic status_req_abort(input int k, input job_t j, input bit abort_twice);
+  static task automatic status_req_abort(input int k, input job_t j, input bit abort_twice);
     int other = 1 - k;
     job_t probe, blocker;
     longint unsigned last_accept;
@@ -79,7 +79,7 @@
   // --------------------------------------------------------------------------
   // abort_status_req
   // --------------------------------------------------------------------------
-  task automatic test_abort_status_req();
+  static task automatic test_abort_status_req();
     job_t j;
     curve_e curve;
     fe_t [7:0] s;

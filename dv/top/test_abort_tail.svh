@@ -8,7 +8,7 @@
   // The compute phase starts at the first frame boundary of the context after
   // its last entropy word, so an offset from that word places the abort
   // within a few cycles of the intended compute cycle.
-  task automatic test_abort_tail();
+  static task automatic test_abort_tail();
     curve_e curve;
     string name;
     job_t j, other;

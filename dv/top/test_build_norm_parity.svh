@@ -7,7 +7,7 @@
   // --------------------------------------------------------------------------
   // Index of the first access to a row by context k at or after log entry
   // first, or -1
-  function automatic int next_row_access(input int k, input int unsigned row, input int first);
+  static function automatic int next_row_access(input int k, input int unsigned row, input int first);
     for (int i = first; i < ram_log[k].size(); i++) begin
       if (ram_log[k][i].row == row) return i;
     end
@@ -17,7 +17,7 @@
   // --------------------------------------------------------------------------
   // build_norm_parity
   // --------------------------------------------------------------------------
-  task automatic test_build_norm_parity();
+  static task automatic test_build_norm_parity();
     job_t j;
     fe_t [7:0] s;
     logic [31:0] value;

@@ -9,14 +9,14 @@
   localparam longint InvLength = 5600;
   localparam longint InvTail = 96;
 
-  task automatic inv_expect(input job_t j, input fe_t value, input string what);
+  static task automatic inv_expect(input job_t j, input fe_t value, input string what);
     if (j.sw.code != ST_OK || j.result != value) begin
       fail($sformatf("%s %s: status %s result %h, expected OK and %h", j.desc.curve.name(), what,
                      j.sw.code.name(), j.result, value));
     end
   endtask
 
-  task automatic inv_on_curve(input job_t j);
+  static task automatic inv_on_curve(input job_t j);
     decoded_t dec = decompress(j.desc.curve, j.result);
     if (dec.verdict != DEC_OK || !on_curve(j.desc.curve, dec.pt)) begin
       fail($sformatf("%s %s result %h is not a valid point (%s)", j.desc.curve.name(),
@@ -24,7 +24,7 @@
     end
   endtask
 
-  task automatic inv_corners(input curve_e curve);
+  static task automatic inv_corners(input curve_e curve);
     fe_t l = order_l(curve);
     fe_t id_enc = compress(identity());
     fe_t top_y = {1'b0, {255{1'b1}}};
@@ -111,7 +111,7 @@
   endtask
 
   // Abort of a context 1 VARMUL in its inversion while context 0 computes
-  task automatic inv_abort();
+  static task automatic inv_abort();
     job_t busy, j, again;
     point_t pt = rand_point(CURVE_JUBJUB);
     fe_t k = rand_fe();
@@ -142,7 +142,7 @@
     inv_on_curve(again);
   endtask
 
-  task automatic test_corner_invariants();
+  static task automatic test_corner_invariants();
     key_write(1, '1);
     build_random(CURVE_ED25519, 0, 2);
     build_random(CURVE_JUBJUB, 2, 2);

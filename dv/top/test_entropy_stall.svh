@@ -7,7 +7,7 @@
   // --------------------------------------------------------------------------
   // Runs a job alone with only given words offered until wait cycles after
   // its descriptor was accepted
-  task automatic run_withheld(inout job_t j, input int words, input int unsigned wait_cycles);
+  static task automatic run_withheld(inout job_t j, input int words, input int unsigned wait_cycles);
     longint unsigned last_accept = desc_accept[j.ctx];
     int unsigned first = u_entropy.taken.size();
     @(negedge clk);
@@ -28,7 +28,7 @@
     end
   endtask
 
-  task automatic test_entropy_stall();
+  static task automatic test_entropy_stall();
     curve_e curve;
     string name;
     job_t j;
@@ -90,7 +90,7 @@
   // entropy_both
   // --------------------------------------------------------------------------
   // Every mode on both contexts, started together under a slow source
-  task automatic test_entropy_both();
+  static task automatic test_entropy_both();
     job_t j;
     fe_t [7:0] s;
     int unsigned first;

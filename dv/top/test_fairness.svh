@@ -14,13 +14,13 @@
   // or for its frame phase, never by a growing count.
   localparam int unsigned FairMaxLead = 4;
 
-  int unsigned fair_done[2];
-  int unsigned fair_pending[2];
-  int unsigned fair_max_lead = 0;
-  int unsigned fair_checks = 0;
+  static int unsigned fair_done[2];
+  static int unsigned fair_pending[2];
+  static int unsigned fair_max_lead = 0;
+  static int unsigned fair_checks = 0;
 
   // Same mode sequence for both contexts, fresh operands for each job
-  function automatic job_t fair_job(input int k, input int unsigned step);
+  static function automatic job_t fair_job(input int k, input int unsigned step);
     job_t j;
     fe_t [7:0] s;
     curve_e curve = curve_e'((step % 24 == 7 || step % 24 == 18) ? (step / 24) % 2 : step % 2);
@@ -38,7 +38,7 @@
     return j;
   endfunction
 
-  task automatic fair_check_lead(input int k);
+  static task automatic fair_check_lead(input int k);
     int unsigned lead;
     if (fair_pending[0] == 0 || fair_pending[1] == 0) return;
     lead = (fair_done[0] > fair_done[1]) ? fair_done[0] - fair_done[1] :
@@ -51,7 +51,7 @@
     end
   endtask
 
-  task automatic fair_context(input int k);
+  static task automatic fair_context(input int k);
     job_t pending[$];
     job_t j;
     status_word_t sw;
@@ -105,7 +105,7 @@
     reg_expect(ctx_reg(k, CTX_CONS), 32'(prod[k]), 32'h0000_ffff);
   endtask
 
-  task automatic test_fairness();
+  static task automatic test_fairness();
     longint unsigned start;
     string key;
 

@@ -2,7 +2,7 @@
 // test_fault_ctx1.svh : table parity fault in a context 1 job
 // ============================================================================
 
-  task automatic test_fault_ctx1();
+  static task automatic test_fault_ctx1();
     job_t j, varmul, tail[2];
     fe_t k;
     logic [31:0] value;

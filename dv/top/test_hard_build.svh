@@ -5,10 +5,10 @@
   // --------------------------------------------------------------------------
   // hard_build
   // --------------------------------------------------------------------------
-  slot_image_t built_image[2];
+  static slot_image_t built_image[2];
 
   // Slot rows against the expected image, with parity and no zero word
-  task automatic check_slot_image(input int slot, input curve_e curve, input point_t base,
+  static task automatic check_slot_image(input int slot, input curve_e curve, input point_t base,
                                   input logic [31:0] mask_word, input int which);
     slot_image_t want;
     logic [259:0] row;
@@ -29,7 +29,7 @@
     end
   endtask
 
-  task automatic test_hard_build();
+  static task automatic test_hard_build();
     curve_e curve;
     point_t pt;
     logic [31:0] masks[2];

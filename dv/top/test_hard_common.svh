@@ -9,18 +9,18 @@
   typedef int unsigned row_list_t[$];
 
   // Mask word of the BUILD that made each slot READY
-  logic [31:0] slot_mask_word[MAX_SLOTS];
+  static logic [31:0] slot_mask_word[MAX_SLOTS];
 
-  function automatic int unsigned job_entropy_words(input job_t j);
+  static function automatic int unsigned job_entropy_words(input job_t j);
     return int'(entropy_words(TbCfg, j.desc.mode, j.desc.curve, j.desc.num_bases));
   endfunction
 
-  function automatic logic [31:0] job_mask_word(input job_t j, input word_list_t words);
+  static function automatic logic [31:0] job_mask_word(input job_t j, input word_list_t words);
     return words[job_entropy_words(j)-1];
   endfunction
 
   // Lookup rows of a COMMIT2, COMMITN or VARMUL in the model's order
-  function automatic row_list_t predicted_rows(input job_t j, input word_list_t words);
+  static function automatic row_list_t predicted_rows(input job_t j, input word_list_t words);
     row_seq_t seq;
     row_list_t rows;
     entropy_seq_t taken;
@@ -35,12 +35,12 @@
   // --------------------------------------------------------------------------
   // Hooks
   // --------------------------------------------------------------------------
-  function automatic logic [259:0] ram_row(input int unsigned row);
+  static function automatic logic [259:0] ram_row(input int unsigned row);
     return dut.u_comb.u_ram.mem[row];
   endfunction
 
   // Accesses of one direction by one context, limited to rows lo .. hi - 1
-  function automatic row_list_t logged_rows(input int k, input int unsigned lo,
+  static function automatic row_list_t logged_rows(input int k, input int unsigned lo,
                                             input int unsigned hi, input bit write);
     row_list_t rows;
     for (int i = 0; i < ram_log[k].size(); i++) begin
@@ -51,7 +51,7 @@
     return rows;
   endfunction
 
-  function automatic string first_difference(input row_list_t got, input row_list_t want);
+  static function automatic string first_difference(input row_list_t got, input row_list_t want);
     int unsigned n = (got.size() < want.size()) ? got.size() : want.size();
     for (int unsigned i = 0; i < n; i++) begin
       if (got[i] != want[i]) begin
@@ -72,7 +72,7 @@
   // Jobs with their entropy
   // --------------------------------------------------------------------------
   // The other context must be idle, so that every word taken is this job's
-  task automatic run_job_words(inout job_t j, output word_list_t words,
+  static task automatic run_job_words(inout job_t j, output word_list_t words,
                                input word_list_t script);
     int unsigned first;
     if (script.size() != 0) u_entropy.push_job_words(script);
@@ -92,7 +92,7 @@
   endtask
 
   // Script of a job: Z, every rho word equal to fill, then the mask word
-  function automatic word_list_t job_script(input job_t j, input logic [31:0] fill,
+  static function automatic word_list_t job_script(input job_t j, input logic [31:0] fill,
                                             input logic [31:0] mask_word);
     word_list_t w;
     int unsigned count = job_entropy_words(j);
@@ -102,7 +102,7 @@
     return w;
   endfunction
 
-  task automatic build_masked(input int k, input curve_e curve, input int slot, input point_t pt,
+  static task automatic build_masked(input int k, input curve_e curve, input int slot, input point_t pt,
                               input logic [31:0] mask_word);
     job_t j = job_build(k, curve, slot, compress(pt));
     word_list_t script;

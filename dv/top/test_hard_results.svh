@@ -14,7 +14,7 @@
   } rho_fill_e;
 
   // Runs one job alone with its rho words filled as asked
-  task automatic run_filled(inout job_t j, input rho_fill_e fill);
+  static task automatic run_filled(inout job_t j, input rho_fill_e fill);
     word_list_t words;
     word_list_t script;
     unique case (fill)
@@ -33,7 +33,7 @@
     end
   endtask
 
-  task automatic test_hard_results();
+  static task automatic test_hard_results();
     curve_e curve;
     int first;
     fe_t l;

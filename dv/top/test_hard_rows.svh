@@ -8,7 +8,7 @@
   // k-table lookups of VARMUL: four-row reads of one entry, in scratch
   // offsets 0 to 31, after the last write there, which ends the table's Gray
   // walk. Other reads of those rows are listed and left out.
-  function automatic row_list_t varmul_logged_rows(input int k);
+  static function automatic row_list_t varmul_logged_rows(input int k);
     row_list_t reads;
     row_list_t rows;
     int unsigned lo = int'(scratch_row(TbCfg, 1'(k)));
@@ -39,7 +39,7 @@
   endfunction
 
   // Runs a job alone with the RAM log on and checks its lookup rows
-  task automatic run_rows(inout job_t j, input word_list_t script, output row_list_t rows);
+  static task automatic run_rows(inout job_t j, input word_list_t script, output row_list_t rows);
     word_list_t words;
     row_list_t want;
     string diff;
@@ -55,7 +55,7 @@
   endtask
 
   // The same job twice with fresh entropy: equal results, other rows
-  task automatic run_twice(input job_t j);
+  static task automatic run_twice(input job_t j);
     job_t first = j;
     job_t second = j;
     row_list_t rows[2];
@@ -67,7 +67,7 @@
   endtask
 
   // k-table writes of VARMUL in scratch offsets 0 to 31, in order
-  function automatic row_list_t varmul_table_writes(input int k);
+  static function automatic row_list_t varmul_table_writes(input int k);
     int unsigned lo = int'(scratch_row(TbCfg, 1'(k)));
     return logged_rows(k, lo, lo + 32, 1'b1);
   endfunction
@@ -77,7 +77,7 @@
   localparam int unsigned WalkRuns = 3;
   localparam logic [2:0] WalkMasks[WalkRuns] = '{3'd0, 3'd3, 3'd5};
 
-  task automatic run_walk(input job_t j);
+  static task automatic run_walk(input job_t j);
     job_t runs[WalkRuns];
     row_list_t writes[WalkRuns];
     row_list_t rows;
@@ -107,7 +107,7 @@
              cycle_key(j), j.ctx, writes[0].size());
   endtask
 
-  task automatic test_hard_rows();
+  static task automatic test_hard_rows();
     curve_e curve;
     int first;
     fe_t [7:0] s;

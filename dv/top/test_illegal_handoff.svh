@@ -5,12 +5,13 @@
   // --------------------------------------------------------------------------
   // illegal_handoff
   // --------------------------------------------------------------------------
+`ifdef TB_TOP_MODULE_ITEMS
   bdl_desc_t [NUM_CTX-1:0] forced_desc;
   int unsigned             handoff_errors = 0;
 
   // The offered descriptor is forced, with its mode or base count changed,
   // over the one edge on which the context takes it
-  task automatic force_handoff(input int k, input bit base_count, input logic [7:0] value);
+  task automatic apply_force_handoff(input int k, input bit base_count, input logic [7:0] value);
     longint unsigned start = cycle;
     do begin
       @(negedge clk);
@@ -23,14 +24,18 @@
     @(posedge clk);
     #1 release dut.desc;
   endtask
+`else
+  static task automatic force_handoff(input int k, input bit base_count, input logic [7:0] value);
+    force_request(FORCE_HANDOFF, k, int'(base_count), int'(value));
+  endtask
 
   // Outcome checks are counted so that every case runs
-  task automatic handoff_error(input string msg);
+  static task automatic handoff_error(input string msg);
     $display("ERROR %s", msg);
     handoff_errors++;
   endtask
 
-  task automatic illegal_handoff(input int k, input bit base_count, input logic [7:0] value);
+  static task automatic illegal_handoff(input int k, input bit base_count, input logic [7:0] value);
     job_t j, next[2];
     logic [31:0] alarm_value;
     status_word_t sw;
@@ -89,10 +94,11 @@
     end
   endtask
 
-  task automatic test_illegal_handoff();
+  static task automatic test_illegal_handoff();
     share_slots(CURVE_JUBJUB, 0, 1);
     illegal_handoff(0, 1'b0, 8'h2a);
     illegal_handoff(1, 1'b1, 8'd0);
     illegal_handoff(0, 1'b1, 8'(MAX_BASES + 4));
     if (handoff_errors != 0) fail($sformatf("%0d handoff outcome checks failed", handoff_errors));
   endtask
+`endif

@@ -5,6 +5,7 @@
   // --------------------------------------------------------------------------
   // illegal_state
   // --------------------------------------------------------------------------
+`ifdef TB_TOP_MODULE_ITEMS
   typedef enum int {
     TARGET_RING0,
     TARGET_RING1,
@@ -16,7 +17,7 @@
 
   // Forced state registers, one entry per unit. Each code has odd weight, and
   // the force lasts for exactly one clock edge.
-  task automatic force_illegal(input illegal_target_e target);
+  task automatic apply_force_illegal(input illegal_target_e target);
     @(negedge clk);
     unique case (target)
       TARGET_RING0: begin
@@ -37,8 +38,12 @@
       end
     endcase
   endtask
+`else
+  static task automatic force_illegal(input illegal_target_e target);
+    force_request(FORCE_ILLEGAL_STATE, int'(target));
+  endtask
 
-  function automatic int unsigned target_cause(input illegal_target_e target);
+  static function automatic int unsigned target_cause(input illegal_target_e target);
     unique case (target)
       TARGET_RING0: return FAULT_RING0;
       TARGET_RING1: return FAULT_RING1;
@@ -48,7 +53,7 @@
   endfunction
 
   // Alarm, its one cause and the cleared key slots
-  task automatic check_illegal_alarm(input illegal_target_e target);
+  static task automatic check_illegal_alarm(input illegal_target_e target);
     logic [31:0] value;
     repeat (4) @(posedge clk);
     expect_alarm(1'b1);
@@ -65,7 +70,7 @@
   endtask
 
   // Neither ring reads a new descriptor while the alarm is set
-  task automatic check_rings_wait(inout job_t next[2]);
+  static task automatic check_rings_wait(inout job_t next[2]);
     for (int k = 0; k < 2; k++) begin
       next[k] = job_reduce(k, CURVE_JUBJUB, rand_wide());
       submit(next[k]);
@@ -80,7 +85,7 @@
     expect_alarm(1'b1);
   endtask
 
-  task automatic check_unwritten(input job_t j, input int first_word, input string what);
+  static task automatic check_unwritten(input job_t j, input int first_word, input string what);
     status_word_t sw;
     fe_t value;
     read_status(j, sw);
@@ -91,7 +96,7 @@
     end
   endtask
 
-  task automatic test_illegal_state();
+  static task automatic test_illegal_state();
     job_t j, next[2];
     illegal_target_e target;
     logic [31:0] value;
@@ -207,3 +212,4 @@
       if (sw.code == ST_NONE) fail($sformatf("%s: job left without status", target.name()));
     end
   endtask
+`endif

@@ -5,22 +5,27 @@
   // --------------------------------------------------------------------------
   // illegal_table
   // --------------------------------------------------------------------------
+`ifdef TB_TOP_MODULE_ITEMS
   localparam logic [1:0] SlotStateIllegal = 2'b11;
 
   slot_info_t [MAX_SLOTS-1:0] forced_slots;
 
   // The whole slot vector is forced, with one state code changed, for less
   // than one clock period. The register keeps the code until the next edge.
-  task automatic force_slot_illegal(input int slot);
+  task automatic apply_force_slot_illegal(input int slot);
     @(negedge clk);
     forced_slots = dut.u_comb.slot_q;
     forced_slots[slot].state = slot_state_e'(SlotStateIllegal);
     force dut.u_comb.slot_q = forced_slots;
     #1 release dut.u_comb.slot_q;
   endtask
+`else
+  static task automatic force_slot_illegal(input int slot);
+    force_request(FORCE_SLOT_ILLEGAL, slot);
+  endtask
 
   // Alarm, cause bit 6 alone, cleared key slots and the slot left EMPTY
-  task automatic check_table_alarm(input int slot);
+  static task automatic check_table_alarm(input int slot);
     logic [31:0] value;
     repeat (4) @(posedge clk);
     expect_alarm(1'b1);
@@ -39,7 +44,7 @@
   endtask
 
   // Neither ring reads the descriptors staged for it while the alarm is set
-  task automatic check_not_fetched(input job_t queued[2]);
+  static task automatic check_not_fetched(input job_t queued[2]);
     for (int k = 0; k < 2; k++) begin
       if (logged(ring_addr(k, queued[k].idx), ring_addr(k, queued[k].idx) + 64, 1'b0)) begin
         fail($sformatf("ring %0d fetched a descriptor under the alarm", k));
@@ -49,7 +54,7 @@
     expect_alarm(1'b1);
   endtask
 
-  task automatic test_illegal_table();
+  static task automatic test_illegal_table();
     job_t running, queued[2];
     fe_t [7:0] s;
     longint unsigned last_accept;
@@ -133,7 +138,7 @@
   // so a BUILD of the slot by context 0 ends with BUSY while the job runs, the
   // job ends with the result of the table it claimed, and only then can the
   // slot be built again.
-  task automatic test_illegal_rebuild();
+  static task automatic test_illegal_rebuild();
     job_t running, build, soak;
     fe_t [7:0] s;
     longint unsigned last_accept;
@@ -179,3 +184,4 @@
     run_job(build);
     check_slot_state(1, SLOT_READY);
   endtask
+`endif

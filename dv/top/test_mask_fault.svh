@@ -5,11 +5,12 @@
   // --------------------------------------------------------------------------
   // Shared steps
   // --------------------------------------------------------------------------
+`ifdef TB_TOP_MODULE_ITEMS
   table_mask_t forced_mask;
 
   // One bit of a slot's masks (bit 5t + b of mask t, bit 20 + t of its
   // parity) is inverted by a force that ends before the next edge
-  task automatic flip_mask_bit(input int slot, input int bit_index);
+  task automatic apply_flip_mask_bit(input int slot, input int bit_index);
     @(negedge clk);
     forced_mask = dut.u_comb.mask_q[slot];
     forced_mask[bit_index] = ~forced_mask[bit_index];
@@ -37,11 +38,15 @@
     @(posedge clk);
     if (dut.u_comb.mask_q[slot] !== forced_mask) fail($sformatf("mask of slot %0d not flipped", slot));
   endtask
+`else
+  static task automatic flip_mask_bit(input int slot, input int bit_index);
+    force_request(FORCE_MASK_BIT, slot, bit_index);
+  endtask
 
   // Fault outcome: FAULT without result (checked by the job), the alarm with
   // exactly the given cause, the error event of the context, key slots
   // cleared, the bad slot EMPTY and the good one READY
-  task automatic check_fault_outcome(input int k, input int cause, input int bad_slot,
+  static task automatic check_fault_outcome(input int k, input int cause, input int bad_slot,
                                      input int good_slot);
     logic [31:0] value;
     expect_alarm(1'b1);
@@ -62,7 +67,7 @@
 
   // After the alarm is cleared, a job naming the slot ends with SLOT and
   // raises no second alarm
-  task automatic check_slot_after_fault(input job_t j);
+  static task automatic check_slot_after_fault(input job_t j);
     job_t next = j;
     clear_alarm();
     expect_alarm(1'b0);
@@ -80,7 +85,7 @@
   // --------------------------------------------------------------------------
   // mask_fault
   // --------------------------------------------------------------------------
-  task automatic test_mask_fault();
+  static task automatic test_mask_fault();
     job_t j, other;
     fe_t [7:0] s;
     int t;
@@ -128,7 +133,7 @@
   // --------------------------------------------------------------------------
   // slot_parity
   // --------------------------------------------------------------------------
-  task automatic test_slot_parity();
+  static task automatic test_slot_parity();
     job_t j;
     fe_t [7:0] s;
     int t, coord, bit_index;
@@ -169,3 +174,4 @@
     j = job_commitn(0, CURVE_JUBJUB, 1, slot_list(2), s);
     run_job(j);
   endtask
+`endif

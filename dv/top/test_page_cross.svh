@@ -7,7 +7,7 @@
   localparam int unsigned PageWindowWords = (2 * PageMargin + 256) / 8;
 
   // Operand bytes of each mode, from the operand table of the datasheet
-  function automatic int unsigned page_opnd_bytes(input job_t j);
+  static function automatic int unsigned page_opnd_bytes(input job_t j);
     unique case (j.desc.mode)
       MODE_COMMITN:              return 32 * int'(j.desc.num_bases);
       MODE_BUILD, MODE_VALIDATE: return 32;
@@ -16,7 +16,7 @@
   endfunction
 
   // Job of mode index m (COMMIT2, COMMITN, VARMUL, BUILD, REDUCE, VALIDATE)
-  function automatic job_t page_job(input int k, input int m, input curve_e curve,
+  static function automatic job_t page_job(input int k, input int m, input curve_e curve,
                                     input logic [63:0] addr);
     job_t j;
     fe_t [7:0] s;
@@ -39,14 +39,14 @@
   endfunction
 
   // Read counts of the words around an operand
-  task automatic page_counts(input logic [63:0] addr, output int unsigned counts[PageWindowWords]);
+  static task automatic page_counts(input logic [63:0] addr, output int unsigned counts[PageWindowWords]);
     for (int w = 0; w < PageWindowWords; w++) begin
       u_mem.get_read_count(addr - 64'(PageMargin) + 64'(8 * w), counts[w]);
     end
   endtask
 
   // Every operand word read once and no word around it read at all
-  task automatic page_check_reads(input job_t j, input int unsigned start_counts[PageWindowWords]);
+  static task automatic page_check_reads(input job_t j, input int unsigned start_counts[PageWindowWords]);
     int unsigned end_counts[PageWindowWords];
     int unsigned bytes = page_opnd_bytes(j);
     int unsigned reads;
@@ -73,7 +73,7 @@
     end
   endtask
 
-  task automatic page_run_context(input int k);
+  static task automatic page_run_context(input int k);
     int unsigned start_counts[PageWindowWords];
     for (int i = 0; i < queue_jobs[k].size(); i++) begin
       job_t j = queue_jobs[k][i];
@@ -90,7 +90,7 @@
     end
   endtask
 
-  task automatic page_run(input string what);
+  static task automatic page_run(input string what);
     int jobs = queue_jobs[0].size() + queue_jobs[1].size();
     u_mem.set_stalls($urandom_range(5, 40), $urandom_range(5, 40), $urandom_range(5, 40),
                      $urandom_range(5, 40), $urandom_range(5, 40));
@@ -102,7 +102,7 @@
     clear_queues();
   endtask
 
-  task automatic test_page_cross();
+  static task automatic test_page_cross();
     logic [63:0] top[4];
     logic [63:0] addr;
     int lowest;

@@ -3,7 +3,7 @@
 // ============================================================================
 
   // AW and W of one write, each after its own delay
-  task automatic b_held_send(input logic [11:0] addr, input logic [31:0] data,
+  static task automatic b_held_send(input logic [11:0] addr, input logic [31:0] data,
                              input int unsigned aw_delay, input int unsigned w_delay,
                              output bit ok);
     bit aw_ok;
@@ -17,7 +17,7 @@
 
   // The first write's response is held with BREADY low while the second
   // write is offered. Both responses must come back in order, each once.
-  task automatic b_held_pair(input logic [11:0] first_addr, input logic [31:0] first_data,
+  static task automatic b_held_pair(input logic [11:0] first_addr, input logic [31:0] first_data,
                              input logic [1:0] first_resp, input logic [11:0] second_addr,
                              input logic [31:0] second_data, input logic [1:0] second_resp,
                              input int unsigned hold);
@@ -75,7 +75,7 @@
     reg_lock = 1'b0;
   endtask
 
-  task automatic test_regs_b_held();
+  static task automatic test_regs_b_held();
     logic [11:0] unmapped = 12'h028;
     int unsigned hold;
 

@@ -2,6 +2,7 @@
 // test_reset_ports.svh : port rules in reset and right after it
 // ============================================================================
 
+`ifdef TB_TOP_MODULE_ITEMS
   // Two-flop synchronizer of the datasheet, seen from the ports
   logic        [1:0] rp_sync = 2'b00;
   int unsigned       rp_port_faults = 0;
@@ -58,22 +59,23 @@
       else if (axil_rsp.bvalid && axil_req.bready) rp_write_owed <= 1'b0;
     end
   end
+`else
 
   // The access at the port: offered when owed is 0, taken and unanswered
   // when owed is 1
-  function automatic bit rp_access_state(input bit write, input bit owed);
+  static function automatic bit rp_access_state(input bit write, input bit owed);
     if (write) return owed ? rp_write_owed : (axil_req.awvalid || axil_req.wvalid) && !rp_write_owed;
     return owed ? rp_read_owed : axil_req.arvalid && !rp_read_owed;
   endfunction
 
-  function automatic int rp_writes_open();
+  static function automatic int rp_writes_open();
     int count = 0;
     for (int id = 0; id < 16; id++) count += wr_tags[id].size();
     return count;
   endfunction
 
   // A register access that reset may cut; returns whether it completed
-  task automatic rp_access(input bit write, output bit ok);
+  static task automatic rp_access(input bit write, output bit ok);
     logic [31:0] data;
     logic [ 1:0] resp;
     reg_access_begin();
@@ -86,7 +88,7 @@
 
   // Bursts of the wanted kind and the register access in flight, then reset
   // asserted between two edges
-  task automatic rp_reset_in_traffic(input bit write_burst, input bit write_access,
+  static task automatic rp_reset_in_traffic(input bit write_burst, input bit write_access,
                                      input bit owed);
     bit ok;
     bit fired = 1'b0;
@@ -131,7 +133,7 @@
   endtask
 
   // The first cycle after the synchronized reset ends
-  task automatic rp_wait_first_cycle();
+  static task automatic rp_wait_first_cycle();
     do begin
       @(posedge clk);
       #1;
@@ -140,7 +142,7 @@
 
   // A read and a doorbell offered at once, with the edge of each handshake
   // counted from the offer
-  task automatic rp_paired_access(input int k, input logic [31:0] prod_value, output int ar_taken,
+  static task automatic rp_paired_access(input int k, input logic [31:0] prod_value, output int ar_taken,
                                   output int aw_taken);
     logic [31:0] data;
     logic [1:0] read_resp;
@@ -176,7 +178,7 @@
   endtask
 
   // Ring k set up around a PROD value that is already written
-  task automatic rp_ring_config(input int k);
+  static task automatic rp_ring_config(input int k);
     logic [63:0] base = RingArea + ContextStride * k;
     reg_write(ctx_reg(k, CTX_RING_LO), base[31:0]);
     reg_write(ctx_reg(k, CTX_RING_HI), base[63:32]);
@@ -184,7 +186,7 @@
     reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
   endtask
 
-  task automatic rp_round(input int round, input bit last);
+  static task automatic rp_round(input int round, input bit last);
     int k = round % 2;
     bit write_burst = round[0];
     bit write_access = round[1];
@@ -287,7 +289,7 @@
     u_host.set_max_delay(3);
   endtask
 
-  task automatic test_reset_ports(input int rounds);
+  static task automatic test_reset_ports(input int rounds);
     for (int round = 0; round < rounds; round++) rp_round(round, round == rounds - 1);
     $display("INFO %0d edges in synchronized reset checked", rp_reset_edges);
     if (rp_port_faults != 0) begin
@@ -299,3 +301,4 @@
                      rp_ready_faults));
     end
   endtask
+`endif

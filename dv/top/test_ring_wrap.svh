@@ -12,6 +12,7 @@
   localparam int unsigned WrapRealAfter = 24;
   localparam int unsigned WrapReducePeriod = 512;
 
+`ifdef TB_TOP_MODULE_ITEMS
   // Transfers of each context seen at the port, counted in beats
   longint unsigned wrap_opnd_beats  [2];
   longint unsigned wrap_result_beats[2];
@@ -49,8 +50,9 @@
       end
     end
   end
+`else
 
-  function automatic logic [63:0] wrap_ring_addr(input int k, input logic [15:0] idx);
+  static function automatic logic [63:0] wrap_ring_addr(input int k, input logic [15:0] idx);
     return RingArea + ContextStride * k + 64'(DESC_BYTES) * 64'(idx % WrapEntries);
   endfunction
 
@@ -59,7 +61,7 @@
   // --------------------------------------------------------------------------
   // Each variant fails one descriptor check, chosen at random. Raw variants
   // corrupt a zero field or a field the decoded descriptor cannot hold.
-  function automatic job_t wrap_bad_job(input int k);
+  static function automatic job_t wrap_bad_job(input int k);
     job_t j;
     int unsigned variant = $urandom_range(0, 12);
     curve_e curve = curve_e'($urandom_range(0, 1));
@@ -114,7 +116,7 @@
   endfunction
 
   // REDUCE with junk in the fields that REDUCE ignores
-  function automatic job_t wrap_reduce_job(input int k);
+  static function automatic job_t wrap_reduce_job(input int k);
     job_t j = job_reduce(k, curve_e'($urandom_range(0, 1)), rand_wide());
     j.desc.num_bases  = 4'($urandom());
     j.desc.build_slot = 3'($urandom());
@@ -127,7 +129,7 @@
   // --------------------------------------------------------------------------
   // Context 0 owns the Jubjub slots 0 to 3, context 1 the Ed25519 slots 4 to
   // 7, so that the model can order every slot change within one context.
-  function automatic job_t wrap_real_job(input int k, input int unsigned step);
+  static function automatic job_t wrap_real_job(input int k, input int unsigned step);
     job_t j;
     fe_t [7:0] s;
     curve_e curve = (k == 0) ? CURVE_JUBJUB : CURVE_ED25519;
@@ -162,7 +164,7 @@
   // --------------------------------------------------------------------------
   // Staging and checking
   // --------------------------------------------------------------------------
-  task automatic wrap_stage(inout job_t j);
+  static task automatic wrap_stage(inout job_t j);
     int unsigned k = j.ctx;
     desc_raw_t raw;
     j.idx = prod[k];
@@ -184,7 +186,7 @@
 
   // CONS equals the count of status words acknowledged, give or take the
   // one acknowledged while the read was on its way, and it reaches the job
-  task automatic wrap_check_cons(input job_t j, input longint unsigned timeout);
+  static task automatic wrap_check_cons(input job_t j, input longint unsigned timeout);
     longint unsigned start = cycle;
     longint unsigned acks_before;
     logic [31:0] cons;
@@ -202,7 +204,7 @@
     end while (cons[15:0] == j.idx);
   endtask
 
-  task automatic wrap_finish(inout job_t j);
+  static task automatic wrap_finish(inout job_t j);
     longint unsigned start = cycle;
     status_word_t sw;
     int n;
@@ -240,7 +242,7 @@
   // --------------------------------------------------------------------------
   // Jobs stay at most one ring deep, and the ring is topped up by half a ring
   // per doorbell to keep register traffic low.
-  task automatic wrap_context(input int k);
+  static task automatic wrap_context(input int k);
     job_t pending[$];
     job_t j;
     int unsigned total;
@@ -285,7 +287,7 @@
     $display("INFO context %0d ran %0d jobs, PROD and CONS at %h", k, total, prod[k]);
   endtask
 
-  task automatic test_ring_wrap();
+  static task automatic test_ring_wrap();
     longint unsigned start;
 
     // About 2.6 million cycles are used at a 5 percent stall rate
@@ -343,3 +345,4 @@
       end
     end
   endtask
+`endif

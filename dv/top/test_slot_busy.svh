@@ -2,7 +2,7 @@
 // test_slot_busy.svh : slot claims of one context met by the other
 // ============================================================================
 
-  task automatic busy_expect_slot(input int slot, input slot_state_e state, input int owner);
+  static task automatic busy_expect_slot(input int slot, input slot_state_e state, input int owner);
     logic [31:0] value;
     reg_read(REG_SLOT_STATE, value);
     if (value[4*slot+:2] != state || (state == SLOT_BUILDING && value[4*slot+3] != owner)) begin
@@ -12,7 +12,7 @@
   endtask
 
   // The job must end at once with code, with nothing read but its descriptor
-  task automatic busy_expect_code(inout job_t j, input status_e code);
+  static task automatic busy_expect_code(inout job_t j, input status_e code);
     j.custom_expect = 1'b1;
     j.exp = '{code: code, has_result: 1'b0, result: '0};
     run_job(j);
@@ -22,7 +22,7 @@
   endtask
 
   // Context k meets slots claimed or being built by context owner
-  task automatic busy_case(input int k, input curve_e curve, input int first);
+  static task automatic busy_case(input int k, input curve_e curve, input int first);
     int owner = 1 - k;
     job_t claim, build, j;
     fe_t [7:0] s;
@@ -69,7 +69,7 @@
                                            j.sw.code.name()));
   endtask
 
-  task automatic test_slot_busy();
+  static task automatic test_slot_busy();
     share_add(CURVE_JUBJUB, 0, 2);
     share_add(CURVE_ED25519, 4, 2);
     share_build();

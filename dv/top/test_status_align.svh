@@ -3,7 +3,7 @@
 // ============================================================================
 
   // Writes of context k taken at the port since entry first of the log
-  function automatic int align_writes(input int k, input int first, output logic [63:0] addr);
+  static function automatic int align_writes(input int k, input int first, output logic [63:0] addr);
     int count = 0;
     xfer_t x;
     for (int i = first; i < aw_log.size(); i++) begin
@@ -16,7 +16,7 @@
     return count;
   endfunction
 
-  function automatic int align_reads(input logic [63:0] lo, input logic [63:0] hi, input int first);
+  static function automatic int align_reads(input logic [63:0] lo, input logic [63:0] hi, input int first);
     int count = 0;
     for (int i = first; i < ar_log.size(); i++) begin
       if (ar_log[i] >= lo && ar_log[i] < hi) count++;
@@ -26,7 +26,7 @@
 
   // Ring k halted on the descriptor of j, with nothing written and nothing
   // but that descriptor read since the log positions given
-  task automatic align_expect_halt(input job_t j, input int first_aw, input int first_ar,
+  static task automatic align_expect_halt(input job_t j, input int first_aw, input int first_ar,
                                    input int unsigned desc_reads);
     int unsigned k = j.ctx;
     longint unsigned start = cycle;
@@ -70,7 +70,7 @@
       fail($sformatf("context %0d fetched past the halted descriptor", k));
   endtask
 
-  task automatic align_case(input int k, input mode_e mode, input int offset);
+  static task automatic align_case(input int k, input mode_e mode, input int offset);
     job_t j, next, other;
     curve_e curve = curve_e'($urandom_range(0, 1));
     int first_aw, first_ar;
@@ -122,7 +122,7 @@
     check_job(other);
   endtask
 
-  task automatic test_status_align();
+  static task automatic test_status_align();
     reg_write(REG_IRQ_ENABLE, 32'h0c);
     align_case(0, MODE_REDUCE, 4);
     align_case(1, MODE_VALIDATE, 1);

@@ -5,6 +5,7 @@
   // --------------------------------------------------------------------------
   // Shared steps
   // --------------------------------------------------------------------------
+`ifdef TB_TOP_MODULE_ITEMS
   logic [VAR_MASK_W-1:0] forced_var_mask;
   logic                  forced_var_parity;
 
@@ -18,7 +19,7 @@
   // Bit b < VAR_MASK_W inverts mask bit b and bit VAR_MASK_W the parity bit.
   // The force ends before the next edge, and the flop keeps the value
   // because it is written only at the mask load and the clear.
-  task automatic flip_var_mask_bit(input int k, input int bit_index);
+  task automatic apply_flip_var_mask_bit(input int k, input int bit_index);
     logic [VAR_MASK_W:0] flipped;
     @(negedge clk);
     flipped = var_mask_copy(k);
@@ -42,14 +43,18 @@
       fail($sformatf("VARMUL mask copy of context %0d not flipped", k));
     end
   endtask
+`else
+  static task automatic flip_var_mask_bit(input int k, input int bit_index);
+    force_request(FORCE_VAR_MASK_BIT, k, bit_index);
+  endtask
 
   // k-table accesses of one direction by context k in the RAM log
-  function automatic int unsigned k_table_accesses(input int k, input bit write);
+  static function automatic int unsigned k_table_accesses(input int k, input bit write);
     int unsigned lo = int'(scratch_row(TbCfg, 1'(k)));
     return logged_rows(k, lo, lo + 32, write).size();
   endfunction
 
-  task automatic wait_k_table(input int k, input bit write, input int unsigned count);
+  static task automatic wait_k_table(input int k, input bit write, input int unsigned count);
     int unsigned lo = int'(scratch_row(TbCfg, 1'(k)));
     int unsigned seen = 0;
     int next = 0;
@@ -73,7 +78,7 @@
   // --------------------------------------------------------------------------
   // varmul_mask_fault
   // --------------------------------------------------------------------------
-  task automatic test_varmul_mask_fault();
+  static task automatic test_varmul_mask_fault();
     job_t j, other, tail[2];
     curve_e curve;
     logic [31:0] value;
@@ -165,3 +170,4 @@
       reg_expect(REG_IRQ_STATUS, 32'h00, 32'h1c);
     end
   endtask
+`endif

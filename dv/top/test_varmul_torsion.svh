@@ -2,6 +2,7 @@
 // test_varmul_torsion.svh : VARMUL of points with a torsion component
 // ============================================================================
 
+`ifdef TB_TOP_MODULE_ITEMS
   // --------------------------------------------------------------------------
   // Result buffer and write-beat monitor
   // --------------------------------------------------------------------------
@@ -56,22 +57,23 @@
       if (alarm) fail("alarm raised while VARMUL ran on torsion points");
     end
   end
+`else
 
   // --------------------------------------------------------------------------
   // Steps
   // --------------------------------------------------------------------------
-  int unsigned torsion_offers_before   [2];
-  int unsigned torsion_beats_before    [2];
-  int unsigned torsion_responses_before[2];
+  static int unsigned torsion_offers_before   [2];
+  static int unsigned torsion_beats_before    [2];
+  static int unsigned torsion_responses_before[2];
 
-  task automatic torsion_mark(input int k);
+  static task automatic torsion_mark(input int k);
     torsion_offers_before[k]    = torsion_status_offers[k];
     torsion_beats_before[k]     = torsion_result_beats[k];
     torsion_responses_before[k] = result_responses[k];
     torsion_buffer_last[k]      = '0;
   endtask
 
-  task automatic torsion_job(output job_t j, input int k, input curve_e curve, input point_t pt,
+  static task automatic torsion_job(output job_t j, input int k, input curve_e curve, input point_t pt,
                              input fe_t scalar);
     decoded_t dec = decompress(curve, compress(pt));
     if (dec.verdict != DEC_SUBGROUP) begin
@@ -82,7 +84,7 @@
   endtask
 
   // Encoding of k' P, from the entropy words the job took
-  function automatic fe_t blinded_encoding(input job_t j, input word_list_t words);
+  static function automatic fe_t blinded_encoding(input job_t j, input word_list_t words);
     entropy_seq_t taken;
     job_entropy_t entropy;
     scalar_t s;
@@ -94,7 +96,7 @@
   endfunction
 
   // A valid job shows that the hook is the result buffer
-  task automatic torsion_valid(inout job_t j);
+  static task automatic torsion_valid(inout job_t j);
     torsion_mark(j.ctx);
     run_job(j);
     if (j.sw.code != ST_OK) fail($sformatf("valid VARMUL ended with %s", j.sw.code.name()));
@@ -104,7 +106,7 @@
     end
   endtask
 
-  task automatic torsion_check(input job_t j, input int unsigned valid_cycles, input string what);
+  static task automatic torsion_check(input job_t j, input int unsigned valid_cycles, input string what);
     int k = j.ctx;
     string name = $sformatf("%s %s in context %0d", j.desc.curve.name(), what, k);
     if (j.sw.code != ST_INVALID) fail($sformatf("%s ended with %s", name, j.sw.code.name()));
@@ -129,7 +131,7 @@
   endtask
 
   // Other context idle, so every entropy word taken is this job's
-  task automatic torsion_run(inout job_t j, input int unsigned valid_cycles, input string what);
+  static task automatic torsion_run(inout job_t j, input int unsigned valid_cycles, input string what);
     word_list_t no_script;
     word_list_t words;
     fe_t expected;
@@ -146,7 +148,7 @@
   // --------------------------------------------------------------------------
   // Test
   // --------------------------------------------------------------------------
-  task automatic test_varmul_torsion();
+  static task automatic test_varmul_torsion();
     curve_e curve;
     string name;
     point_t t8;
@@ -225,3 +227,4 @@
     reg_expect(REG_ALARM, 32'd0, 32'h0000_1ff1);
     check_keys_intact(key_valid);
   endtask
+`endif
