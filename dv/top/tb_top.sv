@@ -2009,8 +2009,6 @@ module tb_top;
     reg_expect(REG_SLOT_STATE, 32'd0);
     reg_write(REG_KEY_VALID, '1);
     reg_expect(REG_KEY_VALID, 32'd0);
-    reg_write(ctx_reg(0, CTX_CONS), 32'h55);
-    reg_expect(ctx_reg(0, CTX_CONS), 32'd0);
     reg_write(ctx_reg(1, CTX_STATUS), '1);
     reg_expect(ctx_reg(1, CTX_STATUS), 32'd0);
     reg_write(ctx_reg(1, CTX_CYCLES), '1);
@@ -2031,11 +2029,19 @@ module tb_top;
       reg_expect(ctx_reg(k, CTX_RING_SIZE), 32'd5, 32'h0000_000f);
       reg_write(ctx_reg(k, CTX_PROD), 32'h0001_0000);
       reg_expect(ctx_reg(k, CTX_PROD), 32'd0, 32'h0000_ffff);
+      reg_write(ctx_reg(k, CTX_CONS), 32'hbeef_1234);
+      reg_expect(ctx_reg(k, CTX_CONS), 32'h0000_1234);
 
       // Byte strobes
       reg_write_resp(ctx_reg(k, CTX_RING_HI), 32'h1122_3344, 4'b0101, resp);
       expect_resp(resp, AXI_RESP_OKAY, "strobed write");
       reg_expect(ctx_reg(k, CTX_RING_HI), 32'ha522_0044);
+      reg_write_resp(ctx_reg(k, CTX_CONS), 32'h0000_56aa, 4'b0010, resp);
+      expect_resp(resp, AXI_RESP_OKAY, "strobed CONS write");
+      reg_expect(ctx_reg(k, CTX_CONS), 32'h0000_5634);
+
+      // An empty ring at the new index, so that RUN fetches nothing
+      reg_write(ctx_reg(k, CTX_PROD), 32'h0000_5634);
 
       // CTRL takes full words only, and the abort bit reads 0
       reg_write_resp(ctx_reg(k, CTX_CTRL), 32'd1, 4'b0001, resp);
@@ -2049,7 +2055,14 @@ module tb_top;
       reg_expect(ctx_reg(k, CTX_RING_HI), 32'ha522_0044);
       reg_write(ctx_reg(k, CTX_RING_SIZE), 32'd3);
       reg_expect(ctx_reg(k, CTX_RING_SIZE), 32'd5, 32'h0000_000f);
+      reg_write(ctx_reg(k, CTX_CONS), 32'd7);
+      reg_expect(ctx_reg(k, CTX_CONS), 32'h0000_5634);
       reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
+
+      // Ring back at index 0 for the interrupt jobs below
+      reg_write(ctx_reg(k, CTX_CONS), 32'd0);
+      reg_write(ctx_reg(k, CTX_PROD), 32'd0);
+      reg_expect(ctx_reg(k, CTX_CONS), 32'd0);
     end
 
     // Key window: write-only, full words only
