@@ -379,6 +379,10 @@ module bdl_cover
         if (reg_offset == CTX_RING_LO) ring_base[k][31:0] = {data[31:6], 6'd0};
         if (reg_offset == CTX_RING_HI) ring_base[k][63:32] = data;
         if (reg_offset == CTX_RING_SIZE) ring_log2[k] = (data[3:0] > 4'd12) ? 4'd12 : data[3:0];
+        if (reg_offset == CTX_CONS) begin
+          if (strb[0]) cons_count[k][7:0] = data[7:0];
+          if (strb[1]) cons_count[k][15:8] = data[15:8];
+        end
       end
     end
   endtask
