@@ -37,7 +37,7 @@ lint:
 # The longest tests, started first so that no long test is left running alone
 # at the end. The order is that of their times under Verilator, then of the
 # tests that run in the simulator only.
-LONG_TESTS := top_group_spans,top_ring_wrap,top_group_claims,top_group_faults, \
+LONG_TESTS := top_group_spans,top_group_claims,top_group_faults, \
               top_varmul_torsion,top_abort_states,top_hard_results,top_hard_rows, \
               top_entropy_both,top_validate_invalid,top_abort_hardened,top_corner_invariants
 

@@ -461,6 +461,17 @@ module tb_top;
     reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
   endtask
 
+  // RUN 0, then STATUS polled until busy reads 0
+  static task automatic ring_stop(input int k, input longint unsigned timeout = 100_000);
+    longint unsigned start = cycle;
+    logic [31:0] value;
+    reg_write(ctx_reg(k, CTX_CTRL), 32'd0);
+    do begin
+      reg_read(ctx_reg(k, CTX_STATUS), value);
+      if (cycle - start > timeout) fail($sformatf("context %0d busy after RUN 0", k));
+    end while (value[0]);
+  endtask
+
   static task automatic abort_ctx(input int k);
     reg_write(ctx_reg(k, CTX_CTRL), 32'd3);
   endtask
