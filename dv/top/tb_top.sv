@@ -381,6 +381,7 @@ module tb_top;
   `include "test_abort_requests.svh"
   `include "test_reset_ports.svh"
   `include "test_ring_wrap.svh"
+  `include "test_ring_index.svh"
   `include "test_varmul_torsion.svh"
   `include "test_illegal_handoff.svh"
   `include "test_illegal_state.svh"
@@ -2121,6 +2122,7 @@ module tb_top;
 
   `include "test_illegal_state.svh"
   `include "test_ring_wrap.svh"
+  `include "test_ring_index.svh"
   `include "test_fairness.svh"
   `include "test_status_align.svh"
   `include "test_abort_states.svh"
@@ -2171,6 +2173,7 @@ module tb_top;
       "regs":             test_regs();
       "illegal_state":    test_illegal_state();
       "ring_wrap":        test_ring_wrap();
+      "ring_index":       test_ring_index();
       "fairness":         test_fairness();
       "status_align":     test_status_align();
       "abort_states":     test_abort_states();
