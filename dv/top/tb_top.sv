@@ -387,6 +387,7 @@ module tb_top;
   `include "test_illegal_table.svh"
   `include "test_mask_fault.svh"
   `include "test_varmul_mask_fault.svh"
+  `include "test_spans.svh"
 `undef TB_TOP_MODULE_ITEMS
 
   // A force inside a class method becomes a plain assignment in the Verilator
@@ -1291,185 +1292,6 @@ module tb_top;
   endtask
 
   // --------------------------------------------------------------------------
-  // timing
-  // --------------------------------------------------------------------------
-  static task automatic run_background(input curve_e curve, input int jobs);
-    job_t j;
-    fe_t [7:0] s;
-    for (int i = 0; i < jobs; i++) begin
-      if (i % 2 == 0) begin
-        j = job_point(1, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
-      end else begin
-        s = '0;
-        s[0] = rand_fe();
-        s[1] = rand_fe();
-        j = job_commit(1, curve, 2, slot_list(2 * int'(curve), 2 * int'(curve) + 1), s);
-      end
-      repeat ($urandom_range(0, 40)) @(posedge clk);
-      run_job(j);
-    end
-  endtask
-
-  // Every span is measured before a missed target ends the test
-  static string missed_targets[$];
-
-  static task automatic target_missed(input string what);
-    $display("INFO target missed: %s", what);
-    missed_targets.push_back(what);
-  endtask
-
-  static task automatic test_timing();
-    curve_e curve;
-    string name;
-    job_t j;
-    fe_t [7:0] s;
-    longint span_ref;
-    longint span_max;
-    longint unsigned last_word;
-
-    share_common_slots();
-
-    for (int ci = 0; ci < 2; ci++) begin
-      curve = curve_e'(ci);
-      name  = (curve == CURVE_JUBJUB) ? "jubjub" : "ed25519";
-
-      // Idle other context, memory without stalls, entropy always ready
-      u_mem.set_stalls(0, 0, 0, 0, 0);
-      u_entropy.set_max_gap(0);
-      for (int i = 0; i < 3; i++) begin
-        s = '0;
-        s[0] = rand_fe();
-        s[1] = rand_fe();
-        j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
-        // rho at either extreme in the later runs
-        if (i != 0) u_entropy.push_job_words(job_script(j, (i == 1) ? 32'h0 : '1, $urandom()));
-        run_job(j);
-        u_entropy.clear_script();
-        if (i == 0) span_ref = j.span;
-        else if (j.span != span_ref) begin
-          fail($sformatf("COMMIT2 %s span %0d, earlier %0d", name, j.span, span_ref));
-        end
-      end
-      measured({"commit2_", name, "_cycles"}, longint'(ref_cycles[cycle_key(j)]));
-      measured({"commit2_", name, "_span_idle"}, span_ref);
-      if (span_ref > Commit2Target) target_missed($sformatf("COMMIT2 %s span %0d", name, span_ref));
-
-      // Four start phases with the other context loaded
-      u_entropy.set_max_gap(8);
-      u_host.set_max_delay(0);
-      span_max = 0;
-      fork
-        run_background(curve, 3);
-        begin
-          for (int ph = 0; ph < 4; ph++) begin
-            s = '0;
-            s[0] = rand_fe();
-            s[1] = rand_fe();
-            j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
-            stage(j);
-            repeat ($urandom_range(0, 300)) @(posedge clk);
-            while (cycle % 4 != ph) @(posedge clk);
-            ring_doorbell(0);
-            wait_status(j);
-            check_job(j);
-            if (j.span > span_max) span_max = j.span;
-          end
-        end
-      join
-      u_host.set_max_delay(3);
-      measured({"commit2_", name, "_span_busy"}, span_max);
-      if (span_max > Commit2Target) target_missed($sformatf("COMMIT2 %s busy span %0d", name, span_max));
-
-      // Random backpressure
-      u_mem.set_stalls(30, 30, 30, 30, 30);
-      span_max = 0;
-      fork
-        run_background(curve, 3);
-        begin
-          for (int i = 0; i < 3; i++) begin
-            s = '0;
-            s[0] = rand_fe();
-            s[1] = rand_fe();
-            j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
-            run_job(j);
-            if (j.span > span_max) span_max = j.span;
-          end
-        end
-      join
-      measured({"commit2_", name, "_span_stalled"}, span_max);
-      if (span_max > Commit2Target) target_missed($sformatf("COMMIT2 %s stalled span %0d", name, span_max));
-      u_mem.set_stalls(0, 0, 0, 0, 0);
-
-      // Abort just after the last entropy word, while the scalars are blinded
-      s[0] = rand_fe();
-      s[1] = rand_fe();
-      j = job_commit(0, curve, 2, slot_list(2 * ci, 2 * ci + 1), s);
-      start_held(j, 400, last_word);
-      repeat (20) @(posedge clk);
-      abort_checked(j, {"commit2_", name, "_early"});
-    end
-    if (missed_targets.size() != 0) begin
-      fail($sformatf("%0d spans above their targets, the first %s", missed_targets.size(),
-                     missed_targets[0]));
-    end
-  endtask
-
-  // VARMUL spans of one curve (+curve=ed25519 or +curve=jubjub), idle and
-  // under backpressure, each against the target
-  static task automatic test_varmul_span();
-    curve_e curve;
-    string name;
-    job_t j;
-    longint span_ref;
-    longint span_max;
-
-    name = "ed25519";
-    void'($value$plusargs("curve=%s", name));
-    if (name == "jubjub") curve = CURVE_JUBJUB;
-    else if (name == "ed25519") curve = CURVE_ED25519;
-    else fail($sformatf("unknown curve %s", name));
-
-    // Idle other context, memory without stalls, entropy always ready
-    u_mem.set_stalls(0, 0, 0, 0, 0);
-    u_entropy.set_max_gap(0);
-    for (int i = 0; i < 2; i++) begin
-      j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
-      if (i != 0) u_entropy.push_job_words(job_script(j, '1, '1));
-      run_job(j);
-      u_entropy.clear_script();
-      if (i == 0) span_ref = j.span;
-      else if (j.span != span_ref) begin
-        fail($sformatf("VARMUL %s span %0d, earlier %0d", name, j.span, span_ref));
-      end
-    end
-    measured({"varmul_", name, "_cycles"}, longint'(ref_cycles[cycle_key(j)]));
-    measured({"varmul_", name, "_span_idle"}, span_ref);
-    if (span_ref > VarmulTarget) target_missed($sformatf("VARMUL %s span %0d", name, span_ref));
-
-    // Random backpressure, with the other context loaded
-    u_entropy.set_max_gap(8);
-    u_mem.set_stalls(30, 30, 30, 30, 30);
-    span_max = 0;
-    fork
-      run_background(curve, 2);
-      begin
-        for (int i = 0; i < 2; i++) begin
-          j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
-          run_job(j);
-          if (j.span > span_max) span_max = j.span;
-        end
-      end
-    join
-    u_mem.set_stalls(0, 0, 0, 0, 0);
-    measured({"varmul_", name, "_span_stalled"}, span_max);
-    if (span_max > VarmulTarget) target_missed($sformatf("VARMUL %s stalled span %0d", name, span_max));
-    if (missed_targets.size() != 0) begin
-      fail($sformatf("%0d spans above their targets, the first %s", missed_targets.size(),
-                     missed_targets[0]));
-    end
-  endtask
-
-  // --------------------------------------------------------------------------
   // keys
   // --------------------------------------------------------------------------
   // A long job on context 1 with a COMMIT2 on key slot key_slot queued behind
@@ -2121,6 +1943,7 @@ module tb_top;
   `include "test_build_norm_parity.svh"
   `include "test_abort_status_req.svh"
   `include "test_varmul_torsion.svh"
+  `include "test_spans.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
