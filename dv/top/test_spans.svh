@@ -271,7 +271,7 @@
         repeat ($urandom_range(0, 300)) @(posedge clk);
         // The background also writes registers, and a doorbell that waits
         // for the port would leave in another phase
-        while (reg_lock || cycle % 4 != ph) @(posedge clk);
+        while (reg_lock || cycle % 4 != 64'(ph)) @(posedge clk);
         ring_doorbell(0);
         wait_status(j);
         check_job(j);
