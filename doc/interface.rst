@@ -165,7 +165,10 @@ advances and busy falls in the same cycle, the second after the B handshake,
 unless another transfer of the context is outstanding. A ring with RUN at 0
 starts no fetch, so once busy reads 0 with RUN at 0, it stays 0 until RUN is
 written 1. A host that has written RUN 0 and then read busy as 0 can
-therefore write these registers, and every such write is taken.
+therefore write these registers, and every such write is taken. The one
+exception is a fault: a ring that enters an illegal state (section 7.3) reads
+busy in that cycle and the next, so a write performed in either cycle is
+ignored.
 
 A CONS write that is taken sets the consumer index to the written value, with
 WSTRB applied to bytes 0 and 1. Bits [31:16] are ignored. The write changes
@@ -479,7 +482,9 @@ section 7.2). CONS does not advance, so after the alarm is cleared and RUN is
 written 0 and then 1, the same descriptor is fetched and its job runs again. A
 status beat that was already offered is therefore written a second time by
 that run. A host that writes CONS past the entry while RUN is 0 (section 7.1)
-skips the job instead.
+skips the job instead. The ring reads busy in the cycle it enters the illegal
+state and the next, even with RUN at 0, so a write to RING_LO, RING_HI,
+RING_SIZE or CONS performed in those two cycles is ignored (section 4.3).
 
 The AXI4 manager in an illegal write-burst state completes the burst in
 progress with WSTRB low on every remaining beat, because the subordinate may

@@ -1981,6 +1981,52 @@ module tb_bus;
     check_ctx(0);
   endtask
 
+  // A stopped ring that reads idle is hit by an illegal state in the cycle of
+  // a CONS write, or one or two cycles before it. The ring reads busy in the
+  // cycle of the illegal state and the next, so only the last write is taken.
+  task automatic test_cons_illegal();
+    logic [15:0] cons;
+    logic [15:0] value;
+    logic [15:0] expected;
+
+    for (int lead = 0; lead < 3; lead++) begin
+      set_run(0, 1'b0);
+      wait_quiet(0);
+      cons     = ring_sts[0].cons_idx;
+      value    = cons + 16'h0040 + 16'(lead);
+      expected = (lead == 2) ? value : cons;
+      if (ring_sts[0].busy) fail("illegal state beside a CONS write: ring busy before");
+
+      @(posedge clk);
+      if (lead == 0) begin
+        ring_cfg[0].cons_write <= 1'b1;
+        ring_cfg[0].cons_value <= value;
+      end
+      force_ring_state(0, 5'b00001);
+      repeat (lead) @(posedge clk);
+      if (lead != 0) begin
+        ring_cfg[0].cons_write <= 1'b1;
+        ring_cfg[0].cons_value <= value;
+      end
+      @(posedge clk);
+      ring_cfg[0].cons_write <= 1'b0;
+      ring_cfg[0].cons_value <= '0;
+      repeat (2) @(posedge clk);
+
+      if (ring_sts[0].cons_idx != expected) begin
+        fail($sformatf("CONS write %0d cycles after an illegal state: CONS %h, expected %h", lead,
+                       ring_sts[0].cons_idx, expected));
+      end
+
+      // Back to the index the model expects, then restart
+      wait_quiet(0);
+      write_cons(0, write_idx[0]);
+      restart(0);
+      repeat (4) @(posedge clk);
+      check_sts(0, 1'b0, ST_NONE, '0, "restart after the illegal state");
+    end
+  endtask
+
   // The manager flushes the burst with no strobes and fails its response
   task automatic test_illegal_burst();
     desc_raw_t raw;
@@ -2159,6 +2205,9 @@ module tb_bus;
              cycle, checked, errors);
     test_illegal_ring();
     $display("tb_bus: test_illegal_ring done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_cons_illegal();
+    $display("tb_bus: test_cons_illegal done at cycle %0d, %0d descriptors checked, %0d errors",
              cycle, checked, errors);
     test_illegal_burst();
     $display("tb_bus: test_illegal_burst done at cycle %0d, %0d descriptors checked, %0d errors",
