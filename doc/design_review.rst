@@ -308,3 +308,67 @@ by new top-level tests. The third turned out to be invisible at the ports.
        (abc pdr); the miter is not part of the project. The new test
        exercises the branch in both rings.
      - top test ``abort_status_req`` (branch reached, fault not observable)
+
+5. Findings on release 1.1.1
+============================
+
+A review of release 1.1.1 found three faults in its verification and
+layout, named RF1 to RF3. A probe of the consumer-index write of release
+1.1.2, worked cycle by cycle against the datasheet, found RF4. They are
+listed below in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RF1
+     - Verilator inlined every top-level test into the testbench's main
+       process, so its image held one generated file of 57 MB whose compile
+       (2,324 s on two cores) was the serial part of every CI run. With
+       ``ring_wrap``'s walk of about 65,000 descriptors and the slow
+       Verilator runs, a two-core CI run could pass its 120-minute limit.
+     - medium
+     - The tests are static methods of one testbench class, which Verilator
+       compiles as functions of their own, so the image splits into files
+       that compile side by side. CONS is writable on a stopped ring, and
+       ``ring_wrap`` starts a few indices below the wrap.
+     - ``.ci/run`` on two cores (README, section Verification), top tests
+       ``ring_wrap`` and ``ring_index``
+   * - RF2
+     - The VARMUL spans "with the other context loaded" ran beside one
+       VARMUL and a COMMIT2 on slots that the test never built, which ended
+       at once, so about half of each span ran beside an idle context. The
+       busy COMMIT2 spans ran beside a fixed number of jobs that could end
+       first.
+     - medium
+     - None in the design. A background loop keeps context 1 running
+       VARMUL, COMMIT2, COMMITN and REDUCE on built slots, under the same
+       backpressure, from before the first measured job to after the last,
+       and fails the test if any gap between its jobs inside a measured span
+       is over 64 cycles.
+     - top tests ``varmul_span_ed``, ``varmul_span_jj`` and ``timing`` (in
+       ``group_spans``)
+   * - RF3
+     - The layout SDC let a unit drive an output until 10.0 ns while its
+       neighbour assumed inputs settled by 5.0 ns, so a path between two
+       units could take 17.5 ns of a 12.5 ns period, and the top level's
+       own gates were in no layout.
+     - medium
+     - One port budget that adds up, with its own split for every path
+       through a feed-through port. The top level's gates moved into
+       ``bdl_glue``, which is laid out as a unit of its own.
+     - ``make pnr`` (README, section Layout)
+   * - RF4
+     - A stopped ring that read idle and then entered an illegal state
+       refused a CONS write performed in that cycle or the next, against
+       the datasheet's rule that every such write is taken.
+     - low
+     - None in the design, since the ring has just raised a fault and
+       halted. The datasheet states the exception.
+     - ``bus`` unit test (CONS writes zero, one and two cycles after an
+       illegal state)
