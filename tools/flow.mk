@@ -93,13 +93,13 @@ gate-sim:
 # ----------------------------------------------------------------------------
 # Layout of one unit
 # ----------------------------------------------------------------------------
-# pnr-synth synthesizes the unit with a setup margin, pnr-layout hands the
+# pnr-synth synthesizes the unit with a late derate, pnr-layout hands the
 # netlist and the SDC to the stock flow as its synthesis results (make -o
 # keeps the flow from synthesizing again), pnr-equiv proves the routed
 # netlist against the RTL.
 LAYPNR_EXE   ?= $(shell command -v $(LAYPNR))
 PNR_CORES    ?= 4
-PNR_MARGIN   ?= 3.0
+PNR_DERATE   ?= 1.30
 PNR_OUT       = $(CURDIR)/$(BUILD)/pnr/$(PNR_UNIT)
 PNR_RESULTS   = $(PNR_OUT)/flow/results/ihp-sg13g2/$(PNR_UNIT)/base
 PNR_PLATFORM  = $(FLOW_HOME)/platforms/ihp-sg13g2
@@ -109,7 +109,7 @@ pnr-synth:
 	@rm -rf $(PNR_OUT)/synth; mkdir -p $(PNR_OUT)/synth
 	@{ git rev-parse HEAD; git status --porcelain -- rtl syn pnr | sed 's/^/modified: /'; } > $(PNR_OUT)/commit.txt
 	TMPDIR=/tmp SYN_THREADS=$(PNR_CORES) $(GATESYN) tools/synth_unit.tcl $(CURDIR) $(PNR_UNIT_TOP) $(RTL_F) \
-	  pnr/constraint.sdc $(PNR_OUT)/synth $(PNR_MARGIN) $(PNR_UNIT_PARAMS) > $(PNR_OUT)/synth/synth.log 2>&1 \
+	  pnr/constraint.sdc $(PNR_OUT)/synth $(PNR_DERATE) $(PNR_UNIT_PARAMS) > $(PNR_OUT)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_OUT)/synth/synth.log; exit 1; }
 	@grep "^worst slack" $(PNR_OUT)/synth/synth.log || { echo "pnr: no timing in the synthesis log"; exit 1; }
 

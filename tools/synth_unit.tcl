@@ -1,10 +1,10 @@
 # ============================================================================
 # synth_unit.tcl : synthesis of one layout unit for the router
 # ============================================================================
-# Arguments: repository, top, file list, SDC, output folder, setup margin in
-# ns, then parameters of the top as NAME=VALUE.
+# Arguments: repository, top, file list, SDC, output folder, late derate of
+# data paths, then parameters of the top as NAME=VALUE.
 
-set params [lassign $argv repo top flist sdc out margin]
+set params [lassign $argv repo top flist sdc out derate]
 set platform $::env(FLOW_HOME)/platforms/ihp-sg13g2
 file mkdir $out
 
@@ -48,16 +48,18 @@ read_rtl -top $top -define SYNTHESIS {*}$param_args {*}$sources
 link_design $top
 read_sdc $sdc
 
-# The estimate runs ahead of the routed timing, so a setup margin is kept
-# during synthesis and removed for the reports.
-set_clock_uncertainty -setup $margin [all_clocks]
+# The estimate runs ahead of the routed timing, so data paths are derated
+# during synthesis and the derate is removed for the reports. A derate
+# scales with the path, where a fixed margin would put the short port
+# budgets out of reach and relax the whole clock (FLOW-042).
+set_timing_derate -late -data -cell_delay $derate
 
 synthesize -stages $out/stages
 
 write_netlist $out/$top.v
 
 # Reports
-set_clock_uncertainty -setup 0 [all_clocks]
+unset_timing_derate
 report_worst_slack -max
 report_tns
 report_checks -path_count 3
