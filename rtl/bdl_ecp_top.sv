@@ -112,7 +112,6 @@ module bdl_ecp_top
   logic [NUM_CTX-1:0] ctx_fault;
   logic [NUM_CTX-1:0] mask_fault;
   logic comb_fault;
-  logic handoff_fault;
   logic [NUM_CTX-1:0] ring_fault;
   logic axi_fault;
   logic csr_fault;
@@ -154,30 +153,6 @@ module bdl_ecp_top
       .rd_data_o  (key_rd_data),
       .rd_valid_o (key_rd_valid)
   );
-
-  // A descriptor that reaches a context with a mode or base count that the
-  // ring must have refused means the ring state is corrupt.
-  always_comb begin
-    handoff_fault = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (desc_valid[c] && desc_ready[c] && !job_shape_ok(desc[c].mode, desc[c].num_bases)) begin
-        handoff_fault = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    fault              = '0;
-    fault[FAULT_CTX0]  = ctx_fault[0];
-    fault[FAULT_CTX1]  = ctx_fault[1];
-    fault[FAULT_COMB]  = comb_fault;
-    fault[FAULT_OTHER] = handoff_fault;
-    fault[FAULT_RING0] = ring_fault[0];
-    fault[FAULT_RING1] = ring_fault[1];
-    fault[FAULT_AXI]   = axi_fault;
-    fault[FAULT_CSR]   = csr_fault;
-    fault[FAULT_MASK]  = |mask_fault;
-  end
 
   bdl_fault #(
       .Causes(FAULT_W)
@@ -227,13 +202,26 @@ module bdl_ecp_top
   );
 
   // --------------------------------------------------------------------------
-  // Entropy arbiter
+  // Hand-off check, entropy arbiter and fault causes
   // --------------------------------------------------------------------------
-  // Fixed priority is enough because a context asks only in its operand
-  // fetch, for a bounded number of words.
-  assign entropy_valid[0] = entropy_valid_i & entropy_ready[0];
-  assign entropy_valid[1] = entropy_valid_i & entropy_ready[1] & ~entropy_ready[0];
-  assign entropy_ready_o  = |entropy_ready;
+  bdl_glue u_glue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .desc_valid_i   (desc_valid),
+      .desc_i         (desc),
+      .desc_ready_i   (desc_ready),
+      .entropy_valid_i(entropy_valid_i),
+      .entropy_ready_i(entropy_ready),
+      .entropy_valid_o(entropy_valid),
+      .entropy_ready_o(entropy_ready_o),
+      .ctx_fault_i    (ctx_fault),
+      .mask_fault_i   (mask_fault),
+      .comb_fault_i   (comb_fault),
+      .ring_fault_i   (ring_fault),
+      .axi_fault_i    (axi_fault),
+      .csr_fault_i    (csr_fault),
+      .fault_o        (fault)
+  );
 
   // --------------------------------------------------------------------------
   // Contexts and microcode ROM
@@ -411,13 +399,6 @@ module bdl_ecp_top
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
-  a_entropy_one_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_n) !(entropy_valid[0] && entropy_valid[1]));
-
-  a_entropy_granted_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    entropy_valid_i && entropy_ready_o |-> (entropy_valid != '0));
-
   a_mask_fault_alarm :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     (mask_fault != '0) |=> alarm && alarm_cause[FAULT_MASK]);
