@@ -172,7 +172,7 @@ synth-pnr:
 # ----------------------------------------------------------------------------
 # Layout of the two-slot build, unit by unit
 # ----------------------------------------------------------------------------
-PNR_UNITS  ?= mul comb ctx rom bus keyslot csr sched fault rstsync
+PNR_UNITS  ?= mul comb ctx rom bus keyslot csr sched fault rstsync glue
 PNR_CFG    := Cfg=bdl_pkg::BDL_CFG_PNR
 
 pnr_top_mul      := bdl_mont_mul
@@ -185,6 +185,7 @@ pnr_top_csr      := bdl_csr
 pnr_top_sched    := bdl_slot_sched
 pnr_top_fault    := bdl_fault
 pnr_top_rstsync  := bdl_rst_sync
+pnr_top_glue     := bdl_glue
 
 pnr_params_mul   := $(PNR_CFG)
 pnr_params_comb  := $(PNR_CFG)

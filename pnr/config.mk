@@ -36,6 +36,10 @@ export PLACE_DENSITY       = 0.58
 ifneq ($(filter $(PNR_UNIT),fault rstsync),)
   export DIE_AREA          = 0 0 160 160
   export CORE_AREA         = 20 20 140 140
+else ifeq ($(PNR_UNIT),glue)
+  # A few gates, but 570 pins
+  export DIE_AREA          = 0 0 200 200
+  export CORE_AREA         = 20 20 180 180
 else ifeq ($(PNR_UNIT),sched)
   # The scheduler's 3,286 pins need about 3 mm of die edge
   export DIE_AREA          = 0 0 900 900
