@@ -12,6 +12,28 @@ foreach corner $::env(CORNERS) {
   puts $handle [format "slack %-5s setup %10.4f hold %10.4f" $corner $setup $hold]
 }
 
+# Setup slack of the paths that start at an input and of those that end at
+# an output, per corner
+proc port_slack {corner args} {
+  set worst ""
+  foreach path [find_timing_paths {*}$args -path_delay max -corner $corner -sort_by_slack] {
+    set slack [get_property $path slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq ""} {
+    return none
+  }
+  return [format %.4f $worst]
+}
+
+foreach corner $::env(CORNERS) {
+  set input  [port_slack $corner -from [all_inputs -no_clocks]]
+  set output [port_slack $corner -to [all_outputs]]
+  puts $handle [format "ports %-5s input %10s output %10s" $corner $input $output]
+}
+
 # Signal nets with pins to join but no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

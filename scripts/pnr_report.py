@@ -11,6 +11,7 @@ PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 
 SLACK_RE = re.compile(r"^slack (\w+)\s+setup\s+(\S+)\s+hold\s+(\S+)$")
+PORTS_RE = re.compile(r"^ports (\w+)\s+input\s+(\S+)\s+output\s+(\S+)$")
 AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 
 
@@ -35,6 +36,11 @@ def parse_signoff(text, path):
             figures[f"setup_{match[1]}"] = float(match[2])
             figures[f"hold_{match[1]}"] = float(match[3])
             continue
+        match = PORTS_RE.match(line)
+        if match:
+            figures[f"input_{match[1]}"] = port_slack(match[2], path)
+            figures[f"output_{match[1]}"] = port_slack(match[3], path)
+            continue
         match = AREA_RE.match(line)
         if match:
             figures["area"] = float(match[1])
@@ -47,12 +53,27 @@ def parse_signoff(text, path):
             figures["cells"] = int(line.split()[-1])
             continue
         raise ReportError(f"{path}: unparsed line '{line}'")
-    needed = [f"{kind}_{corner}" for corner in CORNERS for kind in ("setup", "hold")]
+    needed = [f"{kind}_{corner}" for corner in CORNERS
+              for kind in ("setup", "hold", "input", "output")]
     needed += ["area", "util", "unrouted", "cells"]
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path}: no {key}")
     return figures
+
+
+# A unit without a path of that kind reports none
+def port_slack(text, path):
+    if text == "none":
+        return None
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"{path}: unparsed port slack '{text}'") from None
+
+
+def signed(value):
+    return "none" if value is None else f"{value:+.3f}"
 
 
 def drc_count(log_text, path):
@@ -85,15 +106,17 @@ def unit_figures(folder):
 
 
 def passes(figures):
-    slacks = [figures[f"{kind}_{corner}"] for corner in CORNERS for kind in ("setup", "hold")]
+    slacks = [figures[f"{kind}_{corner}"] for corner in CORNERS
+              for kind in ("setup", "hold", "input", "output")]
+    slacks = [slack for slack in slacks if slack is not None]
     return (min(slacks) >= 0.0 and figures["drc"] == 0 and figures["unrouted"] == 0
             and figures["equal"])
 
 
 def main(folders):
     print("| Unit | Commit | Cells | Cell area (um2) | Util. | Setup slow | Hold slow "
-          "| Setup fast | Hold fast | DRC | Unrouted | Equal | Result |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+          "| Setup fast | Hold fast | Input slow | Output slow | DRC | Unrouted | Equal | Result |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     failed = False
     for folder in map(Path, folders):
         try:
@@ -108,6 +131,7 @@ def main(folders):
               f"| {figures['area']:,.0f} | {figures['util']:.0f}% "
               f"| {figures['setup_slow']:+.3f} | {figures['hold_slow']:+.3f} "
               f"| {figures['setup_fast']:+.3f} | {figures['hold_fast']:+.3f} "
+              f"| {signed(figures['input_slow'])} | {signed(figures['output_slow'])} "
               f"| {figures['drc']} | {figures['unrouted']} "
               f"| {'yes' if figures['equal'] else 'no'} | {'pass' if ok else 'FAIL'} |")
     return 1 if failed else 0
