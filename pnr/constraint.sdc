@@ -66,23 +66,27 @@ set rom_word_arrive  [expr {$rom_word_valid + $wire_delay}]
 # Multiplier forwarding: product register, scheduler, context operand,
 # scheduler, multiplier input register. The scheduler must pass the product
 # on by out_valid, so the context sees it at in_arrive.
-set forward_allow    3.5
-set operand_gate     1.0
+set forward_allow    3.75
+set operand_gate     0.75
 set mul_o_valid      [expr {$in_arrive + $forward_allow}]
 set ctx_mul_arrive   [expr {$mul_o_valid + $wire_delay}]
 set mul_req_valid    [expr {$ctx_mul_arrive + $operand_gate}]
 set mul_req_arrive   [expr {$mul_req_valid + $wire_delay}]
 
-# Table claim: key slot valid bit, key valid gate in the context, slot
-# check in the table unit, context register. The key itself only goes to
-# registers of the context and has the rest of the cycle.
-set key_read         2.0
+# Table claim: key slot select, key slot valid bit, key valid gate in the
+# context, slot check in the table unit, context register. The select is a
+# register of the context, whose clock tree is about 1.2 ns deep, so it
+# starts later than early_valid. The key itself only goes to registers of
+# the context and has the rest of the cycle.
+set key_slot_valid   1.75
+set key_read         1.75
 set key_data_read    5.0
 set claim_gate       1.25
 set claim_answer     2.0
-set key_valid        [expr {$early_arrive + $key_read}]
+set key_slot_arrive  [expr {$key_slot_valid + $wire_delay}]
+set key_valid        [expr {$key_slot_arrive + $key_read}]
 set key_arrive       [expr {$key_valid + $wire_delay}]
-set key_data_valid   [expr {$early_arrive + $key_data_read}]
+set key_data_valid   [expr {$key_slot_arrive + $key_data_read}]
 set key_data_arrive  [expr {$key_data_valid + $wire_delay}]
 set claim_valid      [expr {$key_arrive + $claim_gate}]
 set claim_arrive     [expr {$claim_valid + $wire_delay}]
@@ -120,7 +124,7 @@ set port_times [dict create \
   bdl_ctx [list \
     phase_i         $early_arrive \
     abort_i         $early_arrive \
-    key_slot_o      $early_valid \
+    key_slot_o      $key_slot_valid \
     key_data_i      $key_data_arrive \
     key_valid_i     $key_arrive \
     claim_o         $claim_valid \
@@ -137,7 +141,7 @@ set port_times [dict create \
     rom_sb_i        $rom_word_arrive \
     rom_illegal_i   $rom_word_arrive] \
   bdl_keyslot [list \
-    rd_slot_i       $early_arrive \
+    rd_slot_i       $key_slot_arrive \
     rd_data_o       $key_data_valid \
     rd_valid_o      $key_valid] \
   bdl_comb [list \
