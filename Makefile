@@ -18,7 +18,7 @@ include tools/flow.mk
 
 .PHONY: all check lint test elab coverage formal mutants synth synth-mul pnr clean \
         sim-build sim-run vl-build vl-run elab-run tools-check synth-run \
-        pnr-unit pnr-synth pnr-layout pnr-equiv
+        pnr-unit pnr-synth pnr-layout pnr-equiv pnr-ports
 
 all: lint test elab
 
@@ -202,6 +202,20 @@ pnr:
 pnr-unit:
 	$(MAKE) --no-print-directory pnr-synth pnr-layout pnr-equiv \
 	  PNR_UNIT_TOP=$(pnr_top_$(PNR_UNIT)) PNR_UNIT_PARAMS="$(pnr_params_$(PNR_UNIT))"
+
+# Port paths of each unit's synthesized netlist, feed-throughs among them,
+# timed by OpenSTA at the slow corner with zero port delays
+STA ?= sta
+
+pnr-ports:
+	@$(foreach unit,$(PNR_UNITS),\
+	  netlist=$(BUILD)/pnr/$(unit)/synth/$(pnr_top_$(unit)).v; \
+	  test -f $$netlist || { echo "pnr-ports: no netlist $$netlist, run make pnr"; exit 1; }; \
+	  NETLIST=$$netlist TOP=$(pnr_top_$(unit)) $(STA) -no_splash -exit scripts/port_paths.tcl \
+	    > $(BUILD)/pnr/$(unit)/port_paths.txt 2>&1; \
+	  grep -q "^end of report$$" $(BUILD)/pnr/$(unit)/port_paths.txt \
+	    || { tail -5 $(BUILD)/pnr/$(unit)/port_paths.txt; echo "pnr-ports: $(unit) failed"; exit 1; }; \
+	  grep "^through" $(BUILD)/pnr/$(unit)/port_paths.txt | sed 's/^through/$(unit)/';)
 
 # ----------------------------------------------------------------------------
 # Whole check, as continuous integration runs it
