@@ -56,6 +56,7 @@ UNITS = {
     "ctx":        ("control",  ["rtl/bdl_ctx.sv", "rtl/bdl_ctx_intake.sv"], "ctx"),
     "memop":      ("control",  ["rtl/bdl_memop.sv", "rtl/bdl_tbuild.sv"], "memop"),
     "engine":     ("control",  ["rtl/bdl_engine.sv"], "top_hard_rows"),
+    "glue":       ("control",  ["rtl/bdl_glue.sv"], "top_group_faults"),
     "mont_mul":   ("datapath", ["rtl/bdl_mont_mul.sv", "rtl/bdl_mont_resolve.sv",
                                 "rtl/bdl_csa_tree.sv"], "mont_mul"),
     "frf":        ("datapath", ["rtl/bdl_frf.sv", "rtl/bdl_alu.sv"], "frf"),
