@@ -396,6 +396,7 @@ module tb_top;
   // release.
   typedef enum int {
     FORCE_HANDOFF,
+    FORCE_HANDOFF_IDLE,
     FORCE_ILLEGAL_STATE,
     FORCE_SLOT_ILLEGAL,
     FORCE_MASK_BIT,
@@ -411,6 +412,7 @@ module tb_top;
       wait (force_pending);
       unique case (force_kind)
         FORCE_HANDOFF:       apply_force_handoff(force_args[0], force_args[1] != 0, 8'(force_args[2]));
+        FORCE_HANDOFF_IDLE:  apply_force_handoff_idle(force_args[0], 8'(force_args[1]));
         FORCE_ILLEGAL_STATE: apply_force_illegal(illegal_target_e'(force_args[0]));
         FORCE_SLOT_ILLEGAL:  apply_force_slot_illegal(force_args[0]);
         FORCE_MASK_BIT:      apply_flip_mask_bit(force_args[0], force_args[1]);

@@ -24,6 +24,21 @@
     @(posedge clk);
     #1 release dut.desc;
   endtask
+
+  // A refused mode on the descriptor bus of an idle context that is offered
+  // no descriptor, over one edge
+  task automatic apply_force_handoff_idle(input int k, input logic [7:0] value);
+    longint unsigned start = cycle;
+    do begin
+      @(negedge clk);
+      if (cycle - start > 100_000) fail($sformatf("context %0d never idle without an offer", k));
+    end while (dut.desc_valid[k] || !dut.desc_ready[k]);
+    forced_desc = dut.desc;
+    forced_desc[k].mode = mode_e'(value);
+    force dut.desc = forced_desc;
+    @(posedge clk);
+    #1 release dut.desc;
+  endtask
 `else
   static task automatic force_handoff(input int k, input bit base_count, input logic [7:0] value);
     force_request(FORCE_HANDOFF, k, int'(base_count), int'(value));
@@ -94,8 +109,20 @@
     end
   endtask
 
+  // Only a descriptor that a context takes is checked
+  static task automatic idle_handoff(input int k);
+    logic [31:0] alarm_value;
+    force_request(FORCE_HANDOFF_IDLE, k, 8'h2a);
+    repeat (4) @(posedge clk);
+    expect_alarm(1'b0);
+    reg_read(REG_ALARM, alarm_value);
+    if (alarm_value != '0) fail($sformatf("context %0d idle hand-off: ALARM reads %h", k, alarm_value));
+  endtask
+
   static task automatic test_illegal_handoff();
     share_slots(CURVE_JUBJUB, 0, 1);
+    idle_handoff(0);
+    idle_handoff(1);
     illegal_handoff(0, 1'b0, 8'h2a);
     illegal_handoff(1, 1'b1, 8'd0);
     illegal_handoff(0, 1'b1, 8'(MAX_BASES + 4));
