@@ -37,7 +37,7 @@ ifneq ($(filter $(PNR_UNIT),fault rstsync),)
   export DIE_AREA          = 0 0 160 160
   export CORE_AREA         = 20 20 140 140
 else ifeq ($(PNR_UNIT),glue)
-  # A few gates, but 570 pins
+  # A few gates, but 554 pins
   export DIE_AREA          = 0 0 200 200
   export CORE_AREA         = 20 20 180 180
 else ifeq ($(PNR_UNIT),sched)
