@@ -50,18 +50,28 @@ test:
 # Verilator images of the tests
 # ----------------------------------------------------------------------------
 # Every variable without an initial value, flops and RAMs included, starts
-# from a random value drawn from INIT_SEED. Verilator inlines every testbench
-# task into one function per process, so loops of more than four passes stay
-# rolled and sources past VL_BIG_CPP are compiled at -O0, to hold down the
-# memory of that compile. An unroll count of 1 broke tb_slot_sched.
+# from a random value drawn from INIT_SEED. An unroll count of 1 broke
+# tb_slot_sched.
 # The optimization level trades compile time against run time. The unit
 # tests run for seconds, so their images are compiled at -O0 (the ctx image
 # took 73 s of processor time instead of 171 s, and its run 0.5 s instead of
-# 0.1 s). The top-level image took 543 s at -O1 instead of 910 s at -O2, and
-# the two tests timed on both ran up to 8 % longer.
+# 0.1 s). The top-level image was built from a clean folder by make vl-build
+# under taskset -c 0,1 with VL_JOBS=2, and two tests were run by make vl-run,
+# with the results below (wall time, and processor time of the build).
+#
+#   Level  Build         Processor     varmul_span +curve=jubjub  reduce
+#   -O0    144 s         257 s         159 to 176 s               9.2 to 9.7 s
+#   -O1    172 to 210 s  322 to 384 s  20 to 25 s                 1.2 to 1.6 s
+#   -O2    267 s         513 s         20 s                       1.0 to 1.1 s
+#
+# -O2 ran the tests about 6 % faster and took a third longer to build, which
+# about evens out over the top-level runs of make coverage, so -O1 stays.
+# An output split of 60000 (152 and 172 s) and Verilator's own unroll count
+# (202 and 212 s) built within the spread of the settings below and ran the
+# tests as fast, so those settings stay too. The largest generated file is
+# 2.5 MB.
 VL_JOBS     ?= 2
 VL_OPT      ?= $(if $(filter tb_top,$(TEST_TOP)),-O1,-O0)
-VL_BIG_CPP  := 4M
 INIT_SEED   ?= 1
 COV_FILE    ?= $(TEST_OBJ)/coverage.dat
 # The Verilator runtime objects depend on the flags alone, so each build
@@ -80,14 +90,7 @@ vl-build:
 	@cd $(TEST_OBJ) && { \
 	  echo "include V$(TEST_TOP).mk"; \
 	  echo "OPT_FAST = $(VL_OPT)"; \
-	  echo "OPT_GLOBAL = $(VL_OPT)"; \
-	  for src in $$(find . -maxdepth 1 -name '*.cpp' -size +$(VL_BIG_CPP)); do \
-	    obj=$$(basename $$src .cpp).o; \
-	    echo "$$obj: OPT_FAST = -O0"; \
-	    echo "$$obj: OPT_SLOW = -O0"; \
-	    echo "$$obj: VK_PCH_I_FAST = -include V$(TEST_TOP)__pch.h"; \
-	    echo "$$obj: VK_PCH_I_SLOW = -include V$(TEST_TOP)__pch.h"; \
-	  done; } > build.mk
+	  echo "OPT_GLOBAL = $(VL_OPT)"; } > build.mk
 	@if [ "$$(cat $(VL_RUNTIME)/flags 2>/dev/null)" = "$(VL_FLAGS) $(VL_OPT)" ]; then \
 	  cp $(VL_RUNTIME)/*.o $(TEST_OBJ)/; fi
 	$(MAKE) -s -C $(TEST_OBJ) -f build.mk -j$(VL_JOBS) V$(TEST_TOP)
