@@ -352,7 +352,8 @@ module bdl_csr
     logic [31:0] base_hi;
     logic [15:0] prod_next;
     logic        cons_hit;
-    logic [15:0] cons_next;
+    logic [15:0] cons_data;
+    logic [ 1:0] cons_bytes;
     logic [ 3:0] size_next;
 
     assign this_ctx = write_ok && write_hit.ctx == 1'(ctx);
@@ -365,16 +366,11 @@ module bdl_csr
     };
     assign cons_hit = this_ctx && (write_hit.sel == R_CONS);
 
-    // CONS lives in the ring, which takes or refuses the merged value
-    always_comb begin
-      cons_next = '0;
-      if (cons_hit) begin
-        cons_next = {
-          pick(ring_sts_i[ctx].cons_idx[15:8], w_data_q[15:8], w_strb_q[1]),
-          pick(ring_sts_i[ctx].cons_idx[7:0], w_data_q[7:0], w_strb_q[0])
-        };
-      end
-    end
+    // CONS lives in the ring, which merges the strobed bytes into its own
+    // index or refuses the write. Merging here instead would pass the ring
+    // status through to ring_cfg_o in one cycle.
+    assign cons_data = cons_hit ? w_data_q[15:0] : '0;
+    assign cons_bytes = cons_hit ? w_strb_q[1:0] : '0;
     assign size_next = (w_data_q[3:0] > MaxRingLog2) ? MaxRingLog2 : w_data_q[3:0];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -423,7 +419,8 @@ module bdl_csr
             run: run_q[ctx],
             abort_req: abort_q[ctx],
             cons_write: cons_hit,
-            cons_value: cons_next
+            cons_value: cons_data,
+            cons_strb: cons_bytes
         };
   end
 

@@ -469,7 +469,8 @@ package bdl_pkg;
     logic        run;
     logic        abort_req;   // one-cycle pulse
     logic        cons_write;  // one-cycle pulse, taken by a stopped idle ring
-    logic [15:0] cons_value;
+    logic [15:0] cons_value;  // write data, bytes 1 and 0
+    logic [1:0]  cons_strb;
   } bdl_ring_cfg_t;
 
   typedef struct packed {

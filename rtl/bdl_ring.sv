@@ -154,6 +154,7 @@ module bdl_ring
   status_e        done_code;
   logic           busy;
   logic           cons_load;
+  logic    [15:0] cons_written;
 
   assign ring_mask = ~(16'hffff << cfg_i.ring_log2);
   assign entry = cons_q & ring_mask;
@@ -175,6 +176,10 @@ module bdl_ring
   // cannot start a fetch in the same cycle
   assign busy = (state_q != RING_IDLE) || (rd_count_i != '0) || (wr_count_i != '0) || dropping;
   assign cons_load = cfg_i.cons_write && !cfg_i.run && !busy;
+  assign cons_written = {
+    cfg_i.cons_strb[1] ? cfg_i.cons_value[15:8] : cons_q[15:8],
+    cfg_i.cons_strb[0] ? cfg_i.cons_value[7:0] : cons_q[7:0]
+  };
 
   // ==========================================================================
   // Descriptor and operand reads
@@ -313,7 +318,7 @@ module bdl_ring
           if (fetch_start) begin
             state_q <= RING_DESC_REQ;
           end else if (cons_load) begin
-            cons_q <= cfg_i.cons_value;
+            cons_q <= cons_written;
           end
         end
 
@@ -607,9 +612,7 @@ module bdl_ring
       state_q == RING_STAT_RSP
   ) || $past(
       cons_load
-  ) && (cons_q == $past(
-      cfg_i.cons_value
-  )));
+  ));
 
   // Consumer index writes
   a_cons_load_idle :
@@ -617,9 +620,19 @@ module bdl_ring
       cons_load |-> (state_q == RING_IDLE) && !fetch_start && (rd_count_i == '0) &&
       (wr_count_i == '0) && !dropping);
   a_cons_load_value :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cons_load |=> (cons_q == $past(
-      cfg_i.cons_value
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cons_load |=> (cons_q[15:8] == ($past(
+      cfg_i.cons_strb[1]
+  ) ? $past(
+      cfg_i.cons_value[15:8]
+  ) : $past(
+      cons_q[15:8]
+  ))) && (cons_q[7:0] == ($past(
+      cfg_i.cons_strb[0]
+  ) ? $past(
+      cfg_i.cons_value[7:0]
+  ) : $past(
+      cons_q[7:0]
+  ))));
   a_cons_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cfg_i.cons_write && (cfg_i.run || busy) |=> (cons_q == $past(

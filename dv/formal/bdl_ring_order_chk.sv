@@ -201,6 +201,7 @@ module bdl_ring_order_chk
     logic                      wr_grant;
     logic                      b_mine;
     logic                      cons_take;
+    logic    [           15:0] cons_taken;
     logic    [           15:0] ring_mask;
     logic    [           63:0] entry_addr;
     status_e                   beat_code;
@@ -213,6 +214,10 @@ module bdl_ring_order_chk
     assign b_mine = axi_rsp_i.b_valid && (axi_rsp_i.b_id == axi_id_t'(ctx));
     assign cons_take = ring_cfg_i[ctx].cons_write && !ring_cfg_i[ctx].run &&
         !ring_sts_i[ctx].busy;
+    assign cons_taken = {
+      ring_cfg_i[ctx].cons_strb[1] ? ring_cfg_i[ctx].cons_value[15:8] : acked_q[15:8],
+      ring_cfg_i[ctx].cons_strb[0] ? ring_cfg_i[ctx].cons_value[7:0] : acked_q[7:0]
+    };
     assign ring_mask = ~(16'hffff << ring_cfg_i[ctx].ring_log2);
     assign entry_addr = ring_cfg_i[ctx].ring_base
         + {42'd0, ring_sts_i[ctx].cons_idx & ring_mask, 6'd0};
@@ -277,10 +282,11 @@ module bdl_ring_order_chk
           end
         end
         // The manager and the ring each register the response once. A CONS
-        // write taken by a stopped idle ring restarts the count.
+        // write taken by a stopped idle ring restarts the count from its
+        // strobed bytes over the expected index.
         ack_q <= b_mine && status_out_q && b_ok;
         if (cons_take) begin
-          acked_q <= ring_cfg_i[ctx].cons_value;
+          acked_q <= cons_taken;
         end else if (ack_q) begin
           acked_q <= acked_q + 16'd1;
         end

@@ -729,13 +729,16 @@ module tb_bus;
   endtask
 
   // One CONS write as the register port passes it on, in the next cycle
-  task automatic write_cons(input int ctx, input logic [15:0] value);
+  task automatic write_cons(input int ctx, input logic [15:0] value,
+                            input logic [1:0] strb = 2'b11);
     @(posedge clk);
     ring_cfg[ctx].cons_write <= 1'b1;
     ring_cfg[ctx].cons_value <= value;
+    ring_cfg[ctx].cons_strb  <= strb;
     @(posedge clk);
     ring_cfg[ctx].cons_write <= 1'b0;
     ring_cfg[ctx].cons_value <= '0;
+    ring_cfg[ctx].cons_strb  <= '0;
     @(posedge clk);
   endtask
 
@@ -1656,6 +1659,7 @@ module tb_bus;
     ring_cfg[0].prod_idx   <= write_idx[0];
     ring_cfg[0].cons_write <= 1'b1;
     ring_cfg[0].cons_value <= cons + 16'd9;
+    ring_cfg[0].cons_strb  <= 2'b11;
     @(posedge clk);
     ring_cfg[0].cons_write <= 1'b0;
     wait_cons(0, write_idx[0]);
@@ -1685,6 +1689,7 @@ module tb_bus;
     value = 16'($urandom);
     ring_cfg[0].cons_write <= 1'b1;
     ring_cfg[0].cons_value <= value;
+    ring_cfg[0].cons_strb  <= 2'b11;
     do begin
       @(posedge clk);
       was_busy = ring_sts[0].busy;
@@ -1694,6 +1699,7 @@ module tb_bus;
         if (ring_sts[0].cons_idx != cons) fail("CONS moved while the ring was busy");
         value = 16'($urandom);
         ring_cfg[0].cons_value <= value;
+        ring_cfg[0].cons_strb  <= 2'b11;
       end else begin
         fall_cycle = cycle;
         if (ring_sts[0].cons_idx != cons + 16'd1) begin
@@ -1768,6 +1774,7 @@ module tb_bus;
     ring_cfg[0].run        <= 1'b1;
     ring_cfg[0].cons_write <= 1'b1;
     ring_cfg[0].cons_value <= cons + 16'h0100;
+    ring_cfg[0].cons_strb  <= 2'b11;
     @(posedge clk);
     ring_cfg[0].cons_write <= 1'b0;
     wait_cons(0, write_idx[0]);
@@ -1780,6 +1787,7 @@ module tb_bus;
     ring_cfg[0].prod_idx   <= value;
     ring_cfg[0].cons_write <= 1'b1;
     ring_cfg[0].cons_value <= value;
+    ring_cfg[0].cons_strb  <= 2'b11;
     @(posedge clk);
     ring_cfg[0].run        <= 1'b1;
     ring_cfg[0].cons_write <= 1'b0;
@@ -1787,6 +1795,34 @@ module tb_bus;
     if (ring_sts[0].cons_idx != value) fail("CONS write a cycle before RUN rose was dropped");
     write_idx[0] = value;
     for (int j = 0; j < 2; j++) add_job(0, random_mode());
+    publish(0, write_idx[0]);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+
+    // A write with one byte strobe keeps the other byte of the ring's index
+    set_run(0, 1'b0);
+    wait_quiet(0);
+    cons  = ring_sts[0].cons_idx;
+    value = cons ^ 16'h5a00 ^ 16'(8'($urandom) | 8'h01);
+    write_cons(0, value, 2'b01);
+    if (ring_sts[0].cons_idx != {cons[15:8], value[7:0]}) begin
+      fail($sformatf("CONS %h after a low-byte write of %h over %h", ring_sts[0].cons_idx, value,
+                     cons));
+    end
+    cons  = ring_sts[0].cons_idx;
+    value = cons ^ 16'h00a5 ^ {8'($urandom) | 8'h01, 8'h00};
+    write_cons(0, value, 2'b10);
+    if (ring_sts[0].cons_idx != {value[15:8], cons[7:0]}) begin
+      fail($sformatf("CONS %h after a high-byte write of %h over %h", ring_sts[0].cons_idx, value,
+                     cons));
+    end
+    cons = ring_sts[0].cons_idx;
+    write_cons(0, ~cons, 2'b00);
+    if (ring_sts[0].cons_idx != cons) fail("CONS changed by a write without strobes");
+    write_idx[0] = cons;
+    publish(0, cons);
+    for (int j = 0; j < 2; j++) add_job(0, random_mode());
+    set_run(0, 1'b1);
     publish(0, write_idx[0]);
     wait_cons(0, write_idx[0]);
     check_ctx(0);
@@ -2001,16 +2037,19 @@ module tb_bus;
       if (lead == 0) begin
         ring_cfg[0].cons_write <= 1'b1;
         ring_cfg[0].cons_value <= value;
+        ring_cfg[0].cons_strb  <= 2'b11;
       end
       force_ring_state(0, 5'b00001);
       repeat (lead) @(posedge clk);
       if (lead != 0) begin
         ring_cfg[0].cons_write <= 1'b1;
         ring_cfg[0].cons_value <= value;
+        ring_cfg[0].cons_strb  <= 2'b11;
       end
       @(posedge clk);
       ring_cfg[0].cons_write <= 1'b0;
       ring_cfg[0].cons_value <= '0;
+      ring_cfg[0].cons_strb  <= '0;
       repeat (2) @(posedge clk);
 
       if (ring_sts[0].cons_idx != expected) begin
@@ -2119,6 +2158,7 @@ module tb_bus;
     ring_cfg[0].prod_idx <= 16'd1;
     ring_cfg[1].cons_write <= 1'b1;
     ring_cfg[1].cons_value <= 16'h1234;
+    ring_cfg[1].cons_strb  <= 2'b11;
     released = cycle;
     @(posedge clk);
     ring_cfg[1].cons_write <= 1'b0;

@@ -118,6 +118,7 @@ module tb_csr;
   int unsigned                m_aborts     [ NUM_CTX];
   int unsigned                m_cons_writes[ NUM_CTX];
   logic        [        15:0] m_cons_value [ NUM_CTX];
+  logic        [         1:0] m_cons_strb  [ NUM_CTX];
   key_t                       m_key        [NUM_KEYS];
   logic        [        15:0] m_written    [NUM_KEYS];
   logic        [NUM_KEYS-1:0] m_valid;
@@ -273,11 +274,12 @@ module tb_csr;
             value = merge(32'(m_prod[ctx]), data, strb);
             m_prod[ctx] = value[15:0];
           end
-          // Passed to the ring whatever RUN and busy are, the ring decides
+          // Passed to the ring whatever RUN and busy are. The ring decides,
+          // and merges the strobed bytes into its own index.
           6'h10: begin
-            value = merge(32'(ring_sts[ctx].cons_idx), data, strb);
             m_cons_writes[ctx]++;
-            m_cons_value[ctx] = value[15:0];
+            m_cons_value[ctx] = data[15:0];
+            m_cons_strb[ctx]  = strb[1:0];
           end
           6'h14: begin
             if (strb != 4'hF) return SLVERR;
@@ -339,6 +341,7 @@ module tb_csr;
   int unsigned seen_aborts      [NUM_CTX];
   int unsigned seen_cons        [NUM_CTX];
   logic [15:0] seen_cons_value  [NUM_CTX];
+  logic [ 1:0] seen_cons_strb   [NUM_CTX];
   int unsigned cons_cycle       [NUM_CTX];
   logic        b_seen;
   logic        alarm_seen;
@@ -358,8 +361,10 @@ module tb_csr;
       m_aborts[ctx] = 0;
       seen_cons[ctx] = 0;
       seen_cons_value[ctx] = '0;
+      seen_cons_strb[ctx] = '0;
       m_cons_writes[ctx] = 0;
       m_cons_value[ctx] = '0;
+      m_cons_strb[ctx] = '0;
     end
   end
 
@@ -376,10 +381,11 @@ module tb_csr;
       if (rst_n && ring_cfg[ctx].cons_write) begin
         seen_cons[ctx]++;
         seen_cons_value[ctx] = ring_cfg[ctx].cons_value;
+        seen_cons_strb[ctx] = ring_cfg[ctx].cons_strb;
         cons_cycle[ctx] = cycle;
-      end else if (ring_cfg[ctx].cons_value !== '0) begin
-        fail($sformatf("CONS value %h offered to ring %0d without a write", ring_cfg[ctx].cons_value,
-                       ctx));
+      end else if (ring_cfg[ctx].cons_value !== '0 || ring_cfg[ctx].cons_strb !== '0) begin
+        fail($sformatf("CONS value %h, strobes %b offered to ring %0d without a write",
+                       ring_cfg[ctx].cons_value, ring_cfg[ctx].cons_strb, ctx));
       end
     end
 
@@ -413,10 +419,11 @@ module tb_csr;
           ring_cfg[ctx].prod_idx !== m_prod[ctx] || ring_cfg[ctx].run !== m_run[ctx]) begin
         fail($sformatf("ring_cfg_o[%0d] differs from the model", ctx));
       end
-      if (seen_cons[ctx] != m_cons_writes[ctx] || seen_cons_value[ctx] !== m_cons_value[ctx]) begin
-        fail($sformatf("ring %0d: %0d CONS writes, last %h, expected %0d, last %h", ctx,
-                       seen_cons[ctx], seen_cons_value[ctx], m_cons_writes[ctx],
-                       m_cons_value[ctx]));
+      if (seen_cons[ctx] != m_cons_writes[ctx] || seen_cons_value[ctx] !== m_cons_value[ctx] ||
+          seen_cons_strb[ctx] !== m_cons_strb[ctx]) begin
+        fail($sformatf("ring %0d: %0d CONS writes, last %h/%b, expected %0d, last %h/%b", ctx,
+                       seen_cons[ctx], seen_cons_value[ctx], seen_cons_strb[ctx],
+                       m_cons_writes[ctx], m_cons_value[ctx], m_cons_strb[ctx]));
       end
     end
     if (irq_done !== |(m_irq_status[1:0] & m_irq_enable[1:0]) ||
@@ -705,7 +712,7 @@ module tb_csr;
   endtask
 
   // Each CONS write reaches its ring once, in the cycle before BVALID rises,
-  // with the bytes merged over the ring's index, whatever RUN and busy are
+  // with its low half-word and byte strobes, whatever RUN and busy are
   task automatic test_cons_write();
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       logic [11:0] cons;
@@ -1127,6 +1134,7 @@ module tb_csr;
         seen_aborts[ctx]   = m_aborts[ctx];
         m_cons_writes[ctx] = seen_cons[ctx];
         m_cons_value[ctx]  = seen_cons_value[ctx];
+        m_cons_strb[ctx]   = seen_cons_strb[ctx];
       end
       idle($urandom_range(0, 2));
       check_outputs();
