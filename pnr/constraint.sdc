@@ -56,11 +56,6 @@ set issue_req_arrive [expr {$issue_req_valid + $wire_delay}]
 set issue_valid      [expr {$issue_req_arrive + $issue_allow}]
 set issue_arrive     [expr {$issue_valid + $wire_delay}]
 
-# Consumer index write: the register port merges the written bytes with
-# the ring's index and returns them in the same cycle by out_valid
-set ring_sts_valid   3.0
-set ring_sts_arrive  [expr {$ring_sts_valid + $wire_delay}]
-
 # Microcode lookup: context address, ROM, context word register
 set rom_addr_valid   3.0
 set rom_allow        5.0
@@ -156,10 +151,7 @@ set port_times [dict create \
   bdl_bus [list \
     phase_i         $early_arrive \
     abort_o         $early_valid \
-    ring_sts_o      $ring_sts_valid \
     done_ready_o    $gate_valid] \
-  bdl_csr [list \
-    ring_sts_i      $ring_sts_arrive] \
   bdl_glue [list \
     fault_o         $gate_valid \
     entropy_valid_o $gate_valid \
