@@ -208,11 +208,11 @@ with ideal clocks, as `make synth` prints them.
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack | +0.186 ns | at least 0 |
+| Worst setup slack | +0.187 ns | at least 0 |
 | Total negative slack | 0.000 ns | 0 |
-| Cells | 816,325 | |
+| Cells | 816,696 | |
 | Registers | 50,832 | |
-| Area, cells and macros | 13.23 mm2 | |
+| Area, cells and macros | 13.22 mm2 | |
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
@@ -222,21 +222,21 @@ context's intake (`bdl_ctx_intake`) in the context controller.
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
 | multiplier (`bdl_mont_mul`) | 2 | 388,764 | 11,352 | 4,183,410 |
-| table RAM with macros, slot claims and masks (`bdl_comb`) | 1 | 5,041 | 517 | 3,607,642 |
-| register bank (`bdl_frf`) | 2 | 137,678 | 12,290 | 1,811,052 |
-| scalar unit with blinding (`bdl_scalar`) | 2 | 56,834 | 8,370 | 859,705 |
-| context controller with its intake and engine glue (`bdl_ctx`) | 2 | 53,577 | 8,580 | 821,174 |
-| modular ALU (`bdl_alu`) | 2 | 57,666 | 1,158 | 567,984 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 59,975 | 0 | 521,590 |
-| key slots (`bdl_keyslot`) | 1 | 28,587 | 4,224 | 441,926 |
-| descriptor ring (`bdl_ring`) | 2 | 10,933 | 2,224 | 184,421 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,377 | 346 | 59,763 |
-| memory-op unit (`bdl_memop`) | 2 | 3,549 | 580 | 54,599 |
-| sequencer (`bdl_pseq`) | 2 | 2,818 | 600 | 48,584 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,304 | 317 | 24,123 |
-| register port (`bdl_csr`) | 1 | 1,354 | 258 | 22,832 |
-| top level glue, bus and fault unit | 1 | 2,373 | 12 | 15,353 |
-| table builder (`bdl_tbuild`) | 2 | 495 | 4 | 4,721 |
+| table RAM with macros, slot claims and masks (`bdl_comb`) | 1 | 5,043 | 517 | 3,608,207 |
+| register bank (`bdl_frf`) | 2 | 138,316 | 12,290 | 1,809,992 |
+| scalar unit with blinding (`bdl_scalar`) | 2 | 57,302 | 8,370 | 862,715 |
+| context controller with its intake and engine glue (`bdl_ctx`) | 2 | 52,506 | 8,580 | 812,513 |
+| modular ALU (`bdl_alu`) | 2 | 58,072 | 1,158 | 571,263 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 59,658 | 0 | 519,192 |
+| key slots (`bdl_keyslot`) | 1 | 28,188 | 4,224 | 438,081 |
+| descriptor ring (`bdl_ring`) | 2 | 11,028 | 2,224 | 185,496 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,614 | 346 | 62,092 |
+| memory-op unit (`bdl_memop`) | 2 | 3,537 | 580 | 54,581 |
+| sequencer (`bdl_pseq`) | 2 | 2,819 | 600 | 48,695 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,299 | 317 | 24,156 |
+| register port (`bdl_csr`) | 1 | 1,420 | 258 | 23,181 |
+| top level with the glue, bus, fault and reset units | 1 | 2,641 | 12 | 16,384 |
+| table builder (`bdl_tbuild`) | 2 | 489 | 4 | 4,632 |
 
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
@@ -247,10 +247,10 @@ multipliers, from the reduced word to the settled word.
 
 | Start | End | Slack |
 |---|---|---|
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[393]` | +0.186 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[393]` | +0.186 ns |
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[263]` | +0.224 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[263]` | +0.224 ns |
+| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[393]` | +0.187 ns |
+| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[393]` | +0.187 ns |
+| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[263]` | +0.225 ns |
+| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[263]` | +0.225 ns |
 | `u_mul1/reduced_q[772]` | `u_mul1/settled_q[374]` | +0.251 ns |
 | `u_mul0/reduced_q[772]` | `u_mul0/settled_q[374]` | +0.251 ns |
 | `u_mul1/reduced_q[772]` | `u_mul1/settled_q[375]` | +0.299 ns |
@@ -260,11 +260,13 @@ multipliers, from the reduced word to the settled word.
 
 Successive runs of `make synth` on the same RTL have given different worst
 slacks (from +0.251 ns to +0.499 ns on release 1.0), because the tool trades
-the slack it estimates for area. The figures above are from one run on the
-RTL of this release, which took 169 seconds with six threads on a machine
-shared with other work. The multipliers did not change since release 1.0,
-and the ROM and the engine's digit index, which changed in this release,
-have more slack than the ten paths listed.
+the slack it estimates for area. The figures above are from one run of
+`make synth JOBS=4` on the RTL of release 1.1.2, on a machine shared with
+other work. The multipliers did not change since release 1.0. The units
+that changed in this release (the ring and the register port with the
+writable consumer index, and the top level's own gates, now in `bdl_glue`,
+which synthesis does not keep as a unit) have more slack than the ten
+paths listed.
 
 No layout of the whole design has been run, so these slacks are not a
 timing sign-off.
@@ -280,11 +282,11 @@ OpenROAD-flow-scripts flow on the `ihp-sg13g2` platform from the one
 `pnr/config.mk` and the one `pnr/constraint.sdc`, and its routed netlist is
 proved equal to its RTL by the equivalence checker. `make pnr
 PNR_UNITS="mul comb"` runs a subset, on up to four cores (`PNR_CORES`).
+The synthesis, router and checker commands are listed in `tools/`.
 
 The units below are laid out. Together they hold every module instance of
-the top level, so every unit of the build is covered by one run. Only the
-few gates of the top level itself lie outside them (see the known
-issues).
+the top level, and `bdl_ecp_top` itself holds only instances and wires, so
+every gate of the build is in one layout.
 
 | Unit | Module | Instances in the build | Reason |
 |---|---|---|---|
@@ -298,56 +300,168 @@ issues).
 | `sched` | `bdl_slot_sched` | `u_sched` | die enlarged to 900 um for its 3,286 pins |
 | `fault` | `bdl_fault` | `u_fault` | smallest core that the power ring allows |
 | `rstsync` | `bdl_rst_sync` | `u_rst_sync` | its reset input stays untimed |
+| `glue` | `bdl_glue` | `u_glue` | the descriptor hand-off check, the entropy arbiter and the fault cause vector, all combinational, on a 200 um die for its 554 pins |
 
-Every unit is constrained by the same SDC. The clock port `clk_i` carries
-the 12.5 ns clock. Inputs arrive at most 5.0 ns (40 % of the period) and at
-least 0.2 ns after the edge, and outputs must be valid 2.5 ns (20 %) before
-the next edge and held 0.2 ns after it, into a 10 fF load. The reset input
-is untimed until placement has buffered it, and a hook restores its
-recovery and removal checks before the clock tree is built. Synthesis keeps
-a 3 ns setup margin. The layout repairs setup with a 0.1 ns margin and hold
-with a 0.2 ns margin at two corners, slow (1.08 V, 125 C) and fast (1.32 V,
--40 C, macros -55 C). The table unit repairs hold with a 0.3 ns margin,
-because its first layout of this release left one SRAM data pin 18 ps short
-of the macro's 0.98 ns hold time at the slow corner. Fill cells are used
-without decap cells.
+### Port budget
+
+The units share one port budget, so that a path from a register of one
+unit to a register of its neighbour fits one period when the two are
+joined. Every time counts from the clock edge at the unit's clock port. An
+output must be valid by its valid time, and the neighbour's input arrives
+one wire allowance later. The top level must therefore bring the clock to
+every unit's clock port at the same time, and any skew between unit clock
+ports must come out of the wire allowance. The allowance holds for units
+that abut. For hold no wire delay is assumed, so an output must hold for
+0.2 ns after the edge and an input may change 0.2 ns after it. The same
+figures apply at the ports of the block, but for `entropy_ready_o`, which
+passes through the glue and is valid by 7.5 ns.
+
+The figures of the budget are the variables below, which `pnr/constraint.sdc`
+sets once.
+
+| Quantity | Variable | Value |
+|---|---|---|
+| clock period | `clk_period` | 12.5 ns |
+| output valid, ordinary port (T_out) | `out_valid` | 4.5 ns |
+| wire allowance between two units (W) | `wire_delay` | 0.5 ns |
+| input arrival, ordinary port | `in_arrive` | 5.0 ns |
+| output valid, register port that starts a path through a feed-through | `early_valid` | 1.5 ns |
+| input arrival from such a port | `early_arrive` | 2.0 ns |
+| output hold and earliest input arrival | `hold_valid` | 0.2 ns |
+| late derate of data paths in unit synthesis, removed for the reports | `PNR_DERATE` | 1.30 |
+
+A feed-through is a path from an input of a unit to one of its outputs
+with no register between. Each path through one or more of them gets its
+own split of the period, and only its ports differ from the ordinary
+budget. The splits are listed below as the time each port is valid
+(outputs) or arrives (inputs), in ns after the edge.
+
+| Path | Split |
+|---|---|
+| microcode lookup | context `rom_addr_o` 3.0, ROM `addr_i` 3.5, ROM `word_o`, `sb_o` and `illegal_o` 8.5 (5.0 ns in the ROM), context `rom_word_i`, `rom_sb_i` and `rom_illegal_i` 9.0, which leaves 3.5 ns to the context's registers |
+| multiplier forwarding | multiplier `rsp_o` 1.5, scheduler `mul_rsp_i` 2.0, scheduler `ctx_rsp_o` 4.5, context `mul_rsp_i` 5.0, context `mul_o` 8.75, scheduler `ctx_mul_i` 9.25, scheduler `mul_req_o` 10.0, multiplier `req_i` 10.5 |
+| table claim | context `key_slot_o` 1.75, key slots `rd_slot_i` 2.25, key slots `rd_valid_o` 4.0, context `key_valid_i` 4.5, context `claim_o` 5.75, table `claim_i` 6.25, table `claim_o` 8.25, context `claim_i` 8.75 |
+| key read | key slots `rd_data_o` 7.25, context `key_data_i` 7.75 |
+| issue rule | context `sb_o`, `eb_busy_o` and `ram_busy_o` 3.0, scheduler `sb_i`, `eb_busy_i` and `ram_busy_i` 3.5, scheduler `issue_o` 6.0, context `issue_i` 6.5 |
+| frame phase and abort | scheduler `phase_o` and bus `abort_o` 1.5, every `phase_i` and context `abort_i` 2.0 |
+| glue and ring gate | glue outputs and bus `done_ready_o` 7.5, fault `fault_i` and context `done_ready_i` and `entropy_valid_i` 8.0 |
+
+For every net of `bdl_ecp_top`, the input time of each load is exactly the
+output time of its driver plus 0.5 ns, and every feed-through has a
+positive share between its input and output times.
+
+The feed-throughs are found by `make pnr-ports`, which times each unit's
+synthesized netlist in OpenSTA at the slow corner with zero port delays
+and no wires, and lists every input that reaches an output without a
+register. They are listed below with that delay.
+
+| Unit | Input | Outputs | Delay (ns) |
+|---|---|---|---|
+| `rom` | `addr_i` | `word_o`, `sb_o`, `illegal_o` | 2.61 |
+| `ctx` | `mul_rsp_i` | `mul_o` | 1.88 |
+| `ctx` | `phase_i` | `ram_req_o`, `ram_busy_o` | 0.62 |
+| `ctx` | `abort_i` | `release_o`, `claim_o` | 0.53 |
+| `ctx` | `key_valid_i` | `claim_o` | 0.33 |
+| `sched` | `sb_i` | `mul_req_o`, `issue_o` | 2.74 |
+| `sched` | `eb_busy_i`, `ram_busy_i` | `mul_req_o`, `issue_o` | 2.37 |
+| `sched` | `mul_rsp_i` | `ctx_rsp_o` | 1.00 |
+| `sched` | `ctx_mul_i` | `mul_req_o` | 0.19 |
+| `comb` | `drop_i` | `claim_o` | 1.62 |
+| `comb` | `claim_i` | `claim_o` | 0.88 |
+| `keyslot` | `rd_slot_i` | `rd_data_o`, `rd_valid_o` | 1.42 |
+| `bus` | `ring_cfg_i` | `done_ready_o` | 0.53 |
+| `glue` | `desc_i`, `desc_valid_i`, `desc_ready_i` | `fault_o` | 0.81 |
+| `glue` | `entropy_valid_i`, `entropy_ready_i` | `entropy_valid_o`, `entropy_ready_o` | 0.21 |
+| `glue` | `ctx_fault_i`, `mask_fault_i`, `comb_fault_i`, `ring_fault_i`, `axi_fault_i`, `csr_fault_i` | `fault_o` | 0.17 |
+
+The `mul`, `csr`, `fault` and `rstsync` units have none.
+
+### Results
 
 A run passes when every net is routed, the router reports no DRC
 violation, the worst setup and hold slacks are not negative at either
-corner, and the routed netlist is proved equal to the RTL.
+corner, and the routed netlist is proved equal to the RTL. The layout
+repairs setup with a 0.1 ns margin and hold with a 0.2 ns margin at two
+corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C, macros -55 C). The
+table unit repairs hold with a 0.3 ns margin, because its first layout of
+release 1.1 left one SRAM data pin 18 ps short of the macro's 0.98 ns hold
+time at the slow corner. Fill cells are used without decap cells. The reset
+input is untimed until placement has buffered it, and a hook restores its
+recovery and removal checks before the clock tree is built.
+
 `scripts/pnr_report.py` reads the reports of each run and prints the table
-below. It fails on a missing or unparsed section and on a run that does
-not pass. The commit column names the commit that each unit was
+below. It fails on a missing or unparsed section and on a run that does not
+pass. The input and output columns give the worst setup slack at the slow
+corner of the paths that start at an input port and of those that end at
+an output port. The commit column names the commit that each unit was
 synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 `pnr/` held uncommitted changes at the time.
 
-The units whose RTL changed in this release (the ROM, the context unit
-with the engine's digit index, and the register port with the VERSION
-value) were laid out again by `make pnr PNR_UNITS="rom ctx csr"
-PNR_CORES=4` on a shared 8-core machine, which took 25 minutes. The comb,
-bus and fault units were laid out for release 1.1 and the other four units
-by one `make pnr` run for release 1.0 on four cores, from commit
-d39f704c4c, and their RTL has not changed since (assertion labels aside).
-Cells exclude fillers, and the cell area includes the SRAM macros.
+| Unit | Commit | Cells | Cell area (um2) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | Input slow | Output slow | DRC | Unrouted | Equal | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mul | 844cae81b5 | 189,447 | 2,082,273 | 47% | +0.030 | +0.125 | +0.850 | +0.128 | +0.030 | +0.101 | 0 | 0 | yes | pass |
+| comb | 428ac2c255 | 6,665 | 1,179,970 | 51% | +0.440 | +0.136 | +1.350 | +0.170 | +0.440 | +0.440 | 0 | 0 | yes | pass |
+| ctx | c658745041 | 202,277 | 2,446,383 | 50% | +0.086 | +0.241 | +0.752 | +0.195 | +0.090 | +0.086 | 0 | 0 | yes | pass |
+| rom | 844cae81b5 | 51,033 | 434,950 | 48% | +0.728 | +0.631 | +3.251 | +0.268 | +0.728 | +0.728 | 0 | 0 | yes | pass |
+| bus | df4a8f14ff | 14,458 | 232,312 | 52% | +0.498 | +0.313 | +1.068 | +0.198 | +1.504 | +0.498 | 0 | 0 | yes | pass |
+| keyslot | 428ac2c255 | 34,705 | 476,148 | 50% | +0.769 | +0.337 | +1.336 | +0.198 | +0.769 | +0.769 | 0 | 0 | yes | pass |
+| csr | df4a8f14ff | 2,462 | 30,939 | 61% | +1.426 | +0.213 | +3.227 | +0.189 | +3.680 | +1.426 | 0 | 0 | yes | pass |
+| sched | 428ac2c255 | 10,505 | 97,323 | 13% | +0.095 | +0.234 | +0.478 | +0.171 | +0.095 | +0.095 | 0 | 0 | yes | pass |
+| fault | 428ac2c255 | 60 | 998 | 7% | +3.282 | +0.281 | +3.989 | +0.209 | +3.958 | +3.282 | 0 | 0 | yes | pass |
+| rstsync | 428ac2c255 | 8 | 158 | 1% | +3.395 | +0.527 | +4.033 | +0.220 | none | +3.395 | 0 | 0 | yes | pass |
+| glue | 844cae81b5 | 74 | 682 | 3% | +1.211 | +0.501 | +1.974 | +0.213 | +1.211 | +1.211 | 0 | 0 | yes | pass |
 
-| Unit | Commit | Cells | Cell area (um2) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | DRC | Unrouted | Equal | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mul | d39f704c4c | 188,830 | 2,081,570 | 47% | +1.993 | +0.457 | +5.305 | +0.194 | 0 | 0 | yes | pass |
-| comb | e16ca02ae2+ | 6,764 | 1,181,031 | 51% | +2.779 | +0.221 | +4.084 | +0.216 | 0 | 0 | yes | pass |
-| ctx | efac3f8636 | 188,941 | 2,369,704 | 50% | +0.559 | +0.381 | +3.225 | +0.197 | 0 | 0 | yes | pass |
-| rom | efac3f8636 | 52,886 | 450,891 | 47% | +0.645 | +0.482 | +3.226 | +0.203 | 0 | 0 | yes | pass |
-| bus | e16ca02ae2 | 14,580 | 231,980 | 52% | +3.540 | +0.357 | +4.562 | +0.198 | 0 | 0 | yes | pass |
-| keyslot | d39f704c4c | 34,658 | 478,684 | 51% | +1.873 | +0.349 | +3.714 | +0.198 | 0 | 0 | yes | pass |
-| csr | efac3f8636 | 2,322 | 29,901 | 61% | +4.954 | +0.228 | +6.463 | +0.178 | 0 | 0 | yes | pass |
-| sched | d39f704c4c | 10,776 | 97,571 | 13% | +2.011 | +0.331 | +3.747 | +0.189 | 0 | 0 | yes | pass |
-| fault | e16ca02ae2 | 61 | 1,003 | 7% | +6.914 | +0.294 | +7.256 | +0.212 | 0 | 0 | yes | pass |
-| rstsync | d39f704c4c | 8 | 158 | 1% | +8.895 | +0.527 | +9.533 | +0.220 | 0 | 0 | yes | pass |
+Every unit was laid out again under this budget, one at a time by `make pnr
+PNR_UNITS=<unit> PNR_CORES=4`, on a shared 8-core machine. The run times
+are listed below and include synthesis and the equivalence proof.
 
-The ctx, rom and csr runs took their RTL from a commit whose RTL is that of
-this release. The comb entry's plus sign is the raised hold margin of
-`pnr/config.mk`, committed after its run for release 1.1. The first comb run
-of release 1.1, with the 0.2 ns margin, had a slow-corner hold slack of
--0.018 ns and failed.
+| Unit | Run time |
+|---|---|
+| mul | 26 min 10 s (the equivalence proof took 17 min) |
+| ctx | 9 min 26 s |
+| rom | 2 min 12 s |
+| keyslot | 1 min 55 s |
+| sched | 1 min 28 s |
+| comb | 1 min 20 s |
+| bus | 1 min 19 s (first run, before the merge moved) |
+| glue | 53 s |
+| csr | 51 s (first run, before the merge moved) |
+| fault | 50 s |
+| rstsync | 49 s |
+
+Each unit was laid out from the commit named in the table, and no later
+commit changes its RTL or its port times. The bus and register-port units
+were laid out after the consumer index write of release 1.1.2 was merged,
+and the other units before it, whose RTL that merge does not touch. The
+multiplier unit has the least setup slack (+0.030 ns on its operand
+input), then the context (+0.086 ns on its operand output) and the
+scheduler (+0.095 ns). The hold slacks lie between +0.125 and +0.631 ns.
+Several of them, at both corners, are below the 0.2 ns repair margin,
+though none is negative.
+
+The first layout of the context missed by 0.09 ns on `mul_o` and by 0.06
+ns on `key_slot_o`, under a split that gave the context 3.5 ns for the
+forwarded product and 1.5 ns for the key slot select. The context's clock
+tree is about 1.2 ns deep at the slow corner, and that depth counts
+against its outputs. Both splits then moved 0.25 ns to the context, from
+the scheduler's operand gate and from the key slot read, so each path
+still fits one period, and the scheduler and key slots were laid out
+under their smaller shares. The first register-port layout after the
+consumer index write was merged missed by 0.85 ns, because the port merged
+the written bytes with the ring's index, which made `ring_sts_i` to
+`ring_cfg_o` a feed-through. The merge moved into the ring, so the register
+port has no feed-through and both units use the ordinary budget.
+
+### Outside a layout
+
+No gate of the two-slot build is outside a layout. `bdl_ecp_top` holds
+only instances, the nets between them and one alias (`alarm_o`), and the
+table masks and slot drops pass between units on plain nets. Still
+outside every run are the top-level nets themselves, the clock and reset
+distribution to the unit ports, and a floorplan of the units. The budget
+assumes that the units abut, so that 0.5 ns covers every net between two
+units, and that the clock reaches every unit's clock port at the same
+time. No run checks either assumption.
 
 ## Gate level
 
@@ -379,12 +493,11 @@ a timing sign-off.
 
 | Quantity | Value |
 |---|---|
-| two-slot netlist, cells (registers) | 811,663 (50,650) |
+| two-slot netlist, cells (registers) | 812,182 (50,650) |
 | worst setup slack reported by synthesis, slow corner | +0.396 ns, total negative 0 |
-| synthesis run time | 137 s |
-| test `reset`, run time | 8 s |
-| test `commit2_ed25519`, run time (77,797 cycles) | 55 s |
-| `make gate`, whole run | 3 min 26 s |
+| synthesis run time | 78 s |
+| test `reset`, run time | 4 s |
+| test `commit2_ed25519`, run time (77,797 cycles) | 32 s |
 | BUILD compute cycles, Ed25519, on the netlist | 67,319 |
 | COMMIT2 compute cycles, Ed25519, on the netlist | 10,189 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
