@@ -45,10 +45,15 @@ module tb_top;
   // The synchronized reset is held high until then, because from a two-state
   // random start it can sit low with no falling edge, and the flops behind it
   // would keep their start values until the first clock edge.
+  // The force is placed on the synchronizer flops rather than on the reset
+  // net, because Verilator routes every read of a forced net through its force
+  // table, and the reset net is read by every flop. The flops keep the forced
+  // zero after the release until the reset clears them.
   initial begin
-    force dut.rst_n = 1'b1;
+    force dut.u_rst_sync.sync_q = '1;
     #1 rst_n = 1'b0;
-    #1 release dut.rst_n;
+    #1 force dut.u_rst_sync.sync_q = '0;
+    release dut.u_rst_sync.sync_q;
   end
   always @(posedge clk) cycle <= cycle + 1;
 
