@@ -337,6 +337,8 @@
         u_mem.set_holds(1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
       end
     join
+    // The handshake monitor runs on the same edge as the host's return
+    @(negedge clk);
     u_host.set_max_delay(3);
     reg_lock = 1'b0;
     if (!ok || resp != AXI_RESP_OKAY) fail($sformatf("CONS write got response %0d", resp));
@@ -387,6 +389,7 @@
         u_host.read({20'd0, ctx_reg(k, CTX_CONS)}, data, read_resp, read_ok);
       end
     join
+    @(negedge clk);
     u_host.set_max_delay(3);
     reg_lock = 1'b0;
     if (!read_ok || !write_ok || read_resp != AXI_RESP_OKAY || write_resp != AXI_RESP_OKAY) begin
