@@ -35,11 +35,11 @@ lint:
 # Tests
 # ----------------------------------------------------------------------------
 # The longest tests, started first so that no long test is left running alone
-# at the end. The order is that of their times under Verilator, then of the
-# tests that run in the simulator only.
-LONG_TESTS := top_group_spans,top_group_claims,top_group_faults, \
-              top_varmul_torsion,top_abort_states,top_hard_results,top_hard_rows, \
-              top_entropy_both,top_validate_invalid,top_abort_hardened,top_corner_invariants
+# at the end, in the order of their times under Verilator.
+LONG_TESTS := top_group_spans,top_ring_wrap,top_hard_rows,top_hard_results, \
+              top_validate_invalid,top_group_claims,top_entropy_both,top_abort_hardened, \
+              top_group_faults,top_varmul_torsion,top_corner_invariants,top_corner_scalars, \
+              top_abort_states
 
 test:
 	python3 scripts/run_tests.py --list dv/tests.txt --known dv/known_issues.txt \
@@ -224,13 +224,21 @@ pnr-ports:
 # Whole check, as continuous integration runs it
 # ----------------------------------------------------------------------------
 # The proofs are single-threaded, so they run on one core beside the
-# simulations and are waited for at the end. Coverage comes first because the
-# compile of its top-level image and its longest test are the longest chain.
+# simulations and are waited for at the end. The simulator's tests run beside
+# the mutants at the lowest priority. They fill the core that the last long
+# equivalence run of the mutants leaves idle, and they do not slow the
+# mutants' runs, which have a wall-clock limit.
 check:
 	@mkdir -p $(BUILD)
 	@$(MAKE) -s --no-print-directory formal FORMAL_PAR=1 > $(BUILD)/formal-check.log 2>&1 & \
 	  formal_pid=$$!; \
-	  $(MAKE) --no-print-directory lint elab coverage test mutants; status=$$?; \
+	  $(MAKE) --no-print-directory lint elab coverage; status=$$?; \
+	  nice -n 19 $(MAKE) --no-print-directory test > $(BUILD)/test-check.log 2>&1 & \
+	  test_pid=$$!; \
+	  $(MAKE) --no-print-directory mutants || status=1; \
+	  wait $$test_pid; test_status=$$?; \
+	  cat $(BUILD)/test-check.log; \
+	  if [ $$test_status -ne 0 ]; then echo "check: make test failed"; status=1; fi; \
 	  wait $$formal_pid; formal_status=$$?; \
 	  cat $(BUILD)/formal-check.log; \
 	  if [ $$formal_status -ne 0 ]; then echo "check: make formal failed"; status=1; fi; \
@@ -267,21 +275,15 @@ mutants:
 # ----------------------------------------------------------------------------
 # Coverage: every test under Verilator from a random initial state, merged
 # ----------------------------------------------------------------------------
-# Long top-level tests that run in the simulator only. A full run under
-# Verilator showed that the other tests reach every line, branch and cover
-# bin that these reach, and leaving them out keeps CI within its time limit.
-VL_SKIP := top_validate_invalid,top_hard_results,top_hard_rows,top_entropy_both, \
-           top_corner_scalars,top_corner_invariants,top_abort_hardened,top_hard_build,top_ed_vectors
 empty :=
 space := $(empty) $(empty)
-VL_SKIP_LIST = $(subst $(space),,$(VL_SKIP))
 
 coverage:
 	python3 scripts/run_tests.py --verilator --list dv/tests.txt --known dv/known_issues.txt \
-	  --build $(BUILD)/cov --jobs $(JOBS) --init-seed $(SEED) --skip $(VL_SKIP_LIST) \
+	  --build $(BUILD)/cov --jobs $(JOBS) --init-seed $(SEED) \
 	  --first $(subst $(space),,$(LONG_TESTS)) $(if $(ONLY),--only $(ONLY))
 	python3 scripts/coverage.py --list dv/tests.txt --build $(BUILD)/cov \
-	  --exclude dv/coverage_exclusions.txt --known dv/known_issues.txt --skip $(VL_SKIP_LIST) \
+	  --exclude dv/coverage_exclusions.txt --known dv/known_issues.txt \
 	  $(if $(ONLY),--only $(ONLY))
 
 clean:
