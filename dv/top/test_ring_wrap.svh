@@ -133,6 +133,22 @@
     return j;
   endfunction
 
+  // COMMITN over eight bases with both key selects on key slots that hold no
+  // key, so that the job ends at once with KEY. The selects walk every scalar
+  // position of the descriptor, counted over both contexts.
+  static int unsigned wrap_key_jobs = 0;
+
+  static function automatic job_t wrap_key_job(input int k, input int unsigned step);
+    job_t j;
+    fe_t [7:0] s;
+    int unsigned position = step % 8;
+    for (int i = 0; i < 8; i++) s[i] = rand_fe();
+    j = job_commitn(k, curve_e'(step % 2), 8, slot_list(0, 1, 2, 3, 4, 5, 6, 7), s);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(4 + step % 4), scalar: 3'(position)};
+    j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(4 + (step + 1) % 4), scalar: 3'(position ^ 1)};
+    return j;
+  endfunction
+
   // REDUCE with junk in the fields that REDUCE ignores
   static function automatic job_t wrap_reduce_job(input int k);
     job_t j = job_reduce(k, curve_e'($urandom_range(0, 1)), rand_wide());
@@ -327,6 +343,8 @@
             j = wrap_real_job(k, position - first_real);
           end else if (position % 3 == 0) begin
             j = wrap_reduce_job(k);
+          end else if (position % 3 == 1) begin
+            j = wrap_key_job(k, wrap_key_jobs++);
           end else begin
             j = wrap_bad_job(k);
           end
