@@ -224,21 +224,14 @@ pnr-ports:
 # Whole check, as continuous integration runs it
 # ----------------------------------------------------------------------------
 # The proofs are single-threaded, so they run on one core beside the
-# simulations and are waited for at the end. The simulator's tests run beside
-# the mutants at the lowest priority. They fill the core that the last long
-# equivalence run of the mutants leaves idle, and they do not slow the
-# mutants' runs, which have a wall-clock limit.
+# simulations and are waited for at the end. The simulator's tests do not run
+# beside the mutants: on two cores that slowed the first equivalence runs of
+# the register bank to 773 s of their 900 s limit and saved 73 s.
 check:
 	@mkdir -p $(BUILD)
 	@$(MAKE) -s --no-print-directory formal FORMAL_PAR=1 > $(BUILD)/formal-check.log 2>&1 & \
 	  formal_pid=$$!; \
-	  $(MAKE) --no-print-directory lint elab coverage; status=$$?; \
-	  nice -n 19 $(MAKE) --no-print-directory test > $(BUILD)/test-check.log 2>&1 & \
-	  test_pid=$$!; \
-	  $(MAKE) --no-print-directory mutants || status=1; \
-	  wait $$test_pid; test_status=$$?; \
-	  cat $(BUILD)/test-check.log; \
-	  if [ $$test_status -ne 0 ]; then echo "check: make test failed"; status=1; fi; \
+	  $(MAKE) --no-print-directory -k lint elab coverage test mutants; status=$$?; \
 	  wait $$formal_pid; formal_status=$$?; \
 	  cat $(BUILD)/formal-check.log; \
 	  if [ $$formal_status -ne 0 ]; then echo "check: make formal failed"; status=1; fi; \
