@@ -41,7 +41,9 @@ the comb and window tables are read at masked positions.
 ## Features
 
 This is release 1.1.2 of the block, and the VERSION register reads
-0x0001_0102. Its features are listed below.
+0x0001_0102. The patch number counts releases that fix or verify without a
+new job mode, and the minor number new job modes. Its features are listed
+below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
@@ -78,7 +80,8 @@ This is release 1.1.2 of the block, and the VERSION register reads
   secret register on completion or abort, release checks on every result, a
   sticky alarm, and level interrupts.
 - Descriptor rings on a 64-bit AXI4 manager with up to four reads
-  outstanding, and a 32-bit AXI4-Lite register port. The software header is
+  outstanding, and a 32-bit AXI4-Lite register port. A driver can set the
+  producer and consumer indices of a stopped ring. The software header is
   `sw/bdl_regs.h`.
 
 The specification is `doc/interface.rst`. The architecture, the microcode
@@ -93,8 +96,9 @@ The test command, which continuous integration runs through `.ci/run`, is:
 make check
 ```
 
-It runs `make lint elab coverage test mutants` with `make formal` beside them
-on one core, and fails if any of them fails.
+It runs `make lint elab coverage test mutants`, each to its end whatever
+the others give, with `make formal` beside them on one core, and fails if
+any of them fails.
 
 The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 `make gate` run outside CI.
@@ -107,10 +111,11 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order and the zeroization bound, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 36 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 42 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (see Layout) |
+| `make pnr-ports` | the paths from an input to an output of each layout unit, timed without wires |
 | `make gate` | synthesis of the two-slot top from the current RTL by the recipe of `make synth`, then its gate-level tests |
 
 The simulator, synthesis, layout and equivalence tools and their commands
@@ -123,26 +128,35 @@ arithmetic.
 
 ### Cycles
 
-The figures below were measured by one `make test` run (top-level tests
-`timing`, which runs in the group `group_spans`, `varmul_span_ed` and
+The figures below were measured by one run of `make test
+ONLY=top_group_spans,top_varmul_span_ed,top_varmul_span_jj` (top-level
+tests `timing`, which runs in the group `group_spans`, `varmul_span_ed` and
 `varmul_span_jj`, which print them as `MEASURED` lines in their logs) with
-the hardening on. Aborts of VARMUL in its final inversion took 19 to 23
+the hardening on, on this release's testbench. Aborts of VARMUL in its final inversion took 19 to 23
 cycles to idle (test `abort_tail`). Compute cycles are the status-word
 count. The span runs from descriptor accepted to status written at the
 ports. Spans under backpressure vary from run to run, and the figures are
 those of one run.
 
+For the loaded spans, context 1 runs a background loop of real jobs
+(VARMUL, COMMIT2, COMMITN with one to eight bases and REDUCE in turn, each
+checked against the reference model, on slots built by the test) under the
+same backpressure as the measured jobs. The loop starts before the first
+measured job is accepted and stops after the last one has ended, and the
+test fails if any gap between two of its jobs inside a measured span is
+over 64 cycles. The longest gap seen was 29 cycles.
+
 | Quantity | Ed25519 | Jubjub | Target |
 |---|---|---|---|
 | COMMIT2 compute cycles | 10,189 | 10,350 | |
 | COMMIT2 span, idle | 10,228 | 10,389 | |
-| COMMIT2 span, other context busy | 10,288 | 10,409 | at most 11,000 |
-| COMMIT2 span, random AXI backpressure | 10,275 | 10,402 | at most 11,000 |
+| COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,409 | at most 11,000 |
+| COMMIT2 span, random AXI backpressure, other context running jobs | 10,271 | 10,412 | at most 11,000 |
 | VARMUL compute cycles | 35,421 | 35,648 | |
 | VARMUL span, idle | 35,460 | 35,687 | at most 36,000 |
-| VARMUL span, random AXI backpressure | 35,481 | 35,701 | at most 36,000 |
+| VARMUL span, random AXI backpressure, other context running jobs | 35,489 | 35,701 | at most 36,000 |
 | abort to aborted status written (test `timing`) | 12 | 12 | at most 64 |
-| abort while the scalars are blinded, to idle | 18 | 20 | at most 64 |
+| abort while the scalars are blinded, to idle | 16 | 22 | at most 64 |
 
 Every span meets its target. The status-word counts showed zero spread over random inputs, rho
 at both extremes, all four start phases and the other context's load, and
@@ -509,20 +523,21 @@ slot scheduler, sequencer, scalar unit with the blinding, memory-op unit
 with the table builder, register port with key slots and fault unit, table
 RAM with the slot masks, rings with the AXI4 manager, context controller), a
 random run of the slot-isolation miter with its property as concurrent SVA
-(`slot_iso`), and 33 top-level runs that hold 48 top-level tests, listed with
+(`slot_iso`), and 34 top-level runs that hold 49 top-level tests, listed with
 the review findings they cover in `dv/top/README.rst`. Tests that only need
 READY slots as the ground for their checks run in three groups (`group_spans`,
 `group_faults`, `group_claims`), one run per group, so that the slots built
 for one test serve the next. Each test of a group prints its own PASS line,
 and any test still runs alone with `+test=NAME`. Every run passes, and
-`dv/known_issues.txt` is empty. New in this release are `varmul_torsion`
-(DR15: VARMUL of G + T8, of subgroup points plus T2 and plus T8 on both
-curves, INVALID with no alarm, no result beat, the compute count of a valid
-point and a zero result buffer at completion), `abort_tail` (aborts in the
-final inversion of VARMUL on both curves with the other context running),
-`varmul_mask_fault` (a flipped bit of the VARMUL mask copy) and
-`build_norm_parity` (a parity error in BUILD's normalization), and
-`abort_status_req` (aborts while the status request waits).
+`dv/known_issues.txt` is empty. New in this release are `ring_index` (CONS
+writes on a stopped ring, ignored while RUN is 1 or the context is busy,
+against the status response, a read in the cycle of the write, halted
+rings, the alarm and reset), a `ring_wrap` that starts a few indices below
+the 16-bit wrap instead of walking 65,000 descriptors to it, and the
+background job loop of the span tests (section Cycles). The top-level tests
+are static methods of one class of the testbench (`tb_suite` in
+`dv/top/tb_top.sv`), because Verilator compiles a class method as a function
+of its own, where it inlines a module task into every caller.
 Expected values come from the reference model `dv/model/bdl_ref_pkg.sv`,
 which also predicts every secret-indexed table-RAM row of a job from its
 scalars and entropy words, and from Ed25519 public keys derived by Python's
@@ -530,36 +545,34 @@ cryptography package (`dv/scripts/gen_ed25519_vectors.py`, vectors in
 `dv/tests/cases/ed25519_vectors.txt`). Every testbench reset falls after
 time zero, so the in-reset checks hold from the first cycle of reset.
 
-`make coverage` runs the tests under Verilator 5.052 with assertions on,
-except nine long top-level tests (`VL_SKIP` in the Makefile:
-`validate_invalid`, `hard_results`, `hard_rows`, `entropy_both`,
-`corner_scalars`, `corner_invariants`, `abort_hardened`, `hard_build` and
-`ed_vectors`), which run in the simulator only, so that CI stays within its
-time limit. Every flop, RAM word and variable without an initial value
-starts from a random two-state value drawn before reset, and each log gives
-the seed (`INIT_SEED`, derived from the test name and `SEED`). Lines and
-branches are counted in `rtl/` only, over all instances of a module, and
-merged over the tests. A branch is one arm of an if, a case item or a
-conditional operator. The ranges of `dv/coverage_exclusions.txt`, each with
-its reason, are left out. They are functions called only at elaboration and
-one property.
+`make coverage` runs every test of `dv/tests.txt` under Verilator 5.052
+with assertions on. The nine long top-level tests that release 1.1.1 ran in
+the simulator only run under Verilator again. Every flop, RAM word and
+variable without an initial value starts from a random two-state value
+drawn before reset, and each log gives the seed (`INIT_SEED`, derived from
+the test name and `SEED`). Lines and branches are counted in `rtl/` only,
+over all instances of a module, and merged over the tests. A branch is one
+arm of an if, a case item or a conditional operator. The ranges of
+`dv/coverage_exclusions.txt`, each with its reason, are left out. They are
+functions called only at elaboration and one property.
 
-The figures below were measured by `make coverage JOBS=2` on the grouped
-test list, on two cores of an 8-core machine shared with other work, before
-the new tests of this release and the new VARMUL schedule were merged (29
-runs merged, 55 minutes). The same merge before the grouping gave 10,070
-lines and 8,800 branches, so the grouping left one line and one branch of
-`rtl/` unreached (`build/cov/uncovered.txt` lists them after a run). The
-merged tree of this release was not measured by a finished `make coverage`
-run before this release was written down. CI runs it and fails below 90 %
-or on a bin never hit.
+The figures below are those of the two-core `.ci/run` of this release's
+tree (see below), with the data file of `ring_wrap` from a run of its final
+version. That `.ci/run` failed its coverage check on 11 bins of the key
+selects, which the old `ring_wrap` had hit with its 65,000 descriptors and
+the first version of the shortened one did not. `ring_wrap` now walks both
+key selects over every scalar position in cheap jobs that end with KEY. Its
+new data file, from the coverage image of the final tree with the same
+random start, replaced the old one, and `scripts/coverage.py` then passed on
+the 45 merged runs. The whole `make coverage` was not run again on the final
+tree before this release was written down.
 
 | Quantity | Value | Target |
 |---|---|---|
-| RTL lines covered | 99.7 % (10,069 of 10,101) | at least 90 % |
-| RTL branches covered | 99.8 % (8,799 of 8,819) | at least 90 % |
+| RTL lines covered | 99.7 % (10,096 of 10,126) | at least 90 % |
+| RTL branches covered | 99.8 % (8,822 of 8,842) | at least 90 % |
 | cover bins of `dv/top/bdl_cover.sv` hit | 149 of 149 | every bin |
-| runs merged | 29 | |
+| runs merged | 45 | |
 
 The bins include each hardened mode on each curve, the mask-parity fault
 and short and long entropy stalls.
@@ -571,9 +584,11 @@ proof fails the target. The ring proofs run at the full ring, tag and
 address sizes. Lemmas that tie the checkers' state to the ring, fetch and
 manager registers let the ring and slot-isolation proofs close by
 k-induction of depth 2, so their run time no longer follows the load of the
-machine as PDR's retries did. Three runs of `taskset -c 4,5 make formal` on
-two cores of a shared machine took 62 to 77 s of wall-clock time and 96 to
-113 s of processor time.
+machine as PDR's retries did. With the CONS write of release 1.1.2 the ring
+checker restarts its count from each write that the ring takes, and a lemma
+requires that a ring reporting idle has no transfer in flight. In the
+two-core `.ci/run` of this release the six proofs took 2 min 14 s on one
+core beside the other work.
 
 | Job | Property | Engine |
 |---|---|---|
@@ -584,42 +599,89 @@ two cores of a shared machine took 62 to 77 s of wall-clock time and 96 to
 | `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
 | `zero_mgr` | the AXI4 manager's data registers are zero whenever they hold no beat | abc pdr |
 
-`make mutants` applies each of the 37 one-line faults of
+`make mutants` applies each of the 42 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
-faults, never a switch in the product. 32 are killed by their tests, 4 (three
-loop bounds over the register bank and one over the key selects of the
-context's intake) are proved equivalent by eqy on their module alone, and one
-(M42, a bit of the scalar unit that no routine reads) is waived with its
-reason. The draw on the lines changed in this release found one candidate,
-the engine's per-curve l group select (M46, killed by `top_varmul_span_jj`).
-The ROM and the packages are not among the drawn units
-(`dv/mutants/README.rst`).
+faults, never a switch in the product. The draws of this release added five
+rows on the changed lines, three on the CONS write of the ring and the
+register port (M47 to M49) and two on the new glue unit (M50 and M51), all
+in control logic. M50, which makes the hand-off check look at a descriptor
+bus that no context takes, first survived, and `illegal_handoff` now forces
+a refused mode onto the bus of an idle context and expects no alarm. The
+outcome of every row is listed in `dv/mutants/README.rst`. The ROM and the
+packages are not among the drawn units.
 
 `make check`, which `.ci/run` calls, runs the proofs on one core in the
-background and `make lint elab coverage test mutants` beside them. Coverage
-comes first, because the compile of the top-level Verilator image and its
-longest test form the longest chain, and the runs of `LONG_TESTS` in the
-Makefile start first in `make test` and `make coverage`. The unit images
-compile one at a time on a side worker at a lower priority. The proofs took
-4 min 30 s beside the other work in one two-core run.
+background and `make lint elab coverage test mutants` beside them, one
+after the other. The runs of `LONG_TESTS` in the Makefile start first in
+`make test` and `make coverage`, and the unit images compile on a side
+worker at a lower priority.
 
-The CI time on two cores was measured in parts, and no full `.ci/run` on
-two cores ran to its end before this release was written down. The figures
-are listed below. Each was measured on two cores of an 8-core machine
-shared with other work, so they vary by up to two thirds from run to run.
+The top-level Verilator image now compiles from files of at most 2.5 MB
+(114 generated C++ files), which compile side by side. The compile of the
+image of release 1.1.1, with its one file of 57 MB, took 2,324 s in a
+`.ci/run` under `taskset -c 4,5`. The split image was compiled by `make
+vl-build` from a clean folder under `taskset -c 0,1` with two compile jobs,
+at each optimization level, and its two timed tests were run by `make
+vl-run`, with the results below. -O2 ran the tests about 6 % faster for a
+third more compile time, so -O1 stays.
+
+| Level | Compile, wall | Compile, processor | `varmul_span +curve=jubjub` | `reduce` |
+|---|---|---|---|---|
+| -O0 | 144 s | 257 s | 159 to 176 s | 9.2 to 9.7 s |
+| -O1 | 172 to 210 s | 322 to 384 s | 20 to 25 s | 1.2 to 1.6 s |
+| -O2 | 267 s | 513 s | 20 s | 1.0 to 1.1 s |
+
+A profile of the coverage build (perf and callgrind on `varmul_span
++curve=jubjub`) showed that before the split about 31 % of the run went to
+the write-commit checks of the register host's nonblocking assignments, one
+per inlined call site, which the split removed. A force on the synchronized
+reset net routed every flop's read of it through Verilator's force table,
+and the start-up force now sits on the synchronizer's flops (3 % fewer
+instructions a cycle, identical coverage data). What remains is the RTL
+itself (wide shifts of 322-bit values in the multipliers' rolled loops took
+46 % of the instructions) and Verilator's assertion control (11 %), and the
+testbench's own processes take under 1 %. The top level ran at the rates
+below, each measured on a loaded 8-core machine.
+
+| Run | Verilator, coverage build | Simulator |
+|---|---|---|
+| `varmul_span +curve=jubjub` (142,960 cycles) | 5,823 cycles/s (24.6 s) | about 49,000 cycles/s (2.9 s) |
+| `group_spans` (3,096,103 cycles) | 7,142 cycles/s (433 s) | about 40,000 cycles/s (75 to 82 s) |
+
+Two Verilator settings were measured but not taken: `--unroll-count 64`
+cut the instructions a cycle by 26 %, and with -O3 as well by 59 % (the
+wide shifts are then inlined), which ran `group_spans` in 325 s instead of
+599 s side by side, for a compile of about 14 minutes of processor time
+instead of 5. They are the next lever if the Verilator runs grow.
+
+From these rates the batch tests get a budget of 3,000,000 simulated
+cycles in CI: one 64-record batch per curve (about 275,000 compute cycles
+each on the architecture's estimate, about 600,000 cycles with the intake
+and the checks), and every other batch test at 16 records or fewer. That
+adds about 7 minutes of processor time to `make coverage` and about 75 s to
+`make test`.
+
+One `.ci/run` of this release's tree (before the last change to
+`ring_wrap` and to the order of `make check`) ran on a clean clone with an
+empty HOME under `taskset -c 6,7`, so with two jobs, on an 8-core machine
+shared with other work. Its parts are listed below. Its coverage check
+failed on the 11 key-select bins described above, and every test passed.
+Its `make mutants` with `make test` beside it had not ended when this
+release was written down, so the parts of those two targets are taken from
+separate runs under `taskset -c 0,1`, as listed.
 
 | Part | Command | Wall-clock time |
 |---|---|---|
-| `make lint` and `make elab` | `taskset -c 6,7 make lint elab` | 20 s |
-| `make test` | `taskset -c 6,7 make test JOBS=2` (release 1.1 list) | 10 min 21 s, 17.7 min of processor time |
-| `make formal` | `taskset -c 4,5 make formal` | 62 to 77 s, 96 to 113 s of processor time |
-| `make coverage` | `taskset -c 6,7 make coverage JOBS=2` (release 1.1 list, before the groups) | 62 min 11 s, 108 min of processor time |
-| compile of the top-level Verilator image | `.ci/run` under `taskset -c 4,5`, this release's tree | 2,324 s |
+| `make lint` and `make elab` | `.ci/run`, two cores | 25 s |
+| compile of the top-level Verilator image, beside the slot-isolation image and the proofs | `.ci/run`, two cores | 320 s |
+| `make coverage`, 45 runs under Verilator with their builds | `.ci/run`, two cores | 31 min 52 s |
+| `make formal`, beside the above on one core | `.ci/run`, two cores | 2 min 14 s |
+| `make test` | `taskset -c 0,1 make test JOBS=2` | 7 min 3 s |
+| `make mutants` | `taskset -c 0,1 make mutants JOBS=2` | 18 min 24 s |
 
-The compile of the top-level Verilator image has grown with every test,
-because Verilator inlines every testbench task into one function of the
-testbench process, and the one C++ file that holds it (57 MB) compiles on
-one core. It is now the longest single step of CI (see the known issues).
+The parts add up to about 58 minutes for `make check` on two cores. The
+coverage run held the nine long tests that release 1.1.1 ran in the
+simulator only, which took about 11 minutes of it.
 
 ## Known issues
 
@@ -636,18 +698,10 @@ corrupts data or hangs a job in normal operation.
   loop steps and the unrolled chain does not fit the ROM (4,017 of 4,096
   words used). A digit-indexed power table in scratch rows would be the
   next lever there (`doc/microcode.rst`).
-- The VARMUL span under backpressure "with the other context loaded"
-  (tests `varmul_span_ed` and `varmul_span_jj`) has a lighter load than
-  its name says. The other context runs one VARMUL and one COMMIT2, and the
-  COMMIT2 names slots that the test never builds, so it ends at once with
-  the slot status. The compute count does not depend on the other context
-  by construction (the slot schedule and `slot_iso`), but the bus
-  contention in that span comes from one job only.
 - Coverage of one line and one branch of the context controller (an abort
   that meets a job held in its done state) depends on the testbench's random
-  start state. The test groups cut the number of random starts sampled by
-  Verilator from 34 runs to 19, and the merged figures lost that line and
-  branch.
+  start state, and the 45 runs of this release's `make coverage` did not
+  reach them.
 - The masks give no single-trace protection. Within one run they cancel
   between lookups of one table, so an observer of every table-RAM address
   of a run has 2^20 mask candidates per slot, or 2^3 for the VARMUL k
@@ -656,15 +710,15 @@ corrupts data or hangs a job in normal operation.
   the k table (with mask 0), which nothing reads. It costs about 850 cycles
   in jobs that have no cycle target.
 - The two-slot build is laid out unit by unit, because it is far past the
-  size of one router run. The few gates of the top level between the units
-  (the descriptor hand-off check, the entropy arbitration and the mask and
-  drop wiring) are laid out by no run. The port budgets of the layout SDC
-  do not add up to one period (a unit may drive an output as late as 10.0
-  ns, while its neighbour assumes its inputs settle by 5.0 ns), so the
-  paths that cross units are timed only by the whole-design synthesis, with
-  ideal clocks and estimated wires. The hold slack at the fast corner is
-  0.19 to 0.22 ns, at or just below the 0.2 ns margin that the layout aims
-  at, though never negative.
+  size of one router run. The port budget adds up for every path between
+  units, but no run lays out the top-level nets, the clock distribution to
+  the unit ports or a floorplan of the units, so the budget's wire
+  allowance (0.5 ns) and its equal clock arrival at every unit are
+  assumptions. The least setup slacks are +0.030 ns (multiplier), +0.086
+  ns (context) and +0.095 ns (scheduler), and several hold slacks are below
+  the 0.2 ns repair margin (the least is +0.125 ns), though none is
+  negative. Two splits of the budget moved 0.25 ns toward the context after
+  its first layout missed (section Layout).
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   `make gate` run the synthesized two-slot netlist without timing.
@@ -690,25 +744,18 @@ corrupts data or hangs a job in normal operation.
   fault was proved equal once with SymbiYosys, outside the project's
   targets, and `abort_status_req` exercises the branch in both rings.
 - The random two-state start state is run under Verilator (`make
-  coverage`). The simulator runs every test from unknown values only. The
-  nine tests of `VL_SKIP` run in the simulator only in CI, so they are not
-  run from a random two-state start there. They passed under Verilator in
-  one full run of release 1.1, and their lines and bins are reached by the
-  other tests too. They were not run under Verilator on this release. The
-  top-level testbench holds the synchronized reset high for the first 2 ns,
-  so that the asynchronous reset falls after a random start in Verilator
-  too.
-- CI does not fit 60 minutes on two cores, and may come near the
-  120-minute limit of a CI run on a two-core machine. The flow now runs the
-  proofs beside the simulations, starts the longest runs first and groups
-  the tests that share READY slots, but by the parts measured (see
-  Verification) a two-core run needs about 40 minutes for the serial
-  compile of the top-level Verilator image and about 45 more for the
-  Verilator runs, before `make test` (about 10) and `make mutants`. No full
-  `.ci/run` on two cores was timed. The next levers are a testbench process
-  that calls its tests through smaller functions, so that the image splits
-  into files that compile in parallel, and shorter equivalence runs of the
-  three `bdl_frf` mutant rows (about 10 minutes of processor time each).
+  coverage`), over every test. The simulator runs every test from unknown
+  values only. The top-level testbench holds the synchronizer's flops high
+  for the first 2 ns, so that the asynchronous reset falls after a random
+  start in Verilator too.
+- No `.ci/run` of the final tree ran to its end on two cores before this
+  release was written down. One run of the tree before the last change to
+  `ring_wrap` measured lint, elaboration, coverage and the proofs (about 35
+  minutes), and `make test` and `make mutants` were measured apart (about
+  25 minutes), so `make check` takes about 58 minutes on two cores by its
+  parts (section Verification). The third equivalence run of the register
+  bank's mutants took 624 s of its 900 s limit on two cores, so a slower
+  machine could end it as a time-out.
 - The fairness of the AXI4 manager is asserted as a bound in grants (a
   waiting request sees at most one grant to the other context), not in
   cycles, because the wait in cycles follows the subordinate. The write
@@ -717,8 +764,9 @@ corrupts data or hangs a job in normal operation.
 - An illegal state of the register port's write channel drops a write that
   the host may still wait for, so the host must then reset the block.
 - After an illegal ring state, the same descriptor runs again once the
-  alarm is cleared and the ring restarted. If its status beat had already
-  been offered, that status word is written a second time.
+  alarm is cleared and the ring restarted, unless the host writes CONS past
+  it while the ring is stopped. If its status beat had already been
+  offered, that status word is written a second time.
 - An abort in the ring's status-request state, after the result write was
   acknowledged, ends the job with ABORTED while the complete result is
   already in memory. The interface datasheet's "no result" for an abort
