@@ -661,27 +661,32 @@ and the checks), and every other batch test at 16 records or fewer. That
 adds about 7 minutes of processor time to `make coverage` and about 75 s to
 `make test`.
 
-One `.ci/run` of this release's tree (before the last change to
-`ring_wrap` and to the order of `make check`) ran on a clean clone with an
-empty HOME under `taskset -c 6,7`, so with two jobs, on an 8-core machine
-shared with other work. Its parts are listed below. Its coverage check
-failed on the 11 key-select bins described above, and every test passed.
-Its `make mutants` with `make test` beside it had not ended when this
-release was written down, so the parts of those two targets are taken from
-separate runs under `taskset -c 0,1`, as listed.
+One `.ci/run` of this release's tree, before the last change to
+`ring_wrap` and to the order of `make check`, ran to its end on a clean
+clone with an empty HOME under `taskset -c 6,7`, so with two jobs, on an
+8-core machine shared with other work. It took 55 min 50 s of wall-clock
+time and failed only its coverage check, on the 11 key-select bins
+described above. All 45 runs passed under Verilator and in the simulator,
+every proof closed and every mutant row was settled (37 killed, 4 proved, 1
+waived). That run's `check` ran `make test` beside `make mutants` at the
+lowest priority. The final tree runs them one after the other again,
+because on two cores the simulator's runs slowed the first equivalence
+runs of the register bank to 773 s of their 900 s limit and saved 73 s.
+Its parts are listed below.
 
-| Part | Command | Wall-clock time |
-|---|---|---|
-| `make lint` and `make elab` | `.ci/run`, two cores | 25 s |
-| compile of the top-level Verilator image, beside the slot-isolation image and the proofs | `.ci/run`, two cores | 320 s |
-| `make coverage`, 45 runs under Verilator with their builds | `.ci/run`, two cores | 31 min 52 s |
-| `make formal`, beside the above on one core | `.ci/run`, two cores | 2 min 14 s |
-| `make test` | `taskset -c 0,1 make test JOBS=2` | 7 min 3 s |
-| `make mutants` | `taskset -c 0,1 make mutants JOBS=2` | 18 min 24 s |
+| Part | Wall-clock time |
+|---|---|
+| `make lint` and `make elab` | 25 s |
+| compile of the top-level Verilator image, beside the slot-isolation image and the proofs | 320 s |
+| `make coverage`, 45 runs under Verilator with their builds | 31 min 52 s |
+| `make formal`, on one core beside the above | 2 min 14 s |
+| `make mutants` with `make test` beside it | 23 min 35 s |
+| whole `.ci/run` | 55 min 50 s |
 
-The parts add up to about 58 minutes for `make check` on two cores. The
-coverage run held the nine long tests that release 1.1.1 ran in the
-simulator only, which took about 11 minutes of it.
+Run apart under `taskset -c 0,1`, `make test JOBS=2` took 7 min 3 s and
+`make mutants JOBS=2` 18 min 24 s, so the final order takes about two
+minutes more. The coverage run held the nine long tests that release 1.1.1
+ran in the simulator only, which took about 11 minutes of it.
 
 ## Known issues
 
@@ -748,14 +753,12 @@ corrupts data or hangs a job in normal operation.
   values only. The top-level testbench holds the synchronizer's flops high
   for the first 2 ns, so that the asynchronous reset falls after a random
   start in Verilator too.
-- No `.ci/run` of the final tree ran to its end on two cores before this
-  release was written down. One run of the tree before the last change to
-  `ring_wrap` measured lint, elaboration, coverage and the proofs (about 35
-  minutes), and `make test` and `make mutants` were measured apart (about
-  25 minutes), so `make check` takes about 58 minutes on two cores by its
-  parts (section Verification). The third equivalence run of the register
-  bank's mutants took 624 s of its 900 s limit on two cores, so a slower
-  machine could end it as a time-out.
+- The final tree's `.ci/run` was not repeated on two cores. The run of the
+  tree before the last change to `ring_wrap` and to the order of `make
+  check` took 55 min 50 s on two cores and failed only the coverage bins
+  that the last change closes (section Verification). The third
+  equivalence run of the register bank's mutants took 624 s of its 900 s
+  limit on two cores, so a slower machine could end it as a time-out.
 - The fairness of the AXI4 manager is asserted as a bound in grants (a
   waiting request sees at most one grant to the other context), not in
   cycles, because the wait in cycles follows the subordinate. The write
