@@ -683,9 +683,10 @@ Its parts are listed below.
 | `make mutants` with `make test` beside it | 23 min 35 s |
 | whole `.ci/run` | 55 min 50 s |
 
-Run apart under `taskset -c 0,1`, `make test JOBS=2` took 7 min 3 s and
-`make mutants JOBS=2` 18 min 24 s, so the final order takes about two
-minutes more. The coverage run held the nine long tests that release 1.1.1
+Run apart under `taskset -c 0,1`, before `ring_index` and the five new
+mutant rows were added, `make test JOBS=2` took 7 min 3 s and `make mutants
+JOBS=2` (37 rows) 18 min 24 s, so the final order should take a few
+minutes more than the run above. The coverage run held the nine long tests that release 1.1.1
 ran in the simulator only, which took about 11 minutes of it.
 
 ## Known issues
