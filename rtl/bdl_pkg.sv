@@ -17,6 +17,8 @@ package bdl_pkg;
   localparam int unsigned KEY_W       = 512;
   localparam int unsigned MAX_SLOTS   = 8;
   localparam int unsigned MAX_BASES   = 8;
+  localparam int unsigned BATCH_MAX   = 64;
+  localparam int unsigned BASES_W     = 7;
   localparam int unsigned BANK_DEPTH  = 16;
   localparam int unsigned NUM_FLAGS   = 8;
   localparam int unsigned NUM_DIGITS  = 8;
@@ -223,12 +225,34 @@ package bdl_pkg;
   localparam int unsigned SLOT_ROWS      = SLOT_ENTRIES * ENTRY_ROWS;
   localparam int unsigned SCRATCH_ROWS   = 128;
   localparam int unsigned RAM_PARITY_W   = 4;
-  localparam int unsigned RAM_ROW_W      = 12;
+  localparam int unsigned RAM_ROW_W      = 13;
+
+  // Batch area after the scratch rows: one record of 26 rows per base, the
+  // encoding, the scalar and entries 1P to 8P of three rows each
+  localparam int unsigned BATCH_REC_ROWS = 26;
+  localparam int unsigned BATCH_ROWS     = BATCH_MAX * BATCH_REC_ROWS;
+  localparam int unsigned BATCH_ENC      = 0;
+  localparam int unsigned BATCH_SCALAR   = 1;
+  localparam int unsigned BATCH_ENTRY    = 2;
+  localparam int unsigned BATCH_ENTRIES  = 8;
+  // Scratch rows of the identity entry that a zero Booth digit reads
+  localparam int unsigned BATCH_IDENT    = 120;
 
   typedef logic [RAM_ROW_W-1:0] row_t;
+  typedef logic [BASES_W-1:0] base_idx_t;
 
   function automatic int unsigned ram_rows(input bdl_cfg_t cfg);
-    return cfg.num_slots * SLOT_ROWS + NUM_CTX * SCRATCH_ROWS;
+    return cfg.num_slots * SLOT_ROWS + NUM_CTX * SCRATCH_ROWS + BATCH_ROWS;
+  endfunction
+
+  function automatic row_t batch_row(input bdl_cfg_t cfg);
+    return row_t'(cfg.num_slots * SLOT_ROWS + NUM_CTX * SCRATCH_ROWS);
+  endfunction
+
+  // Bases a batch computes on: n rounded up to a multiple of four. The
+  // intake fills the padding records with the generator and scalar zero.
+  function automatic logic [BASES_W:0] batch_padded(input base_idx_t num_bases);
+    return {(BASES_W + 1 - 2)'((num_bases + BASES_W'(3)) >> 2), 2'b00};
   endfunction
 
   function automatic row_t slot_row(input logic [2:0] slot);
@@ -326,7 +350,8 @@ package bdl_pkg;
     MODE_VARMUL   = 8'd2,
     MODE_BUILD    = 8'd3,
     MODE_REDUCE   = 8'd4,
-    MODE_VALIDATE = 8'd5
+    MODE_VALIDATE = 8'd5,
+    MODE_BATCH    = 8'd6
   } mode_e;
 
   typedef enum logic [7:0] {
@@ -339,7 +364,8 @@ package bdl_pkg;
     ST_KEY      = 8'h06,
     ST_BUS_ERR  = 8'h07,
     ST_FAULT    = 8'h08,
-    ST_ABORTED  = 8'h09
+    ST_ABORTED  = 8'h09,
+    ST_MISMATCH = 8'h0A
   } status_e;
 
   typedef struct packed {
@@ -358,7 +384,7 @@ package bdl_pkg;
   typedef struct packed {
     mode_e          mode;
     curve_e         curve;
-    logic [3:0]     num_bases;   // 1..8
+    base_idx_t      num_bases;   // 1..8, BATCH 1..64
     logic [2:0]     build_slot;
     logic [15:0]    tag;
     logic [7:0][2:0] slots;      // slot of base k
@@ -371,28 +397,34 @@ package bdl_pkg;
   typedef struct packed {
     logic [31:0] cycles;
     logic [15:0] tag;
-    logic [7:0]  reserved;
+    logic [7:0]  index;      // BATCH INVALID: first rejected base
     status_e     code;
   } status_word_t;
 
-  // Operand beats per mode (8 bytes each)
-  function automatic logic [5:0] opnd_beats(input mode_e mode, input logic [3:0] num_bases);
+  // Operand beats per mode (8 bytes each), a BATCH record being 8 beats
+  localparam int unsigned BEAT_IDX_W = 9;
+  localparam int unsigned RECORD_BEATS = 8;
+
+  typedef logic [BEAT_IDX_W:0] beat_count_t;
+
+  function automatic beat_count_t opnd_beats(input mode_e mode, input base_idx_t num_bases);
     unique case (mode)
-      MODE_COMMIT2:  return 6'd8;
-      MODE_COMMITN:  return {num_bases, 2'b00};
-      MODE_VARMUL:   return 6'd8;
-      MODE_BUILD:    return 6'd4;
-      MODE_REDUCE:   return 6'd8;
-      MODE_VALIDATE: return 6'd4;
-      default:       return 6'd0;
+      MODE_COMMIT2:  return beat_count_t'(8);
+      MODE_COMMITN:  return beat_count_t'({num_bases, 2'b00});
+      MODE_VARMUL:   return beat_count_t'(8);
+      MODE_BUILD:    return beat_count_t'(4);
+      MODE_REDUCE:   return beat_count_t'(8);
+      MODE_VALIDATE: return beat_count_t'(4);
+      MODE_BATCH:    return beat_count_t'({num_bases, 3'b000});
+      default:       return '0;
     endcase
   endfunction
 
   // Scalars blinded by a job, in descriptor order
-  function automatic logic [3:0] blinded_scalars(input mode_e mode, input logic [3:0] num_bases);
+  function automatic logic [3:0] blinded_scalars(input mode_e mode, input base_idx_t num_bases);
     unique case (mode)
       MODE_COMMIT2: return 4'd2;
-      MODE_COMMITN: return num_bases;
+      MODE_COMMITN: return num_bases[3:0];
       MODE_VARMUL:  return 4'd1;
       default:      return 4'd0;
     endcase
@@ -401,7 +433,7 @@ package bdl_pkg;
   // Entropy words of a job: Z, then blind_w / 32 per blinded scalar, then the
   // mask word of BUILD and VARMUL
   function automatic logic [5:0] entropy_words(input bdl_cfg_t cfg, input mode_e mode,
-                                               input curve_e curve, input logic [3:0] num_bases);
+                                               input curve_e curve, input base_idx_t num_bases);
     logic [5:0] words;
     words = 6'd1 + 6'(blinded_scalars(mode, num_bases)) * 6'(cfg.curve[curve].blind_w >> 5);
     if (mode == MODE_BUILD || mode == MODE_VARMUL) begin
@@ -411,10 +443,11 @@ package bdl_pkg;
   endfunction
 
   // Mode and base count that the ring passes to a context
-  function automatic logic job_shape_ok(input mode_e mode, input logic [3:0] num_bases);
+  function automatic logic job_shape_ok(input mode_e mode, input base_idx_t num_bases);
     unique case (mode)
       MODE_COMMIT2, MODE_VARMUL, MODE_BUILD, MODE_REDUCE, MODE_VALIDATE: return 1'b1;
-      MODE_COMMITN: return (num_bases != 4'd0) && (num_bases <= 4'(MAX_BASES));
+      MODE_COMMITN: return (num_bases != '0) && (num_bases <= BASES_W'(MAX_BASES));
+      MODE_BATCH:   return (num_bases != '0) && (32'(num_bases) <= BATCH_MAX);
       default:      return 1'b0;
     endcase
   endfunction
@@ -445,7 +478,7 @@ package bdl_pkg;
   localparam logic [11:0] REG_KEY_STRIDE  = 12'h040;
 
   localparam logic [31:0] BDL_ID_VALUE      = 32'h4244_4C45;
-  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0102;
+  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0200;
 
   // Alarm causes, ALARM bit 4 + cause
   localparam int unsigned FAULT_W     = 9;
@@ -488,15 +521,16 @@ package bdl_pkg;
   // Context and ring job interface
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic       valid;
-    logic [5:0] idx;
-    word_t      data;
+    logic                  valid;
+    logic [BEAT_IDX_W-1:0] idx;
+    word_t                 data;
   } bdl_opnd_beat_t;
 
   typedef struct packed {
     status_e     code;
     logic [31:0] cycles;
     logic        has_result;
+    logic [7:0]  index;
   } bdl_job_done_t;
 
   // --------------------------------------------------------------------------
@@ -633,14 +667,14 @@ package bdl_pkg;
     A_ROOT16 = 5'd12,  // digit[imm[2:0]] = k with a == ROOT16[k]; flag = found
     A_LUT    = 5'd13,  // dst = TS_LUT[imm[7:4]][digit[imm[2:0]]]
     // Table RAM and entry buffer
-    M_RD     = 5'd16,  // idle half <- rows at address mode imm[9:8], param imm[7:0]
-    M_WR     = 5'd17,  // row at address mode imm[9:8], param imm[7:0] <- a
+    M_RD     = 5'd16,  // idle half <- rows at address mode imm[11:9], param imm[8:0]
+    M_WR     = 5'd17,  // row at address mode imm[11:9], param imm[8:0] <- a
     M_SWAP   = 5'd18,  // swap entry buffer halves
     // Context units
     S_SCL    = 5'd20,  // scalar register imm[2:0] (imm[3]: [loop 1]) <- a, plain
     S_DIG    = 5'd21,  // flag and digit[0] of a digit or comb lookup, kind imm[9:8] (dig_kind_e)
     S_RES    = 5'd22,  // result buffer <- a with bit 255 = flag
-    S_VERD   = 5'd23,  // invalid-point verdict |= flag
+    S_VERD   = 5'd23,  // verdict of kind imm[1:0] (verd_kind_e) |= flag
     S_TB     = 5'd24,  // table builder step, imm gives the action
     S_BLND   = 5'd25   // start the blinding of scalar register imm[2:0] (imm[3]: [loop 1])
   } alu_op_e;
@@ -655,6 +689,14 @@ package bdl_pkg;
     DIG_COMB = 2'd2    // flag = negate of the comb lookup, digit[0] = 0
   } dig_kind_e;
 
+  // Kinds of S_VERD. A base verdict also keeps the lowest base index seen
+  // with the flag set, the index being the batch base + imm[8:7].
+  typedef enum logic [1:0] {
+    VERD_POINT    = 2'd0,   // invalid point
+    VERD_MISMATCH = 2'd1,   // batch sum not of small order
+    VERD_BASE     = 2'd2    // invalid point of a batch base
+  } verd_kind_e;
+
   typedef enum logic [1:0] {
     FN_AND  = 2'd0,
     FN_OR   = 2'd1,
@@ -662,13 +704,19 @@ package bdl_pkg;
     FN_XOR  = 2'd3
   } flag_fn_e;
 
-  // Table RAM address modes of M_RD and M_WR
-  typedef enum logic [1:0] {
-    AM_COMB = 2'd0,    // slot of base imm[4:2] (imm[5]: [loop 1]), table imm[1:0], masked position at column [loop 0]
-    AM_SCR  = 2'd1,    // scratch row imm[6:0]
-    AM_SDIG = 2'd2,    // scratch row imm[6:0] + 4 * digit[0]
-    AM_TB   = 2'd3     // table builder address of kind imm[7:2], coordinate imm[1:0]
+  // Table RAM address modes of M_RD and M_WR. The batch modes address the
+  // record of base b = batch base + imm[8:7], the batch base being loop
+  // counter 1 scaled as its loop was opened.
+  typedef enum logic [2:0] {
+    AM_COMB = 3'd0,    // slot of base imm[4:2] (imm[5]: [loop 1]), table imm[1:0], masked position at column [loop 0]
+    AM_SCR  = 3'd1,    // scratch row imm[6:0]
+    AM_SDIG = 3'd2,    // scratch row imm[6:0] + 4 * digit[0]
+    AM_TB   = 3'd3,    // table builder address of kind imm[7:2], coordinate imm[1:0]
+    AM_BAT  = 3'd4,    // record row imm[4:0] of base b, imm[6:5] + 1 rows for a read
+    AM_BDIG = 3'd5     // scalar row of base b, then the three rows of its Booth entry
   } amode_e;
+
+  localparam int unsigned IMM_W = 12;
 
   typedef struct packed {
     logic       en;
@@ -684,8 +732,8 @@ package bdl_pkg;
     logic [3:0] dst;
     src_t       a;
     src_t       b;
-    logic [2:0] flag;
-    logic [9:0] imm;
+    logic [2:0]       flag;
+    logic [IMM_W-1:0] imm;
   } uop_alu_t;
 
   // Operand fields each ALU op reads
@@ -709,6 +757,12 @@ package bdl_pkg;
     return reads;
   endfunction
 
+  // A loop with nbase takes its count from the job's base count n. With
+  // target[3] set it counts batch groups instead, padded(n) >> target[1:0],
+  // and on counter 1 it also sets the batch base to the counter shifted
+  // left by target[1:0], counting up from zero when target[2] is set.
+  localparam int unsigned UCODE_AW = 13;
+
   typedef enum logic [2:0] {
     C_NEXT  = 3'd0,
     C_LOOP  = 3'd1,    // open loop on counter cnt, count from target (or base count)
@@ -723,8 +777,8 @@ package bdl_pkg;
     ctl_op_e     op;
     logic [1:0]  cnt;      // loop counter 0..2
     logic        nbase;    // loop count from the job's base count
-    logic [4:0]  rep;      // extra issues of this word
-    logic [11:0] target;
+    logic [4:0]          rep;      // extra issues of this word
+    logic [UCODE_AW-1:0] target;
   } uop_ctl_t;
 
   typedef struct packed {
