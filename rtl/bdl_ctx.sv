@@ -7,7 +7,7 @@ module bdl_ctx
 #(
     parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
     parameter logic CtxId = 1'b0,
-    localparam int unsigned RomAddrW = 12
+    localparam int unsigned RomAddrW = UCODE_AW
 ) (
     input  logic                                clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset

@@ -7,7 +7,7 @@ module bdl_engine
 #(
     parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
     parameter logic CtxId = 1'b0,
-    localparam int unsigned PcW = 12
+    localparam int unsigned PcW = UCODE_AW
 ) (
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
     input  logic                              clk_i,
@@ -145,7 +145,7 @@ module bdl_engine
   assign mem_write   = (alu.op == M_WR);
   assign issue_mem   = issue_i && ((alu.op == M_RD) || mem_write);
   assign flag        = flags[alu.flag];
-  assign amode       = amode_e'(alu.imm[9:8]);
+  assign amode       = amode_e'(alu.imm[IMM_W-1:IMM_W-3]);
 
   // --------------------------------------------------------------------------
   // Register bank and ALU

@@ -5,7 +5,7 @@
 module bdl_pseq
   import bdl_pkg::*;
 #(
-    localparam int unsigned PcW = 12,
+    localparam int unsigned PcW = UCODE_AW,
     localparam int unsigned CountW = 8,
     localparam int unsigned NumCounters = 3
 ) (
@@ -105,7 +105,7 @@ module bdl_pseq
 
     use_a = alu_reads_a(alu.op);
     use_b = alu_reads_b(alu.op);
-    sdig  = amode_e'(alu.imm[9:8]) == AM_SDIG;
+    sdig  = amode_e'(alu.imm[IMM_W-1:IMM_W-3]) == AM_SDIG;
     sb    = '0;
 
     // Multiply field

@@ -7,25 +7,25 @@
 package bdl_ucode_pkg;
 
   localparam int unsigned UCODE_DEPTH = 4017;
-  localparam int unsigned UCODE_AW = 12;
+  localparam int unsigned UCODE_AW = 13;
 
   // l windows per group of the VARMUL spread
   localparam int unsigned L_GROUP_ED25519 = 3;
   localparam int unsigned L_GROUP_JUBJUB = 4;
 
-  localparam logic [UCODE_AW-1:0] ENTRY_NONE = 12'd0;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_ED25519 = 12'd1;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_JUBJUB = 12'd37;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_ED25519 = 12'd6;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_JUBJUB = 12'd42;
-  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 12'd11;
-  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 12'd47;
-  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 12'd20;
-  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 12'd58;
-  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 12'd29;
-  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 12'd67;
-  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 12'd34;
-  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 12'd72;
+  localparam logic [UCODE_AW-1:0] ENTRY_NONE = 13'd0;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_ED25519 = 13'd1;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_JUBJUB = 13'd37;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_ED25519 = 13'd6;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_JUBJUB = 13'd42;
+  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 13'd11;
+  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 13'd47;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 13'd20;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 13'd58;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 13'd29;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 13'd67;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 13'd34;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 13'd72;
 
   function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,
                                                 input bdl_pkg::curve_e curve);

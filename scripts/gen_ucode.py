@@ -13,7 +13,7 @@ import gen_tsqrt  # noqa: E402
 import ucode_sim as sim  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-ADDR_W = 12
+ADDR_W = 13
 REP_MAX = 32
 SLACK = 6
 HALVES = True
@@ -30,6 +30,7 @@ L_TAIL = (16, 0)
 ALU = sim.ALU
 CTL = sim.CTL
 AM = sim.AM
+AM_SHIFT = sim.AM_SHIFT
 KC = sim.KC
 FLOP = sim.PK.enums["flag_fn_e"]
 TB = sim.TB_KINDS
@@ -305,7 +306,7 @@ class Asm:
 
     def mrd(self, mode, param):
         reads = ["SCL"] if mode in ("AM_COMB",) else []
-        self.alu("M_RD", imm=(AM[mode] << 8) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
+        self.alu("M_RD", imm=(AM[mode] << AM_SHIFT) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
 
     def mrd_tb(self, kind, index=0):
         self.mrd("AM_TB", (TB[kind] + index) << 2)
@@ -314,7 +315,7 @@ class Asm:
         self.mwr("AM_TB", ((TB[kind] + index) << 2) + coord, src)
 
     def mwr(self, mode, param, src):
-        self.alu("M_WR", a=src, imm=(AM[mode] << 8) | param, writes=["MEM"])
+        self.alu("M_WR", a=src, imm=(AM[mode] << AM_SHIFT) | param, writes=["MEM"])
 
     def swap(self):
         self.alu("M_SWAP", writes=["EB"])
@@ -1529,16 +1530,16 @@ def check_layout():
     """The packed word layout against the field widths of bdl_pkg."""
     layout = sim.UOP_LAYOUT
     assert list(layout) == ["ctl", "mul", "alu"]
-    assert layout["alu"] == (0, 37) and layout["mul"] == (37, 20) and layout["ctl"] == (57, 23)
+    assert layout["alu"] == (0, 39) and layout["mul"] == (39, 20) and layout["ctl"] == (59, 24)
     alu = {name: (lsb, width) for name, lsb, width in sim.SUB_LAYOUT["alu"]}
-    assert alu["imm"] == (0, 10) and alu["flag"] == (10, 3) and alu["op"] == (32, 5)
+    assert alu["imm"] == (0, 12) and alu["flag"] == (12, 3) and alu["op"] == (34, 5)
     ctl = {name: (lsb, width) for name, lsb, width in sim.SUB_LAYOUT["ctl"]}
-    assert ctl["target"] == (0, 12) and ctl["op"] == (20, 3)
-    assert sim.UOP_W == 80
+    assert ctl["target"] == (0, ADDR_W) and ctl["op"] == (21, 3)
+    assert sim.UOP_W == 83
     probe = blank()
     probe["ctl"]["op"] = CTL["C_END"]
-    expect = CTL["C_END"] << 77
-    for lsb in (44, 37, 20, 13):
+    expect = CTL["C_END"] << 80
+    for lsb in (46, 39, 22, 15):
         expect |= ZERO << lsb
     assert sim.encode(probe) == expect
 
@@ -1592,7 +1593,7 @@ def sb_fields(word):
     name = sim.OP_NAME[alu["op"]]
     imm = alu["imm"]
     flag = SB_FLAG + alu["flag"]
-    sdig = (imm >> 8) == AM["AM_SDIG"]
+    sdig = (imm >> AM_SHIFT) == AM["AM_SDIG"]
     rd, alu_wr = set(), set()
     eb_rd = False
 

@@ -111,6 +111,7 @@ ALU = PK.enums["alu_op_e"]
 CTL = PK.enums["ctl_op_e"]
 KC = PK.enums["const_e"]
 AM = PK.enums["amode_e"]
+AM_SHIFT = 9
 MODES = PK.enums["mode_e"]
 L_MUL = PK.consts["L_MUL"]
 L_ALU = PK.consts["L_ALU"]
@@ -244,7 +245,7 @@ def sb_view(word):
         reads.add(FLAG_RES + ((imm >> 3) & 7))
     if name == "A_LUT":
         reads.add(DIGIT_RES + (imm & 7))
-    if name == "M_RD" and (imm >> 8) == AM["AM_SDIG"]:
+    if name == "M_RD" and (imm >> AM_SHIFT) == AM["AM_SDIG"]:
         reads.add(DIGIT_RES)
     if name in WRITES_BANK:
         writes[alu["dst"]] = L_ALU
@@ -262,7 +263,7 @@ def rd_rows(alu):
     name = OP_NAME[alu["op"]]
     if name == "M_WR":
         return 1
-    mode = alu["imm"] >> 8
+    mode = alu["imm"] >> AM_SHIFT
     if mode == AM["AM_COMB"]:
         return 3
     if mode == AM["AM_TB"] and tb_kind((alu["imm"] >> 2) & 0x3F)[0] not in TB_QUAD:
@@ -318,7 +319,7 @@ class Timing:
         elif name == "M_RD":
             first = self._first_port(t)
             last = first + 2 * (rd_rows(alu) - 1)
-            zero_write = int(alu["imm"] >> 8 == AM["AM_COMB"])
+            zero_write = int(alu["imm"] >> AM_SHIFT == AM["AM_COMB"])
             self.half_ready[self.cur ^ 1] = last + RAM_RD_LAT + 1 + zero_write
             self.ram_free = last
         elif name == "M_WR":
@@ -652,7 +653,7 @@ class Machine:
     def address(self, alu, write, t_issue):
         """First row of a memory op and the number of rows."""
         imm = alu["imm"]
-        mode, param = imm >> 8, imm & 0xFF
+        mode, param = imm >> AM_SHIFT, imm & ((1 << AM_SHIFT) - 1)
         c0, c1 = self.counters[0], self.counters[1]
         if mode == AM["AM_COMB"]:
             if write:
