@@ -222,10 +222,9 @@ are named DR9 to DR14 and listed below in the same form.
 Release 1.1.1 moves the last l windows of VARMUL from the spread over the k
 chain to the final inversion, where they run interleaved with it. The change
 was reviewed before design work by a reviewer who had only the requirements
-and the plan, and the recomputed budget holds. The same review covered a
-batch-verification mode that this release does not contain, and its four
-findings on that mode (DR16 to DR19) are not carried here. The finding on
-VARMUL is listed below in the same form.
+and the plan, and the recomputed budget holds. The same review covered the
+batch-verification mode BATCH of release 1.2. Its finding on VARMUL (DR15) and
+its four findings on BATCH (DR16 to DR19) are listed below in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +253,45 @@ VARMUL is listed below in the same form.
        both curves, each ending INVALID with no alarm, no result beat, the
        compute count of a valid point and a zero result buffer at
        completion)
+   * - DR16
+     - n = 1, P_0 = G + T2 with T2 of order 2, c_0 = l + 1. The reduction
+       gives c_0 = 1, so the engine returns G + T2, while (l + 1) P_0 = G.
+       The verdict on 8S is the same either way.
+     - medium
+     - S is defined as the sum of (c_i mod l) P_i in the datasheet and the
+       reference model. It equals the sum of c_i P_i for subgroup bases.
+     - top test ``batch_model`` (torsion base with c = l + 1, result and
+       verdict against the model)
+   * - DR17
+     - Context 0 runs back-to-back 64-base batches and frees the batch area
+       for only tens of cycles between them. A BATCH of context 1 that ended
+       BUSY on a held area would almost never find it free.
+     - medium
+     - A BATCH that finds the area held waits at its request, and when both
+       contexts wait the area goes to the context that did not have it
+       last. The wait lengthens the span only, and an abort during it ends
+       the job within 64 cycles.
+     - top test ``batch_claims`` (two BATCH jobs queued in each context,
+       alternating grants, constant counts, abort of the waiting job),
+       ``comb`` unit test, proof ``batch_own``
+   * - DR18
+     - Context 0 reads 64 records (4 KiB) as long bursts just before context
+       1's Jubjub COMMIT2 reads its scalars. Served in order, the COMMIT2
+       read waits behind up to 512 beats and its span passes 11,000 cycles.
+     - medium
+     - Records are read in bursts of at most 8 beats, and each context keeps
+       at most two of the four reads outstanding.
+     - top test ``batch_claims`` (COMMIT2 span on both curves beside a
+       64-record intake under random backpressure), ``bus`` unit test
+   * - DR19
+     - c_0 = 6 gives the Booth digit 6 in window 0, and the planned table of
+       2P, 4P, 8P by doubling and 3P, 5P, 7P by addition had no 6P, so the
+       addition read three rows never written.
+     - medium
+     - 6P = 2 (3P) and 7P = 6P + P, four doublings and three additions per
+       base.
+     - top test ``batch_model`` (scalars with every digit from -8 to 8),
+       ``python3 scripts/gen_ucode.py --check``
 
 4. Findings on release 1.1
 ==========================

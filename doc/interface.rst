@@ -28,6 +28,11 @@ fills a slot from a compressed point, and commitment jobs name the slots of
 their bases. Eight write-only key slots hold secret scalars that a job can use
 in place of a scalar from memory.
 
+A BATCH job computes a multi-scalar product over up to 64 variable bases with
+shared doublings and checks whether the cofactor times the sum is the
+identity, which is the batch equation of Ed25519 and RedJubjub signatures
+(section 6.7).
+
 2. Ports
 ========
 
@@ -110,7 +115,7 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0102, release 1.1.2 ([31:16] major,
+0x004    VERSION     RO      0x0001_0200, release 1.2 ([31:16] major,
                              [15:8] minor, [7:0] patch)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)
@@ -225,8 +230,8 @@ Bytes     Field   Meaning
 ========  ======  ===========================================================
 0         mode    job mode (section 6)
 1         curve   0 Ed25519, 1 Jubjub
-2         bases   base count, 2 for COMMIT2, 1 to 8 for COMMITN, ignored
-                  otherwise
+2         bases   base count, 2 for COMMIT2, 1 to 8 for COMMITN, 1 to 64
+                  for BATCH, ignored otherwise
 3         build   slot written by BUILD, ignored otherwise
 4-5       tag     copied into the status word
 6-7       zero
@@ -247,14 +252,16 @@ Bytes     Field   Meaning
 A descriptor that fails any check below ends with status BAD_DESC. The engine
 writes that status word, advances CONS and fetches nothing else for it.
 
-* The mode is 0 to 5 and the curve is 0 or 1.
-* COMMIT2 has base count 2 and COMMITN has base count 1 to 8.
+* The mode is 0 to 6 and the curve is 0 or 1.
+* COMMIT2 has base count 2, COMMITN has base count 1 to 8 and BATCH has base
+  count 1 to 64.
 * Every slot of a used base, and the build slot of BUILD, is below the
   number of table slots (CONFIG[3:0]).
 * Key selects are enabled only in COMMIT2, COMMITN and VARMUL. The scalar
   index of an enabled select is below the mode's scalar count (2, the base
-  count, 1), and the two selects do not name the same scalar. REDUCE, BUILD
-  and VALIDATE take no key select, so a key slot can never be written out.
+  count, 1), and the two selects do not name the same scalar. REDUCE, BUILD,
+  VALIDATE and BATCH take no key select, so a key slot can never be written
+  out.
 * The operand address is 8-byte aligned. The result address of a mode with
   a result is 32-byte aligned, so the 32-byte result never crosses a 4 KiB
   boundary.
@@ -293,6 +300,8 @@ Mode  Name      Operands (bytes)        Slots used     Result
 3     BUILD     point P (0-31)          build slot     none
 4     REDUCE    x (0-63)                none           x mod l (32 bytes)
 5     VALIDATE  point P (0-31)          none           none
+6     BATCH     n records of 64 bytes   none           encoding of the sum of
+                (section 6.7)                          c_i mod l times P_i
 ====  ========  ======================  =============  =========================
 
 G and H are the points from which the named slots were built. A COMMIT2 or
@@ -359,6 +368,7 @@ Code   Name        Meaning
 0x08   FAULT       parity error of a table-RAM word or a table mask,
                    failed result check or illegal state
 0x09   ABORTED     the host aborted the job
+0x0A   MISMATCH    BATCH done, 8S is not the identity, result written
 =====  ==========  ==========================================================
 
 KEY is checked before the slots, and neither check reads operands or
@@ -374,7 +384,8 @@ The 8-byte status word is written little-endian as one beat.
 Bits     Field    Meaning
 =======  =======  =========================================================
 7:0      code     status code
-15:8     zero
+15:8     index    BATCH with INVALID: index of the first rejected base,
+                  otherwise 0
 31:16    tag      descriptor tag
 63:32    cycles   compute cycles of the job
 =======  =======  =========================================================
@@ -387,6 +398,62 @@ address. The status word is written after the result's write response. If
 that response is not OKAY, the status is BUS_ERR. Slots claimed by the job are
 released, and a built slot is READY, before the status write is offered on the
 bus.
+
+6.7 Batch verification
+----------------------
+
+A BATCH descriptor names n = 1 to 64 records at its operand address, each of
+64 bytes. Bytes 0 to 31 of record i hold the encoding of a point P_i (section
+6.2) and bytes 32 to 63 a scalar c_i, a little-endian 256-bit integer of any
+value. The job computes S, the sum over i of (c_i mod l) P_i, and writes the
+encoding of S as its result. The status is OK when 8S is the identity and
+MISMATCH when it is not. MISMATCH is neither an error nor a fault, and the
+result is written in both cases. For a base in the prime-order subgroup
+(c_i mod l) P_i equals c_i P_i, and the verdict on 8S is the same whether or
+not a base has a torsion component.
+
+Each base is decoded by the first four checks of section 6.2. A base with y
+at or above p, with no square root for x, with x = 0 and the sign bit set, or
+with 8P_i the identity is rejected. BATCH does not test lP_i. A rejected base
+is replaced by the standard generator for the rest of the schedule, the job
+runs to its end and ends with INVALID, without result and without alarm. The
+index byte of the status word then holds the lowest index of a rejected base.
+
+BATCH takes the starting-Z word only (section 11.2). Its points and scalars
+are public, as they are in signature verification, so its scalars are not
+blinded and its table rows follow the digits of the scalars unmasked. It
+reads no key slot and claims no table slot. The compute count depends only
+on the curve and on n rounded up to a multiple of four, because the engine
+computes on groups of four bases and fills the missing records of the last
+group itself with the generator and scalar 0. The counts are listed in the
+README.
+
+The records and the tables of a batch lie in a batch area of 1,664 table-RAM
+rows after the scratch rows of both contexts, starting at row 384 N + 256 with
+N the number of table slots. Record i takes the 26 rows from 26 i on: the
+encoding of P_i in row 0, c_i in row 1 (c_i mod l once the compute phase has
+reduced it) and the entries e P_i for e = 1 to 8 in rows 2 + 3 (e - 1) to
+4 + 3 (e - 1), in affine-Niels form in the order of section 6.3 once the
+tables are normalized. Each row carries parity like every table-RAM row, and
+a parity error in a row of the area is a fault of the reading context (section
+7.3). The area holds public values only and is not cleared.
+
+The area has one owner at a time. A BATCH job requests it after its
+descriptor is accepted and before any record is read. While the other context
+holds the area the job waits, and its span grows but not its compute count.
+When both contexts wait for a free area, it goes to the context that did not
+receive it last, so the batches of one context cannot keep the other waiting
+for more than one batch. The owner releases the area when its job ends,
+whatever the status, and on abort. An abort during the wait ends the job with
+ABORTED within the bound of section 7.2.
+
+Records are read in bursts of at most 8 beats that never cross a 64-byte
+boundary. The context writes each 32-byte half of a record to its row in its
+own table-RAM cycles while the reads go on. The compute phase starts when
+every record and the Z word are in. SLVERR or DECERR on a record read ends
+the job with BUS_ERR before any compute. Each context keeps at most two reads
+outstanding on the AXI4 manager port, for every kind of read, so that a
+64-record intake delays a read of the other context by at most about 16 beats.
 
 7. Errors, abort and alarm
 ==========================
@@ -436,7 +503,7 @@ descriptor, a slot or key status and a bus error are not faults.
 
 A parity error in a word read from the rows of a table slot, by any job
 including the BUILD of that slot, also makes the slot EMPTY. A parity error
-in a scratch row leaves the slots as they are. A job that holds a slot made
+in a scratch row or in a row of the batch area leaves the slots as they are. A job that holds a slot made
 EMPTY in this way, or by a mask fault, keeps its claim and its own mask copy
 until it ends, so a BUILD of the slot by the other context ends with BUSY
 until then. After the alarm is cleared, a job that names such a slot ends
@@ -571,6 +638,7 @@ Ed25519 COMMITN with 8 bases takes 33 words.
 ========  ========  ========
 Mode      Ed25519   Jubjub
 ========  ========  ========
+BATCH     1         1
 COMMIT2   9         5
 COMMITN   1 + 4n    1 + 2n
 VARMUL    6         4
@@ -762,7 +830,9 @@ abort to context zeroized and idle                     at most 64
 =====================================================  ===================
 
 The 64-cycle abort bound holds during blinding and during the masked walk of
-a BUILD, whose slot is then left EMPTY.
+a BUILD, whose slot is then left EMPTY, and in every phase of BATCH,
+including its wait for the batch area and the record intake. The COMMIT2
+target also holds while the other context reads the 64 records of a BATCH.
 
 13. Concurrent requests
 =======================
@@ -829,6 +899,13 @@ CONS write and reset               reset sets CONS to 0 whatever was
                                    taken
 both contexts wait for an entropy  context 0 takes the word, context 1
 word in one cycle                  waits
+both contexts request the batch    the context that did not receive the
+area in one cycle, or both wait    area last gets it, the other waits
+while it is held                   until it is released
+BATCH intake and reads of the      each context has at most two reads
+other context                      outstanding, so the other context's
+                                   read waits behind at most two bursts
+                                   of 8 beats of the intake
 =================================  ========================================
 
 14. Test access
@@ -860,7 +937,7 @@ Hook                                     Use
 ``dut.u_ctx1.u_engine.result_q``         (256 bits), read only
 =======================================  =====================================
 
-The rows decode by sections 6.3 and 11.6. A bit flipped in ``mask_q`` is seen
+The rows decode by sections 6.3, 6.7 and 11.6. A bit flipped in ``mask_q`` is seen
 by the next job that claims the slot, because a running job checks its own
 copy. A bit flipped in ``var_mask_q`` or ``var_parity_q`` is seen by the
 running VARMUL of that context.
