@@ -244,3 +244,53 @@ send the generator through the inverse Z of k'P, fail the affine check and
 raise a false fault that clears the key slots (DR15). The verdict instead
 suppresses the result write, the job ends INVALID, and the clean-up at the job
 end clears the result buffer, which holds the encoding of k'P.
+
+7. Batch verification
+=====================
+
+BATCH computes S, the sum of (c_i mod l) P_i over n = 1 to 64 variable bases,
+with shared doublings, and reports whether 8S is the identity. The host folds
+its random coefficients and the signature scalars into the c_i and passes the
+generator as one of the bases. Points and scalars are public, so BATCH is not
+blinded and its table rows follow the digits.
+
+The operands and tables of 64 bases (about 54 KiB) do not fit the scratch
+rows, and comb slots hold resident tables, so the table RAM grows by a batch
+area of 1,664 rows after the scratch rows (4,992 rows with 8 slots, 2,688
+with 2). Each base has a record of 26 rows: its encoding, its scalar and the
+entries P to 8P in three rows each. The area has one owner. A BATCH job
+requests it before its records are read and waits while the other context
+holds it, and the area alternates between the contexts when both wait
+(DR17). The wait lengthens only the span.
+
+The records do not pass through the operand buffer. The intake of the
+context assembles each 32-byte half of a record from four beats and writes it
+to its row in the context's own table-RAM cycles. Records are read in bursts
+of at most 8 beats, and each context keeps at most two reads outstanding, so
+a 4 KiB intake delays the other context's reads by about two bursts (DR18).
+The intake also fills the records of the last group of four bases with the
+generator and scalar 0, so every loop of the routine runs over whole groups.
+
+The compute phase runs these steps with fixed counts per curve and n:
+reduction of every c_i modulo l, decompression of four bases at a time with
+their square-root chains interleaved, the table of each base (2P, 4P, 6P and
+8P by doubling, 3P, 5P and 7P by mixed addition with P, DR19), normalization
+of every entry to affine-Niels form by Montgomery's trick with one shared
+inversion, the main loop and the finish. The main loop runs 64 windows from
+the top. Two accumulators, one for the even and one for the odd bases, are
+each doubled four times, and then every base adds the entry of its radix-16
+Booth digit d = -8 b[4j+3] + 4 b[4j+2] + 2 b[4j+1] + b[4j] + b[4j-1], which
+lies in [-8, 8] and needs no carry chain. One memory operation reads the
+scalar row, forms the digit and reads the entry's three rows, or three rows
+of the identity (1, 1, 0) kept in the scratch rows for a zero digit, and marks
+a negative digit in the fourth coordinate of the entry buffer. The entry
+buffer's prefetch hides these reads behind the running addition. The finish
+joins the accumulators, forms 8S by three doublings for the verdict, and
+encodes S after its inversion and release checks.
+
+A base rejected at decompression is replaced by the generator, and a base
+whose 8P entry is the identity has small order. Either ends the job INVALID
+after the full schedule, with the lowest rejected index in the status word.
+BATCH does not test lP, because the cofactored verdict is blind to torsion
+components and 64 subgroup tests would cost more than the batch. S is
+therefore defined with c_i mod l (DR16).
