@@ -1706,7 +1706,8 @@ def write_rom(program, path):
         for name in names.get(index, []):
             lines.append("      // %s" % name)
         text = comment(program.words[index])
-        lines.append("      12'd%-4d: word = 80'h%020x;  // %s" % (index, value, text))
+        lines.append("      %d'd%-4d: word = %d'h%0*x;  // %s" % (
+            ADDR_W, index, sim.UOP_W, (sim.UOP_W + 3) // 4, value, text))
     lines += ["      default: word = '0;",
               "    endcase",
               "    return word;",
@@ -1725,7 +1726,7 @@ def write_rom(program, path):
         value = sb_mask(word)
         if value:
             lines.append("      %-9s sb = %d'h%0*x;  // %s" % (
-                "12'd%d:" % index, SB_W, digits, value, comment(word)))
+                "%d'd%d:" % (ADDR_W, index), SB_W, digits, value, comment(word)))
     lines += ["      default:  sb = '0;",
               "    endcase",
               "    return sb;",
