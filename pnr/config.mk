@@ -58,7 +58,8 @@ endif
 # Table RAM macros
 # ----------------------------------------------------------------------------
 ifeq ($(PNR_UNIT),comb)
-  SRAM_CELLS = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist
+  SRAM_CELLS = RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
+               RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
 
   export ADDITIONAL_LEFS      = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
   export ADDITIONAL_GDS       = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/gds/$(cell).gds)
@@ -67,8 +68,10 @@ ifeq ($(PNR_UNIT),comb)
   export ADDITIONAL_TYP_LIBS  = $(foreach cell,$(SRAM_CELLS),$(PLATFORM_DIR)/lib/$(cell)_typ_1p20V_25C.lib)
 
   export PDN_TCL              = $(PNR_DIR)/pdn.tcl
-  export DIE_AREA             = 0 0 1900 1300
-  export CORE_AREA            = 20 20 1880 1280
+  # Two columns of two lanes, each lane a 2048x64, a 512x64 and a 256x64
+  # stacked (937 um), beside the parity macro
+  export DIE_AREA             = 0 0 2200 2400
+  export CORE_AREA            = 20 20 2180 2380
   export MACRO_PLACE_HALO     = 20 20
   export PLACE_DENSITY        = 0.40
   # The macros' data pins need 0.98 ns of hold at the slow corner, and a 0.2

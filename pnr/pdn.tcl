@@ -36,10 +36,12 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 # SRAM macro grid
 # ----------------------------------------------------------------------------
 # The macros bring VDD!, VDDARRAY! and VSS! up as Metal4 columns. VDD! pins
-# end 38.8 um above the macro's lower edge, so the Metal5 pitch keeps two
-# stripe pairs below that line.
+# end 38.8 um above the lower edge of the data macros and 30.4 um above that
+# of the parity macro, so the Metal5 pitch keeps two stripe pairs below
+# those lines.
 define_pdn_grid -name {sram} -voltage_domains {CORE} -macro \
-  -cells {RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_1024x8_c2_bm_bist} \
+  -cells {RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist
+          RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist} \
   -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -spacing {2.0} -pitch {15.0} \
   -offset {4.0}

@@ -71,15 +71,17 @@ module bdl_sram_sp #(
   localparam int unsigned LaneW = 64;
   localparam int unsigned Lanes = 4;
   localparam int unsigned ParityW = Width - Lanes * LaneW;
-  localparam int unsigned Banks = (Depth == 3328) ? 3 : 1;
+  localparam int unsigned Banks = 3;
 
+  // Banks of one lane, in row order. The last bank runs past the top row,
+  // which costs less area than the smaller macros that would fit exactly.
   function automatic int unsigned bank_depth(input int unsigned bank);
-    if (Depth != 3328) begin
-      return Depth;
+    if (Depth == 4992) begin
+      return (bank < 2) ? 2048 : 1024;
     end
     case (bank)
       0:       return 2048;
-      1:       return 1024;
+      1:       return 512;
       default: return 256;
     endcase
   endfunction
@@ -93,8 +95,16 @@ module bdl_sram_sp #(
     return base;
   endfunction
 
-  if (!((Depth == 3328 || Depth == 1024) && Width == 260)) begin : g_unsupported
+  if (!((Depth == 4992 || Depth == 2688) && Width == 260)) begin : g_unsupported
     $error("bdl_sram_sp: no macro mapping for %0d x %0d", Depth, Width);
+  end
+
+  // Each bank takes the low address bits, so its base must be a multiple
+  // of its depth
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_check
+    if (bank_base(bank) % bank_depth(bank) != 0) begin : g_unaligned
+      $error("bdl_sram_sp: bank %0d at row %0d is not aligned", bank, bank_base(bank));
+    end
   end
 
   // Bank decode
@@ -176,6 +186,26 @@ module bdl_sram_sp #(
             .A_BIST_DIN ('0),
             .A_BIST_BM  ('0)
         );
+      end else if (BankDepth == 512) begin : g_512
+        RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
+            .A_CLK      (clk_i),
+            .A_MEN      (men),
+            .A_WEN      (we_i),
+            .A_REN      (!we_i),
+            .A_ADDR     (addr),
+            .A_DIN      (din),
+            .A_DLY      (1'b1),
+            .A_DOUT     (dout),
+            .A_BM       ({LaneW{1'b1}}),
+            .A_BIST_CLK (1'b0),
+            .A_BIST_EN  (1'b0),
+            .A_BIST_MEN (1'b0),
+            .A_BIST_WEN (1'b0),
+            .A_BIST_REN (1'b0),
+            .A_BIST_ADDR('0),
+            .A_BIST_DIN ('0),
+            .A_BIST_BM  ('0)
+        );
       end else begin : g_256
         RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
             .A_CLK      (clk_i),
@@ -213,56 +243,63 @@ module bdl_sram_sp #(
 
   assign rdata_o[Lanes*LaneW-1:0] = lane_rdata;
 
-  // Parity bits, one byte-wide macro over every row
+  // Parity bits in one 4096x8 macro. Above 4,096 rows each word holds the
+  // parity nibbles of two rows, row bit 12 picking the nibble, and a write
+  // masks off the other row's nibble.
   localparam int unsigned ParityMacroW = 8;
+  localparam int unsigned ParityRows = 4096;
+  localparam int unsigned ParityNibbles = (Depth > ParityRows) ? 2 : 1;
+
+  if (ParityW != ParityMacroW / 2) begin : g_parity_width
+    $error("bdl_sram_sp: %0d parity bits do not fill a nibble", ParityW);
+  end
 
   logic [ParityMacroW-1:0] parity_din;
+  logic [ParityMacroW-1:0] parity_bm;
   logic [ParityMacroW-1:0] parity_dout;
+  logic                    parity_high;
+  logic                    parity_high_q;
 
-  assign parity_din = ParityMacroW'(wdata_i[Width-1-:ParityW]);
-  assign rdata_o[Width-1-:ParityW] = parity_dout[ParityW-1:0];
+  assign parity_din = {2{wdata_i[Width-1-:ParityW]}};
 
-  if (Depth == 3328) begin : g_parity_4096
-    RM_IHPSG13_1P_4096x8_c3_bm_bist u_macro (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i),
-        .A_WEN      (we_i),
-        .A_REN      (!we_i),
-        .A_ADDR     (12'(addr_i)),
-        .A_DIN      (parity_din),
-        .A_DLY      (1'b1),
-        .A_DOUT     (parity_dout),
-        .A_BM       ({ParityMacroW{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
-  end else begin : g_parity_1024
-    RM_IHPSG13_1P_1024x8_c2_bm_bist u_macro (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i),
-        .A_WEN      (we_i),
-        .A_REN      (!we_i),
-        .A_ADDR     (10'(addr_i)),
-        .A_DIN      (parity_din),
-        .A_DLY      (1'b1),
-        .A_DOUT     (parity_dout),
-        .A_BM       ({ParityMacroW{1'b1}}),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
+  if (ParityNibbles == 2) begin : g_parity_pair
+    assign parity_high = addr_i[$clog2(ParityRows)];
+  end else begin : g_parity_single
+    assign parity_high = 1'b0;
   end
+
+  assign parity_bm = parity_high ? 8'hF0 : 8'h0F;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_high_q <= 1'b0;
+    end else if (req_i && !we_i) begin
+      parity_high_q <= parity_high;
+    end
+  end
+
+  assign rdata_o[Width-1-:ParityW] = parity_high_q ? parity_dout[ParityMacroW-1-:ParityW]
+                                                   : parity_dout[ParityW-1:0];
+
+  RM_IHPSG13_1P_4096x8_c3_bm_bist u_parity (
+      .A_CLK      (clk_i),
+      .A_MEN      (req_i),
+      .A_WEN      (we_i),
+      .A_REN      (!we_i),
+      .A_ADDR     (addr_i[$clog2(ParityRows)-1:0]),
+      .A_DIN      (parity_din),
+      .A_DLY      (1'b1),
+      .A_DOUT     (parity_dout),
+      .A_BM       (parity_bm),
+      .A_BIST_CLK (1'b0),
+      .A_BIST_EN  (1'b0),
+      .A_BIST_MEN (1'b0),
+      .A_BIST_WEN (1'b0),
+      .A_BIST_REN (1'b0),
+      .A_BIST_ADDR('0),
+      .A_BIST_DIN ('0),
+      .A_BIST_BM  ('0)
+  );
 `endif
 
 `ifndef SYNTHESIS
