@@ -1,5 +1,5 @@
 // ============================================================================
-// bdl_comb.sv : table RAM, port phasing and slot claims
+// bdl_comb.sv : table RAM, port phasing, slot claims, batch area
 // ============================================================================
 
 module bdl_comb
@@ -21,6 +21,8 @@ module bdl_comb
     input  logic           [  NUM_CTX-1:0][MAX_SLOTS-1:0] drop_i,
     output slot_info_t     [MAX_SLOTS-1:0]                slot_info_o,
     output table_mask_t    [MAX_SLOTS-1:0]                slot_masks_o,
+    input  logic           [  NUM_CTX-1:0]                batch_req_i,
+    output logic           [  NUM_CTX-1:0]                batch_grant_o,
     output logic                                          fault_o
 );
 
@@ -166,7 +168,8 @@ module bdl_comb
     return result;
   endfunction
 
-  // Slot of a read that failed parity, from the constant row ranges
+  // Slot of a read that failed parity, from the constant row ranges. Scratch
+  // and batch rows lie above the last slot and belong to none.
   always_comb begin
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
       parity_lost[slot] = rsp_checked.perr && SlotExists[slot] && rsp_row_q >= slot_row(3'(slot)) &&
@@ -257,22 +260,84 @@ module bdl_comb
 
   assign claim_o = verdict;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q  <= '0;
-      mask_q  <= '0;
-      held_q  <= '0;
-      fault_o <= 1'b0;
-    end else begin
-      slot_q  <= slot_d;
-      mask_q  <= mask_d;
-      held_q  <= held_d;
-      fault_o <= |illegal;
-    end
-  end
-
   assign slot_info_o  = slot_q;
   assign slot_masks_o = mask_q;
+
+  // ==========================================================================
+  // Batch area ownership
+  // ==========================================================================
+  // The owner codes have even weight, so that a single flipped bit gives an
+  // illegal code. An illegal code frees the area with a fault, as an illegal
+  // slot state empties the slot.
+  typedef enum logic [2:0] {
+    BATCH_FREE = 3'b000,
+    BATCH_CTX0 = 3'b011,
+    BATCH_CTX1 = 3'b101
+  } batch_owner_e;
+
+  batch_owner_e batch_owner_q;
+  batch_owner_e batch_owner_d;
+  logic         batch_prio_q;
+  logic         batch_prio_d;
+  logic         batch_illegal;
+  logic         batch_pick;
+
+  // Context that takes a free area, the priority context when both ask
+  assign batch_pick = (&batch_req_i) ? batch_prio_q : batch_req_i[1];
+
+  always_comb begin
+    batch_owner_d = batch_owner_q;
+    batch_prio_d  = batch_prio_q;
+    batch_illegal = 1'b0;
+
+    // Plain case so that synthesis keeps the default branch for illegal codes
+    case (batch_owner_q)
+      BATCH_FREE: begin
+        if (|batch_req_i) begin
+          batch_owner_d = batch_pick ? BATCH_CTX1 : BATCH_CTX0;
+          batch_prio_d  = !batch_pick;
+        end
+      end
+      BATCH_CTX0: begin
+        if (!batch_req_i[0]) begin
+          batch_owner_d = BATCH_FREE;
+        end
+      end
+      BATCH_CTX1: begin
+        if (!batch_req_i[1]) begin
+          batch_owner_d = BATCH_FREE;
+        end
+      end
+      default: begin
+        batch_owner_d = BATCH_FREE;
+        batch_illegal = 1'b1;
+      end
+    endcase
+  end
+
+  assign batch_grant_o[0] = batch_owner_q == BATCH_CTX0;
+  assign batch_grant_o[1] = batch_owner_q == BATCH_CTX1;
+
+  // ==========================================================================
+  // State registers
+  // ==========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q        <= '0;
+      mask_q        <= '0;
+      held_q        <= '0;
+      batch_owner_q <= BATCH_FREE;
+      batch_prio_q  <= 1'b0;
+      fault_o       <= 1'b0;
+    end else begin
+      slot_q        <= slot_d;
+      mask_q        <= mask_d;
+      held_q        <= held_d;
+      batch_owner_q <= batch_owner_d;
+      batch_prio_q  <= batch_prio_d;
+      fault_o       <= |illegal || batch_illegal;
+    end
+  end
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -367,6 +432,76 @@ module bdl_comb
     // A context drops only slots that its job holds
     a_drop_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_i[ctx] & ~held_q[ctx]) == '0);
+  end
+
+  localparam int unsigned SlotRowsEnd = Cfg.num_slots * SLOT_ROWS;
+  localparam row_t BatchRow = batch_row(Cfg);
+
+  // A parity error above the slot rows never empties a slot
+  a_no_loss_above_slots :
+  assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    32'(rsp_row_q) >= SlotRowsEnd |-> parity_lost == '0
+  );
+
+  // Batch area
+  logic batch_last_q;
+
+  // Context of the latest grant, context 1 after reset so that context 0
+  // wins the first tie
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      batch_last_q <= 1'b1;
+    end else if (batch_grant_o[0]) begin
+      batch_last_q <= 1'b0;
+    end else if (batch_grant_o[1]) begin
+      batch_last_q <= 1'b1;
+    end
+  end
+
+  a_batch_one_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&batch_grant_o));
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_batch
+    a_batch_grant_requested :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      batch_grant_o[ctx] |-> $past(batch_req_i[ctx])
+    );
+
+    a_batch_owner_kept :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      batch_grant_o[ctx] && batch_req_i[ctx] |=> batch_grant_o[ctx]
+    );
+
+    a_batch_drop_frees :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      batch_grant_o[ctx] && !batch_req_i[ctx] |=> batch_grant_o == '0
+    );
+
+    a_batch_waiter_granted :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      batch_owner_q == BATCH_FREE && batch_req_i[ctx] && !batch_req_i[1-ctx]
+      |=> batch_grant_o[ctx]
+    );
+
+    a_batch_alternate :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      batch_owner_q == BATCH_FREE && (&batch_req_i) && batch_last_q != 1'(ctx)
+      |=> batch_grant_o[ctx]
+    );
+
+    // Only the owner writes batch rows, so that no job overwrites the
+    // records of another
+    a_batch_write_owned :
+    assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      req_i[ctx].valid && req_i[ctx].we && req_i[ctx].row >= BatchRow |-> batch_grant_o[ctx]
+    );
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_comb.sv : table RAM port and slot claim testbench
+// tb_comb.sv : table RAM port, slot claim and batch area testbench
 // ============================================================================
 
 module tb_comb;
@@ -18,6 +18,10 @@ module tb_comb;
 
   function automatic int unsigned slots_of(input int inst);
     return (inst == 0) ? int'(CfgWide.num_slots) : int'(CfgSmall.num_slots);
+  endfunction
+
+  function automatic row_t batch_base_of(input int inst);
+    return (inst == 0) ? batch_row(CfgWide) : batch_row(CfgSmall);
   endfunction
 
   // ==========================================================================
@@ -57,45 +61,53 @@ module tb_comb;
   logic           [  NUM_CTX-1:0][MAX_SLOTS-1:0] drop       [Insts];
   logic                                          fault      [Insts];
   bdl_ram_req_t   [  NUM_CTX-1:0]                req_in     [Insts];
+  logic           [  NUM_CTX-1:0]                batch_req  [Insts];
+  logic           [  NUM_CTX-1:0]                batch_in   [Insts];
+  logic           [  NUM_CTX-1:0]                batch_grant[Insts];
 
   // The request sources of the design are reset registers, so a request
   // offered by the stimulus while the reset is low never reaches the port.
   for (genvar inst = 0; inst < Insts; inst++) begin : g_req_in
-    assign req_in[inst] = rst_n ? req[inst] : '0;
+    assign req_in[inst]   = rst_n ? req[inst] : '0;
+    assign batch_in[inst] = rst_n ? batch_req[inst] : '0;
   end
 
   bdl_comb #(
       .Cfg(CfgWide)
   ) u_dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .phase_i     (phase),
-      .req_i       (req_in[0]),
-      .rsp_o       (rsp[0]),
-      .claim_i     (claim[0]),
-      .claim_o     (verdict[0]),
-      .release_i   (release_req[0]),
-      .drop_i      (drop[0]),
-      .slot_info_o (info[0]),
-      .slot_masks_o(masks[0]),
-      .fault_o     (fault[0])
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .phase_i      (phase),
+      .req_i        (req_in[0]),
+      .rsp_o        (rsp[0]),
+      .claim_i      (claim[0]),
+      .claim_o      (verdict[0]),
+      .release_i    (release_req[0]),
+      .drop_i       (drop[0]),
+      .slot_info_o  (info[0]),
+      .slot_masks_o (masks[0]),
+      .batch_req_i  (batch_in[0]),
+      .batch_grant_o(batch_grant[0]),
+      .fault_o      (fault[0])
   );
 
   bdl_comb #(
       .Cfg(CfgSmall)
   ) u_dut_small (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .phase_i     (phase),
-      .req_i       (req_in[1]),
-      .rsp_o       (rsp[1]),
-      .claim_i     (claim[1]),
-      .claim_o     (verdict[1]),
-      .release_i   (release_req[1]),
-      .drop_i      (drop[1]),
-      .slot_info_o (info[1]),
-      .slot_masks_o(masks[1]),
-      .fault_o     (fault[1])
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .phase_i      (phase),
+      .req_i        (req_in[1]),
+      .rsp_o        (rsp[1]),
+      .claim_i      (claim[1]),
+      .claim_o      (verdict[1]),
+      .release_i    (release_req[1]),
+      .drop_i       (drop[1]),
+      .slot_info_o  (info[1]),
+      .slot_masks_o (masks[1]),
+      .batch_req_i  (batch_in[1]),
+      .batch_grant_o(batch_grant[1]),
+      .fault_o      (fault[1])
   );
 
   // ==========================================================================
@@ -149,8 +161,20 @@ module tb_comb;
   int unsigned          fault_seen    [Insts];
   bit                   fault_allowed;
 
+  // Batch area owner (BatchFree, a context, or BatchBroken for one cycle of
+  // a forced illegal code) and the context of the latest grant
+  localparam int BatchFree = -1;
+  localparam int BatchBroken = -2;
+
+  int                   m_owner       [Insts];
+  int                   m_last        [Insts];
+  int unsigned          grants_seen;
+  int unsigned          ties_seen;
+
   task automatic model_reset();
     for (int inst = 0; inst < Insts; inst++) begin
+      m_owner[inst] = BatchFree;
+      m_last[inst]  = 1;
       for (int slot = 0; slot < MAX_SLOTS; slot++) begin
         m_slot[inst][slot] = '0;
         m_mask[inst][slot] = '0;
@@ -215,6 +239,8 @@ module tb_comb;
   bdl_release_t                   release_directed[Insts] [NUM_CTX];
   logic           [MAX_SLOTS-1:0] drop_directed   [Insts] [NUM_CTX];
   row_t                           pool            [Insts] [RowPool];
+  bit                             batch_random;
+  logic           [  NUM_CTX-1:0] batch_drive     [Insts];
 
   function automatic fe_t random_fe();
     fe_t value;
@@ -269,6 +295,9 @@ module tb_comb;
           if (cycle != 0 && info[inst][slot] !== '0) fail("slot state in reset");
           if (cycle != 0 && masks[inst][slot] !== '0) fail("slot masks in reset");
         end
+        if (cycle != 0 && batch_grant[inst] !== '0) fail("batch grant in reset");
+        m_owner[inst] = BatchFree;
+        m_last[inst]  = 1;
         continue;
       end
 
@@ -417,6 +446,30 @@ module tb_comb;
       for (int slot = 0; slot < MAX_SLOTS; slot++) begin
         if (m_slot[inst][slot].state != SLOT_READY) m_mask[inst][slot] = '0;
       end
+
+      // Batch area: grant of this cycle, then the owner of the next
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (batch_grant[inst][ctx] !== (m_owner[inst] == ctx)) begin
+          fail($sformatf("inst %0d ctx %0d: batch grant %b, owner %0d", inst, ctx,
+                         batch_grant[inst][ctx], m_owner[inst]));
+        end
+      end
+      if (m_owner[inst] == BatchBroken) begin
+        m_owner[inst] = BatchFree;
+      end else if (m_owner[inst] == BatchFree) begin
+        if (batch_in[inst] != '0) begin
+          if (batch_in[inst] == 2'b11) begin
+            m_owner[inst] = 1 - m_last[inst];
+            ties_seen++;
+          end else begin
+            m_owner[inst] = batch_in[inst][1] ? 1 : 0;
+          end
+          m_last[inst] = m_owner[inst];
+          grants_seen++;
+        end
+      end else if (!batch_in[inst][m_owner[inst]]) begin
+        m_owner[inst] = BatchFree;
+      end
     end
 
     // Drive the next cycle
@@ -439,7 +492,9 @@ module tb_comb;
         row = pool[inst][$urandom_range(0, RowPool-1)];
         next_req[next_owner].valid = 1'b1;
         next_req[next_owner].row = row;
-        if ($urandom_range(0, 2) == 0) begin
+        // Only the owner of the batch area writes its rows
+        if ($urandom_range(0, 2) == 0 &&
+            (row < batch_base_of(inst) || m_owner[inst] == int'(next_owner))) begin
           next_req[next_owner].we    = 1'b1;
           next_req[next_owner].wdata = random_fe();
         end
@@ -472,7 +527,17 @@ module tb_comb;
         end
       end
 
+      // A random request is held for a while, as a job holds it
+      if (batch_random) begin
+        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+          if ($urandom_range(0, batch_drive[inst][ctx] ? 11 : 3) == 0) begin
+            batch_drive[inst][ctx] = !batch_drive[inst][ctx];
+          end
+        end
+      end
+
       req[inst]         <= next_req;
+      batch_req[inst]   <= batch_drive[inst];
       claim[inst]       <= next_claim;
       release_req[inst] <= next_release;
       drop[inst]        <= next_drop;
@@ -492,14 +557,26 @@ module tb_comb;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // A write to a batch row takes the area for its context first, unless the
+  // context owns it already
   task automatic ram_op(input int inst, input int ctx, input logic write, input row_t row,
                         input fe_t data, output bdl_ram_rsp_t result);
+    bit borrow;
+    borrow = write && row >= batch_base_of(inst) && m_owner[inst] != ctx;
+    if (borrow) begin
+      batch_drive[inst][ctx] = 1'b1;
+      wait (m_owner[inst] == ctx);
+    end
     ram_directed[inst][ctx] = '{valid: 1'b1, we: write, row: row, wdata: data};
     last_rsp[inst][ctx]     = '0;
     ram_pending[inst][ctx]  = 1'b1;
     wait (!ram_pending[inst][ctx]);
     idle(4);
     result = last_rsp[inst][ctx];
+    if (borrow) begin
+      batch_drive[inst][ctx] = 1'b0;
+      idle(2);
+    end
   endtask
 
   task automatic claim_op(input int inst, input bdl_claim_req_t first, input bdl_claim_req_t second,
@@ -564,11 +641,19 @@ module tb_comb;
     return row_t'($urandom_range(0, rows_of(inst) - 1));
   endfunction
 
+  // The edges of the slot, scratch and batch rows, and rows 4095 and 4096
+  // where the parity bits of the 8-slot build change nibble
   task automatic fill_pool();
     for (int inst = 0; inst < Insts; inst++) begin
       pool[inst][0] = '0;
       pool[inst][1] = row_t'(rows_of(inst) - 1);
-      for (int index = 2; index < RowPool; index++) pool[inst][index] = random_row(inst);
+      pool[inst][2] = row_t'(slots_of(inst) * SLOT_ROWS - 1);
+      pool[inst][3] = row_t'(slots_of(inst) * SLOT_ROWS);
+      pool[inst][4] = batch_base_of(inst) - 1'b1;
+      pool[inst][5] = batch_base_of(inst);
+      pool[inst][6] = row_t'(4095 % rows_of(inst));
+      pool[inst][7] = row_t'(4096 % rows_of(inst));
+      for (int index = 8; index < RowPool; index++) pool[inst][index] = random_row(inst);
     end
   endtask
 
@@ -774,12 +859,15 @@ module tb_comb;
     for (int round = 0; round < 12; round++) begin
       ram_random   = 1'b1;
       claim_random = 1'b1;
+      batch_random = 1'b1;
       idle($urandom_range(3, 40));
       rst_raw_n <= 1'b0;
       idle($urandom_range(1, 4));
       rst_raw_n <= 1'b1;
       ram_random   = 1'b0;
       claim_random = 1'b0;
+      batch_random = 1'b0;
+      for (int inst = 0; inst < Insts; inst++) batch_drive[inst] = '0;
       @(posedge rst_n);
 
       // First cycle out of reset: context 0 owns the port
@@ -895,10 +983,13 @@ module tb_comb;
   endtask
 
   task automatic corrupt_and_read(input int inst, input int ctx, input row_t row);
+    corrupt_bit_and_read(inst, ctx, row, $urandom_range(0, 259));
+  endtask
+
+  task automatic corrupt_bit_and_read(input int inst, input int ctx, input row_t row,
+                                      input int unsigned flip);
     bdl_ram_rsp_t result;
-    int unsigned  flip;
     ram_op(inst, 1 - ctx, 1'b1, row, random_fe(), result);
-    flip = $urandom_range(0, 259);
     if (inst == 0) u_dut.u_ram.flip_bit(32'(row), flip);
     else u_dut_small.u_ram.flip_bit(32'(row), flip);
     m_row[RowKey*inst+32'(row)][flip] = ~m_row[RowKey*inst+32'(row)][flip];
@@ -968,6 +1059,223 @@ module tb_comb;
     claim_op(0, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
   endtask
 
+
+  // ==========================================================================
+  // Batch area tests
+  // ==========================================================================
+  // A request set here reaches the unit after the next edge, and the grant
+  // follows one edge later. Checks run just after an edge.
+  task automatic step(input int unsigned cycles = 1);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic batch_set(input int inst, input logic [NUM_CTX-1:0] value);
+    @(negedge clk);
+    batch_drive[inst] = value;
+    step();
+  endtask
+
+  task automatic check_grant(input int inst, input logic [NUM_CTX-1:0] want, input string what);
+    if (batch_grant[inst] !== want) begin
+      fail($sformatf("inst %0d %s: batch grant %b, expected %b", inst, what, batch_grant[inst],
+                     want));
+    end
+  endtask
+
+  // Grant, hold and release for one context, then a wait behind the owner
+  task automatic test_batch_grant();
+    for (int inst = 0; inst < Insts; inst++) begin
+      batch_set(inst, 2'b01);
+      check_grant(inst, 2'b00, "request cycle");
+      step();
+      check_grant(inst, 2'b01, "lone request");
+      step(20);
+      check_grant(inst, 2'b01, "held");
+      batch_set(inst, 2'b00);
+      check_grant(inst, 2'b01, "drop cycle");
+      step();
+      check_grant(inst, 2'b00, "after drop");
+
+      batch_set(inst, 2'b10);
+      step();
+      check_grant(inst, 2'b10, "lone request");
+      batch_set(inst, 2'b11);
+      step(10);
+      check_grant(inst, 2'b10, "owner kept while the other waits");
+      batch_set(inst, 2'b01);
+      check_grant(inst, 2'b10, "drop cycle");
+      step();
+      check_grant(inst, 2'b00, "freed");
+      step();
+      check_grant(inst, 2'b01, "waiting context");
+      batch_set(inst, 2'b00);
+      step(2);
+      check_grant(inst, 2'b00, "all dropped");
+    end
+  endtask
+
+  // An owner that asks again at once while the other waits loses the tie
+  task automatic test_batch_alternate();
+    for (int inst = 0; inst < Insts; inst++) begin
+      int owner;
+      batch_set(inst, 2'b01);
+      step();
+      check_grant(inst, 2'b01, "first owner");
+      batch_set(inst, 2'b11);
+      owner = 0;
+      for (int round = 0; round < 8; round++) begin
+        batch_set(inst, 2'(1 << (1 - owner)));
+        batch_set(inst, 2'b11);
+        check_grant(inst, 2'b00, "one free cycle");
+        step();
+        check_grant(inst, 2'(1 << (1 - owner)), "tie goes to the waiting context");
+        owner = 1 - owner;
+        step($urandom_range(0, 5));
+      end
+
+      // Both ask in the same cycle of a free area
+      batch_set(inst, 2'b00);
+      step();
+      for (int round = 0; round < 4; round++) begin
+        batch_set(inst, 2'b11);
+        step();
+        check_grant(inst, 2'(1 << (1 - owner)), "tie from free");
+        owner = 1 - owner;
+        batch_set(inst, 2'b00);
+        step();
+      end
+    end
+  endtask
+
+  // Reset frees the area and gives the first tie to context 0 again
+  task automatic test_batch_reset();
+    for (int round = 0; round < 2; round++) begin
+      batch_set(0, 2'b10);
+      batch_set(1, 2'b11);
+      step();
+      check_grant(0, 2'b10, "owner before reset");
+      if (round == 1) begin
+        // Context 0 has the latest grant, so the next tie would go to 1
+        batch_set(0, 2'b01);
+        step(2);
+        check_grant(0, 2'b01, "owner before reset");
+      end
+      batch_drive[0] = 2'b11;
+      rst_raw_n <= 1'b0;
+      step();
+      check_grant(0, 2'b00, "reset");
+      check_grant(1, 2'b00, "reset");
+      step($urandom_range(0, 3));
+      rst_raw_n <= 1'b1;
+      @(posedge rst_n);
+      step(2);
+      check_grant(0, 2'b01, "first tie after reset");
+      check_grant(1, 2'b01, "first tie after reset");
+      batch_set(0, 2'b00);
+      batch_set(1, 2'b00);
+      step(2);
+    end
+  endtask
+
+  // Every illegal owner code frees the area with a fault
+  logic [2:0] forced_owner;
+
+  task automatic test_batch_illegal();
+    logic [2:0] codes[5] = '{3'b001, 3'b010, 3'b100, 3'b110, 3'b111};
+    foreach (codes[index]) begin
+      int unsigned faults_before;
+      faults_before = fault_seen[0];
+      fault_allowed = 1'b1;
+      @(negedge clk);
+      m_owner[0] = BatchBroken;
+      forced_owner = codes[index];
+      force u_dut.batch_owner_q = type(u_dut.batch_owner_q)'(forced_owner);
+      @(negedge clk);
+      release u_dut.batch_owner_q;
+      m_owner[0] = BatchBroken;
+      step(3);
+      fault_allowed = 1'b0;
+      if (fault_seen[0] == faults_before) begin
+        fail($sformatf("illegal owner code %b raised no fault", codes[index]));
+      end
+      check_grant(0, 2'b00, "after an illegal code");
+      batch_set(0, 2'(1 << (index % 2)));
+      step();
+      check_grant(0, 2'(1 << (index % 2)), "grant after an illegal code");
+      batch_set(0, 2'b00);
+      step();
+    end
+  endtask
+
+  // A parity error in the batch rows reaches the reader and changes no slot
+  task automatic test_batch_parity();
+    for (int inst = 0; inst < Insts; inst++) begin
+      int          slots;
+      int unsigned lost_before;
+      row_t        base;
+      row_t        rows[$];
+      slots = slots_of(inst);
+      base  = batch_base_of(inst);
+      for (int other = 0; other < slots; other++) begin
+        claim_op(inst, build(CURVE_JUBJUB, other), NoClaim, NoRelease, NoRelease, CLAIM_OK,
+                 CLAIM_OK);
+        claim_op(inst, NoClaim, NoClaim, built_with(20'($urandom)), NoRelease, CLAIM_OK,
+                 CLAIM_OK);
+      end
+      rows = '{base, base + row_t'(BATCH_SCALAR), base + row_t'(BATCH_ENTRY + 3 * 7 + 2),
+               base + row_t'(BATCH_REC_ROWS * $urandom_range(1, BATCH_MAX - 2) +
+                             $urandom_range(0, BATCH_REC_ROWS - 1)),
+               row_t'(rows_of(inst) - 1)};
+      if (inst == 0) begin
+        rows.push_back(row_t'(4095));
+        rows.push_back(row_t'(4096));
+      end
+      lost_before = slots_lost;
+      foreach (rows[index]) begin
+        int ctx;
+        ctx = index % 2;
+        // The context owns the area while it writes and reads, as a BATCH
+        // job does
+        batch_set(inst, 2'(1 << ctx));
+        step();
+        for (int part = 0; part < 2; part++) begin
+          bdl_ram_rsp_t result;
+          int unsigned  flip;
+          flip = (part == 0) ? $urandom_range(0, 255) : $urandom_range(256, 259);
+          ram_op(inst, ctx, 1'b1, rows[index], random_fe(), result);
+          if (inst == 0) u_dut.u_ram.flip_bit(32'(rows[index]), flip);
+          else u_dut_small.u_ram.flip_bit(32'(rows[index]), flip);
+          m_row[RowKey*inst+32'(rows[index])][flip] = ~m_row[RowKey*inst+32'(rows[index])][flip];
+          ram_op(inst, ctx, 1'b0, rows[index], '0, result);
+          if (!result.valid || !result.perr) fail("batch row read without a parity error");
+        end
+        batch_set(inst, 2'b00);
+        step();
+      end
+      if (slots_lost != lost_before) fail("batch row parity error lost a slot");
+      for (int other = 0; other < slots; other++) begin
+        check_slot(inst, other, SLOT_READY, CURVE_JUBJUB, 1'b0);
+        claim_op(inst, build(CURVE_JUBJUB, other), NoClaim, NoRelease, NoRelease, CLAIM_OK,
+                 CLAIM_OK);
+        claim_op(inst, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
+      end
+    end
+  endtask
+
+  task automatic test_batch_random(input int unsigned cycles);
+    int unsigned ties_before;
+    ties_before  = ties_seen;
+    batch_random = 1'b1;
+    ram_random   = 1'b1;
+    idle(cycles);
+    batch_random = 1'b0;
+    ram_random   = 1'b0;
+    for (int inst = 0; inst < Insts; inst++) batch_drive[inst] = '0;
+    idle(4);
+    if (ties_seen == ties_before) fail("random requests never met in a free area");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -982,8 +1290,13 @@ module tb_comb;
     fault_allowed = 1'b0;
     ram_random    = 1'b0;
     claim_random  = 1'b0;
+    batch_random  = 1'b0;
+    grants_seen   = 0;
+    ties_seen     = 0;
     for (int inst = 0; inst < Insts; inst++) begin
       fault_seen[inst]    = 0;
+      batch_drive[inst]   = '0;
+      batch_req[inst]     = '0;
       claim_pending[inst] = 1'b0;
       req[inst]           = '0;
       claim[inst]         = '0;
@@ -1015,11 +1328,18 @@ module tb_comb;
     test_drop();
     test_parity_loss();
     test_reset_in_traffic();
+    test_batch_grant();
+    test_batch_alternate();
+    test_batch_reset();
+    test_batch_illegal();
+    test_batch_parity();
+    test_batch_random(4000);
     test_port(1000);
     test_random_claims(1000);
 
     idle(5);
     $display("%0d parity errors seen, %0d slots lost", perr_seen, slots_lost);
+    $display("%0d batch grants, %0d of them ties", grants_seen, ties_seen);
     if (errors == 0) begin
       $display("PASS tb_comb");
       $finish;
