@@ -83,6 +83,8 @@ module bdl_ecp_top
   bdl_release_t [NUM_CTX-1:0] claim_release;
   table_mask_t [MAX_SLOTS-1:0] slot_masks;
   logic [NUM_CTX-1:0][MAX_SLOTS-1:0] slot_drop;
+  logic [NUM_CTX-1:0] batch_req;
+  logic [NUM_CTX-1:0] batch_grant;
 
   // Entropy
   logic [NUM_CTX-1:0] entropy_valid;
@@ -381,18 +383,20 @@ module bdl_ecp_top
   bdl_comb #(
       .Cfg(Cfg)
   ) u_comb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .phase_i     (phase),
-      .req_i       (ram_req),
-      .rsp_o       (ram_rsp),
-      .claim_i     (claim_req),
-      .claim_o     (claim_rsp),
-      .release_i   (claim_release),
-      .drop_i      (slot_drop),
-      .slot_info_o (slot_info),
-      .slot_masks_o(slot_masks),
-      .fault_o     (comb_fault)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .phase_i      (phase),
+      .req_i        (ram_req),
+      .rsp_o        (ram_rsp),
+      .claim_i      (claim_req),
+      .claim_o      (claim_rsp),
+      .release_i    (claim_release),
+      .drop_i       (slot_drop),
+      .slot_info_o  (slot_info),
+      .slot_masks_o (slot_masks),
+      .batch_req_i  (batch_req),
+      .batch_grant_o(batch_grant),
+      .fault_o      (comb_fault)
   );
 
 `ifndef SYNTHESIS
