@@ -152,6 +152,7 @@ module bdl_ring
   logic           done_fire;
   logic           with_result;
   status_e        done_code;
+  logic    [ 7:0] done_index;
   logic           busy;
   logic           cons_load;
   logic    [15:0] cons_written;
@@ -171,6 +172,7 @@ module bdl_ring
   assign done_fire = done_valid_i && done_ready_o;
   assign with_result = done_i.has_result && job_result && !aborted_q;
   assign done_code = aborted_q ? ST_ABORTED : done_i.code;
+  assign done_index = ((done_code == ST_INVALID) && (desc_q.mode == MODE_BATCH)) ? done_i.index : '0;
 
   // The host sets CONS only on a stopped ring with nothing in flight, which
   // cannot start a fetch in the same cycle
@@ -361,7 +363,7 @@ module bdl_ring
             state_q       <= RING_IDLE;
           end else if (desc_bad) begin
             job_q    <= 1'b0;
-            status_q <= '{cycles: '0, tag: desc_dec.tag, reserved: '0, code: ST_BAD_DESC};
+            status_q <= '{cycles: '0, tag: desc_dec.tag, index: '0, code: ST_BAD_DESC};
             state_q  <= RING_STAT_REQ;
           end else begin
             state_q <= RING_OFFER;
@@ -392,7 +394,7 @@ module bdl_ring
             status_q <= '{
                 cycles: done_i.cycles,
                 tag: desc_q.tag,
-                reserved: '0,
+                index: done_index,
                 code: done_code
             };
             res_beat_q <= '0;
@@ -413,6 +415,7 @@ module bdl_ring
             aborted_q      <= 1'b1;
             result_clear_q <= 1'b1;
             status_q.code  <= ST_ABORTED;
+            status_q.index <= '0;
           end
         end
 
@@ -424,12 +427,14 @@ module bdl_ring
             result_clear_q <= 1'b1;
           end
           if (abort) begin
-            aborted_q     <= 1'b1;
-            status_q.code <= ST_ABORTED;
+            aborted_q      <= 1'b1;
+            status_q.code  <= ST_ABORTED;
+            status_q.index <= '0;
           end
           if (wr_rsp_valid_i) begin
             if (!wr_rsp_ok && !aborted_q && !abort) begin
-              status_q.code <= ST_BUS_ERR;
+              status_q.code  <= ST_BUS_ERR;
+              status_q.index <= '0;
             end
             state_q <= RING_STAT_REQ;
           end
@@ -441,8 +446,9 @@ module bdl_ring
             state_q  <= RING_STAT_RSP;
           end else if (abort) begin
             if (job_q) begin
-              aborted_q     <= 1'b1;
-              status_q.code <= ST_ABORTED;
+              aborted_q      <= 1'b1;
+              status_q.code  <= ST_ABORTED;
+              status_q.index <= '0;
             end else begin
               state_q <= RING_IDLE;
             end
@@ -594,6 +600,11 @@ module bdl_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |=> !commit_o);
   a_commit_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> (state_q == RING_STAT_RSP));
+  // Only a rejected base of a batch names an index
+  a_status_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (status_q.index != '0) |-> (status_q.code == ST_INVALID) && (desc_q.mode == MODE_BATCH));
+
   a_opnd_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) opnd_o.valid |-> !aborted_q);
 

@@ -23,7 +23,7 @@ module bdl_ring_fetch
     input  logic         done_fire_i,
     input  logic         aborted_i,
     input  mode_e        job_mode_i,
-    input  logic  [ 3:0] job_bases_i,
+    input  base_idx_t    job_bases_i,
     input  logic  [63:0] job_opnd_addr_i,
     output logic         job_result_o,
 
@@ -78,7 +78,7 @@ module bdl_ring_fetch
 
   function automatic logic writes_result(input mode_e mode);
     return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
-        (mode == MODE_REDUCE);
+        (mode == MODE_REDUCE) || (mode == MODE_BATCH);
   endfunction
 
   // ==========================================================================
@@ -90,11 +90,11 @@ module bdl_ring_fetch
   logic             desc_err_q;
   logic             dropping_q;
 
-  logic             opnd_active_q;
-  logic      [63:0] opnd_addr_q;
-  logic      [ 5:0] opnd_req_left_q;
-  logic      [ 5:0] opnd_rx_left_q;
-  logic      [ 5:0] opnd_idx_q;
+  logic                        opnd_active_q;
+  logic      [            63:0] opnd_addr_q;
+  beat_count_t                  opnd_req_left_q;
+  beat_count_t                  opnd_rx_left_q;
+  logic      [BEAT_IDX_W-1:0]   opnd_idx_q;
   logic             opnd_err_q;
   logic             opnd_done_q;
   logic             opnd_done_err_q;
@@ -158,13 +158,18 @@ module bdl_ring_fetch
 
     // Checks
     desc_bad = 1'b0;
-    if (dword0[0] > 8'(MODE_VALIDATE)) desc_bad = 1'b1;
+    if (dword0[0] > 8'(MODE_BATCH)) desc_bad = 1'b1;
     if (dword0[1] > 8'(CURVE_JUBJUB)) desc_bad = 1'b1;
     if ((dword0[0] == 8'(MODE_COMMIT2)) && (dword0[2] != 8'd2)) desc_bad = 1'b1;
     if ((dword0[0] == 8'(MODE_COMMITN)) &&
         ((dword0[2] == 8'd0) || (dword0[2] > 8'(MAX_BASES)))) begin
       desc_bad = 1'b1;
     end
+    if ((dword0[0] == 8'(MODE_BATCH)) &&
+        ((dword0[2] == 8'd0) || (dword0[2] > 8'(BATCH_MAX)))) begin
+      desc_bad = 1'b1;
+    end
+    if ((dword0[0] == 8'(MODE_BATCH)) && (key_bytes[0][7] || key_bytes[2][7])) desc_bad = 1'b1;
     for (int base = 0; base < MAX_BASES; base++) begin
       if ((base < int'(used_bases)) && (slot_bytes[base] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
     end
@@ -184,8 +189,8 @@ module bdl_ring_fetch
     desc_dec = '0;
     desc_dec.mode = mode_e'(dword0[0]);
     desc_dec.curve = curve_e'(dword0[1][0]);
-    desc_dec.num_bases   = (dword0[0] == 8'(MODE_COMMITN)) ? dword0[2][3:0] :
-        (dword0[0] == 8'(MODE_COMMIT2)) ? 4'd2 : 4'd1;
+    desc_dec.num_bases = ((dword0[0] == 8'(MODE_COMMITN)) || (dword0[0] == 8'(MODE_BATCH))) ?
+        dword0[2][BASES_W-1:0] : (dword0[0] == 8'(MODE_COMMIT2)) ? BASES_W'(2) : BASES_W'(1);
     desc_dec.build_slot = (dword0[0] == 8'(MODE_BUILD)) ? dword0[3][2:0] : 3'd0;
     desc_dec.tag = {dword0[5], dword0[4]};
     for (int base = 0; base < MAX_BASES; base++) begin
@@ -248,14 +253,14 @@ module bdl_ring_fetch
   // Operand requests
   // ==========================================================================
   logic [3:0] opnd_line_left;
-  logic [5:0] opnd_chunk;
+  logic [3:0] opnd_chunk;
   logic [PageW-3:0] opnd_beat_next;
   logic [63:PageW] next_page_q;
 
   // Bursts stop at 64-byte lines, so none crosses 4 KiB
   assign opnd_line_left = 4'(LineBeats) - {1'b0, opnd_addr_q[5:3]};
-  assign opnd_chunk     = (opnd_req_left_q < {2'b0, opnd_line_left}) ? opnd_req_left_q :
-      {2'b0, opnd_line_left};
+  assign opnd_chunk     = (opnd_req_left_q < beat_count_t'(opnd_line_left)) ?
+      opnd_req_left_q[3:0] : opnd_line_left;
 
   // The beat address within the 4 KiB page steps by the chunk, and its carry
   // takes the next page number, kept ready in a register.
@@ -322,13 +327,13 @@ module bdl_ring_fetch
             opnd_addr_q[63:PageW] <= next_page_q;
             next_page_q           <= (64 - PageW)'(increment(64'(next_page_q)));
           end
-          opnd_req_left_q <= opnd_req_left_q - opnd_chunk;
+          opnd_req_left_q <= opnd_req_left_q - beat_count_t'(opnd_chunk);
         end
         if (opnd_beat) begin
           opnd_idx_q     <= opnd_idx_q + 1'b1;
           opnd_rx_left_q <= opnd_rx_left_q - 1'b1;
           opnd_err_q     <= opnd_err_q || rd_err;
-          if (opnd_rx_left_q == 6'd1) begin
+          if (opnd_rx_left_q == beat_count_t'(1)) begin
             opnd_active_q   <= 1'b0;
             opnd_idx_q      <= '0;
             opnd_err_q      <= 1'b0;
@@ -384,6 +389,22 @@ module bdl_ring_fetch
   a_next_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       next_page_q == opnd_addr_q[63:PageW] + 1'b1);
+
+  // Operand bursts stay inside one 64-byte line, so a record takes at most
+  // eight beats and no burst crosses 4 KiB
+  a_opnd_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !desc_req_i
+      |-> (rd_req_len_o < 8'(LineBeats)) &&
+          ({1'b0, rd_req_addr_o[5:3]} + rd_req_len_o[3:0] < 4'(LineBeats)));
+
+  a_opnd_idx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      opnd_o.valid |-> (beat_count_t'(opnd_o.idx) < opnd_beats(job_mode_i, job_bases_i)));
+
+  a_opnd_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      opnd_req_left_q <= opnd_rx_left_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
