@@ -8,6 +8,7 @@ module bdl_axi_mgr
     parameter type axi_req_t = bdl_axi_req_t,
     parameter type axi_rsp_t = bdl_axi_rsp_t,
     parameter int unsigned MaxReads = 4,
+    parameter int unsigned CtxReads = 2,
     localparam int unsigned CountW = $clog2(MaxReads + 1)
 ) (
     input logic clk_i,
@@ -75,6 +76,7 @@ module bdl_axi_mgr
   endfunction
   localparam int unsigned BeatW = 9;
   localparam logic [CountW-1:0] CountMax = CountW'(MaxReads);
+  localparam logic [CountW-1:0] CtxCountMax = CountW'(CtxReads);
   localparam int unsigned BurstStateW = 3;
 
   // A waiting request sees at most this many grants to the other context
@@ -120,14 +122,22 @@ module bdl_axi_mgr
   logic                                  ar_prio_q;
   logic        [NUM_CTX-1:0][CountW-1:0] rd_count_q;
   logic        [   CountW:0]             rd_total;
+  ctx_mask_t                             ar_req;
   logic                                  ar_free;
   logic                                  ar_grant;
   logic                                  ar_ctx;
 
+  // A context at its own read limit leaves the channel to the other one
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      ar_req[ctx] = rd_req_valid_i[ctx] && (rd_count_q[ctx] < CtxCountMax);
+    end
+  end
+
   assign rd_total = {1'b0, rd_count_q[0]} + {1'b0, rd_count_q[1]};
   assign ar_free  = !ar_valid_q || axi_rsp_i.ar_ready;
-  assign ar_ctx   = pick(rd_req_valid_i, ar_prio_q);
-  assign ar_grant = ar_free && (rd_total < (CountW + 1)'(MaxReads)) && |rd_req_valid_i;
+  assign ar_ctx   = pick(ar_req, ar_prio_q);
+  assign ar_grant = ar_free && (rd_total < (CountW + 1)'(MaxReads)) && |ar_req;
 
   always_comb begin
     rd_req_ready_o = '0;
@@ -522,6 +532,14 @@ module bdl_axi_mgr
   a_reads_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (axi_reads_q <= (CountW + 1)'(MaxReads)) && (rd_total <= (CountW + 1)'(MaxReads)));
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_ctx_reads
+    a_ctx_reads_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count_q[ctx] <= CtxCountMax);
+    a_ctx_grant_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_req_ready_o[ctx] |-> (rd_count_q[ctx] < CtxCountMax));
+  end
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       r_fire |-> (axi_rsp_i.r_id[AXI_ID_W-1:1] == '0) && (rd_count_q[r_ctx] != '0));
@@ -557,6 +575,7 @@ module bdl_axi_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_illegal |=> fault_o);
 
   // Fairness: grants to the other context while a request of this one waits
+  // below its own read limit
   localparam int unsigned PassW = 2;
   logic [NUM_CTX-1:0][PassW-1:0] rd_passed_q;
   logic [NUM_CTX-1:0][PassW-1:0] wr_passed_q;
@@ -567,7 +586,7 @@ module bdl_axi_mgr
       wr_passed_q <= '0;
     end else begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (!rd_req_valid_i[ctx] || rd_req_ready_o[ctx]) begin
+        if (!ar_req[ctx] || rd_req_ready_o[ctx]) begin
           rd_passed_q[ctx] <= '0;
         end else if (ar_grant && (rd_passed_q[ctx] != '1)) begin
           rd_passed_q[ctx] <= rd_passed_q[ctx] + 1'b1;
