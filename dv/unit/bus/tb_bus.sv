@@ -15,6 +15,8 @@ module tb_bus;
   localparam logic [63:0] Sentinel = 64'ha5a5_a5a5_a5a5_a5a5;
   localparam logic [63:0] DataBase = 64'h0000_0000_0010_0000;
   localparam int unsigned MaxReads = 4;
+  localparam int unsigned CtxReads = 2;
+  localparam int unsigned MaxOpndBeats = BATCH_MAX * RECORD_BEATS;
 
   typedef enum int {
     PLAN_NORMAL,
@@ -47,13 +49,14 @@ module tb_bus;
   typedef struct {
     bdl_desc_t               desc;
     int unsigned             beats;
-    logic [31:0][WORD_W-1:0] opnd;
+    logic [MaxOpndBeats-1:0][WORD_W-1:0] opnd;
     bit                      fetched;
     bit                      opnd_err;
     status_e                 code;
     logic [31:0]             cycles;
     bit                      has_result;
     fe_t                     result;
+    logic [7:0]              index;
     bit                      aborted;
     int unsigned             commits;
     int unsigned             clears;
@@ -184,7 +187,7 @@ module tb_bus;
 
   function automatic bit writes_result(input mode_e mode);
     return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
-        (mode == MODE_REDUCE);
+        (mode == MODE_REDUCE) || (mode == MODE_BATCH);
   endfunction
 
   task automatic fail(input string msg);
@@ -236,6 +239,7 @@ module tb_bus;
       r.cycles     = '0;
       r.has_result = 1'b0;
       r.result     = '0;
+      r.index      = '0;
       r.aborted    = 1'b0;
       r.commits    = 0;
       r.clears     = 0;
@@ -248,8 +252,10 @@ module tb_bus;
       rec.cycles     = cycles;
       rec.has_result = with_result;
       rec.result     = value;
+      // Any index goes out, and the ring keeps it only for a batch INVALID
+      rec.index      = 8'($urandom_range(255));
       done_valid[c] <= 1'b1;
-      done[c]       <= '{code: code, cycles: cycles, has_result: with_result};
+      done[c]       <= '{code: code, cycles: cycles, has_result: with_result, index: rec.index};
       result[c]     <= with_result ? value : '0;
       state = C_DONE;
     endtask
@@ -285,10 +291,10 @@ module tb_bus;
           if (state != C_FETCH) begin
             fail($sformatf("ctx%0d operand beat in state %s", c, state.name()));
           end else begin
-            if (opnd[c].idx != 6'(rec.beats)) begin
+            if (opnd[c].idx != BEAT_IDX_W'(rec.beats)) begin
               fail($sformatf("ctx%0d operand idx %0d, expected %0d", c, opnd[c].idx, rec.beats));
             end
-            rec.opnd[rec.beats[4:0]] = opnd[c].data;
+            rec.opnd[rec.beats[BEAT_IDX_W-1:0]] = opnd[c].data;
             rec.beats++;
           end
         end
@@ -322,6 +328,8 @@ module tb_bus;
                 rec = empty_rec();
                 rec.desc = desc[c];
                 plan = (plan_q[c].size() != 0) ? plan_q[c].pop_front() : default_plan();
+                if ((desc[c].mode == MODE_BATCH) && (plan.code == ST_OK) && $urandom_range(3) == 0)
+                  plan.code = ST_MISMATCH;
                 wait_left = plan.delay;
                 state = C_PREFETCH;
               end else if (!desc_valid[c]) begin
@@ -373,7 +381,7 @@ module tb_bus;
                 wait_left--;
               end else begin
                 finish_job(plan.code, plan.cycles, writes_result(rec.desc.mode
-                           ) && (plan.code == ST_OK), plan.result);
+                           ) && (plan.code inside {ST_OK, ST_MISMATCH}), plan.result);
               end
             end
 
@@ -402,6 +410,9 @@ module tb_bus;
   // ==========================================================================
   int unsigned reads_out = 0;
   int unsigned reads_peak = 0;
+  int unsigned ctx_reads_out  [NUM_CTX];
+  int unsigned ctx_reads_peak [NUM_CTX];
+  int unsigned burst_lens     [9];  // reads of context 0 by length
   int unsigned ar_count = 0;
   int unsigned aw_count       [NUM_CTX];
   int unsigned writes_out     [NUM_CTX];
@@ -418,6 +429,7 @@ module tb_bus;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_out = 0;
+      for (int c = 0; c < NUM_CTX; c++) ctx_reads_out[c] = 0;
       w_wait = 1'b0;
       w_ctx_q.delete();
       for (int c = 0; c < NUM_CTX; c++) writes_out[c] = 0;
@@ -431,8 +443,21 @@ module tb_bus;
         if ((axi_req.ar.addr[11:0] + 64'((axi_req.ar.len + 1) * 8)) > 64'd4096) begin
           fail($sformatf("AR crosses 4 KiB: %h len %0d", axi_req.ar.addr, axi_req.ar.len));
         end
+        // Every read, descriptor or operand, stays inside one 64-byte line
+        if ((axi_req.ar.len > 8'd7) || ((axi_req.ar.addr[5:0] + 64'((axi_req.ar.len + 1) * 8)) > 64'd64))
+          fail($sformatf("AR crosses a 64-byte line: %h len %0d", axi_req.ar.addr, axi_req.ar.len));
+        else if (axi_req.ar.id[0] == 1'b0) burst_lens[axi_req.ar.len+1]++;
+        ctx_reads_out[axi_req.ar.id[0]]++;
+        if (ctx_reads_out[axi_req.ar.id[0]] > ctx_reads_peak[axi_req.ar.id[0]])
+          ctx_reads_peak[axi_req.ar.id[0]] = ctx_reads_out[axi_req.ar.id[0]];
+        if (ctx_reads_out[axi_req.ar.id[0]] > CtxReads)
+          fail($sformatf("ctx%0d has %0d reads outstanding", axi_req.ar.id[0],
+                         ctx_reads_out[axi_req.ar.id[0]]));
       end
-      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) reads_out--;
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) begin
+        reads_out--;
+        ctx_reads_out[axi_rsp.r_id[0]]--;
+      end
 
       // Write side: one write in flight per context
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
@@ -511,6 +536,11 @@ module tb_bus;
         used = 0;
         scalars = 0;
       end
+      6: begin
+        used = 0;
+        scalars = 0;
+        if ((nb < 1) || (nb > int'(BATCH_MAX))) bad = 1'b1;
+      end
       default: begin
         used = 0;
         scalars = 0;
@@ -529,12 +559,12 @@ module tb_bus;
     for (int i = 20; i < 24; i++) if (b[i] != 0) bad = 1'b1;
     for (int i = 48; i < 64; i++) if (b[i] != 0) bad = 1'b1;
     if (opnd_addr % 8 != 0) bad = 1'b1;
-    if ((mode inside {0, 1, 2, 4}) && (result_addr % 32 != 0)) bad = 1'b1;
+    if ((mode inside {0, 1, 2, 4, 6}) && (result_addr % 32 != 0)) bad = 1'b1;
 
     dec            = '0;
     dec.mode       = mode_e'(b[0]);
     dec.curve      = curve_e'(b[1][0]);
-    dec.num_bases  = (mode == 1) ? nb[3:0] : (mode == 0) ? 4'd2 : 4'd1;
+    dec.num_bases  = (mode inside {1, 6}) ? nb[BASES_W-1:0] : (mode == 0) ? BASES_W'(2) : BASES_W'(1);
     dec.build_slot = (mode == 3) ? b[3][2:0] : 3'd0;
     dec.tag        = {b[5], b[4]};
     for (int k = 0; k < 8; k++) dec.slots[k] = (k < used) ? b[8+k][2:0] : 3'd0;
@@ -543,7 +573,7 @@ module tb_bus;
         dec.key_sel[s] = '{en: 1'b1, slot: b[16+2*s][2:0], scalar: b[17+2*s][2:0]};
     end
     dec.opnd_addr   = opnd_addr;
-    dec.result_addr = (mode inside {0, 1, 2, 4}) ? result_addr : 64'd0;
+    dec.result_addr = (mode inside {0, 1, 2, 4, 6}) ? result_addr : 64'd0;
     dec.status_addr = status_addr;
   endfunction
 
@@ -574,12 +604,12 @@ module tb_bus;
     logic [63:0] opnd_addr, result_addr, status_addr, word;
     logic [7:0] key[4];
     int s0;
-    nb = (mode == MODE_COMMIT2) ?
-        2 : (mode == MODE_COMMITN) ? $urandom_range(8, 1) : $urandom_range(255);
+    nb = (mode == MODE_COMMIT2) ? 2 : (mode == MODE_COMMITN) ? $urandom_range(8, 1) :
+        (mode == MODE_BATCH) ? $urandom_range(BATCH_MAX, 1) : $urandom_range(255);
     used = (mode == MODE_COMMIT2) ? 2 : (mode == MODE_COMMITN) ? nb : 0;
     scalars = (mode == MODE_COMMIT2) ? 2 : (mode == MODE_COMMITN) ? nb :
         (mode == MODE_VARMUL) ? 1 : 0;
-    beats = opnd_beats(mode, 4'(nb));
+    beats = int'(opnd_beats(mode, BASES_W'(nb)));
 
     raw = '0;
     raw[7:0] = 8'(mode);
@@ -597,7 +627,7 @@ module tb_bus;
       key[2*s]   = 8'($urandom_range(7));
       key[2*s+1] = 8'($urandom_range(255));
     end
-    if (scalars != 0) begin
+    if ((scalars != 0) && (mode != MODE_BATCH)) begin
       s0 = $urandom_range(scalars - 1);
       if ($urandom_range(1)) begin
         key[0][7] = 1'b1;
@@ -636,7 +666,7 @@ module tb_bus;
   endtask
 
   function automatic mode_e random_mode();
-    return mode_e'($urandom_range(5));
+    return mode_e'($urandom_range(6));
   endfunction
 
   function automatic logic [63:0] entry_address(input int ctx, input logic [15:0] idx);
@@ -896,7 +926,12 @@ module tb_bus;
         end
       end
       code = rec.aborted ? ST_ABORTED : (rec.has_result && e.result_err) ? ST_BUS_ERR : rec.code;
-      check_status(e.status_addr, {rec.cycles, e.tag, 8'd0, code}, what);
+      check_status(e.status_addr, {
+                   rec.cycles,
+                   e.tag,
+                   ((code == ST_INVALID) && (dec.mode == MODE_BATCH)) ? rec.index : 8'd0,
+                   code
+                   }, what);
       statuses[ctx]++;
       if (code == ST_FAULT) faults[ctx]++;
       last_cycles = rec.cycles;
@@ -1004,12 +1039,12 @@ module tb_bus;
     desc_raw_t raw;
     exp_t e;
     int rules;
-    rules = 27;
+    rules = 34;
     for (int rule = 0; rule < rules; rule++) begin
       unique case (rule)
         0: begin
           make_job(1, MODE_REDUCE, raw, e);
-          raw = set_byte(raw, 0, 8'd6);
+          raw = set_byte(raw, 0, 8'd7);
         end
         1: begin
           make_job(1, MODE_REDUCE, raw, e);
@@ -1118,6 +1153,37 @@ module tb_bus;
           make_job(1, MODE_BUILD, raw, e);
           raw = set_word(raw, 7, 64'h1 << $urandom_range(63));
         end
+        // Batch: base count, key selects and result alignment
+        27: begin
+          make_job(1, MODE_BATCH, raw, e);
+          raw = set_byte(raw, 2, 8'd0);
+        end
+        28: begin
+          make_job(1, MODE_BATCH, raw, e);
+          raw = set_byte(raw, 2, 8'(BATCH_MAX + 1));
+        end
+        29: begin
+          make_job(1, MODE_BATCH, raw, e);
+          raw = set_byte(raw, 2, 8'h80 | 8'($urandom_range(BATCH_MAX, 1)));
+        end
+        30: begin
+          make_job(1, MODE_BATCH, raw, e);
+          raw = set_byte(raw, 16, 8'h80 | 8'($urandom_range(7)));
+          raw = set_byte(raw, 17, 8'd0);
+        end
+        31: begin
+          make_job(1, MODE_BATCH, raw, e);
+          raw = set_byte(raw, 18, 8'h80 | 8'($urandom_range(7)));
+          raw = set_byte(raw, 19, 8'd1);
+        end
+        32: begin
+          make_job(1, MODE_BATCH, raw, e);
+          raw = set_word(raw, 4, e.result_addr + 64'(8 * $urandom_range(3, 1)));
+        end
+        33: begin
+          make_job(1, MODE_BATCH, raw, e);
+          raw = set_byte(raw, 48 + $urandom_range(15), 8'h04);
+        end
         default: begin
           make_job(1, MODE_VARMUL, raw, e);
           raw = set_word(raw, 4, e.result_addr + 64'd4);
@@ -1127,6 +1193,20 @@ module tb_bus;
       push_job(1, raw, e);
 
       // A legal neighbour: ignored fields at odd values
+      if (rule >= 27) begin
+        // Batch slot bytes and the fields of disabled key selects are ignored
+        make_job(1, MODE_BATCH, raw, e);
+        raw = set_byte(raw, 2, (rule % 2 == 0) ? 8'(BATCH_MAX) : 8'd1);
+        raw = set_byte(raw, 3, 8'hff);
+        raw = set_word(raw, 1, {$urandom(), $urandom()});
+        raw = set_word(raw, 2, 64'h0000_0000_ff07_ff07);
+        e.opnd_addr = alloc(BATCH_MAX * 64 + 64, 8) + 64'(8 * $urandom_range(7));
+        raw = set_word(raw, 3, e.opnd_addr);
+        for (int i = 0; i < int'(MaxOpndBeats); i++)
+          u_mem.write_word(e.opnd_addr + 64'(8 * i), {$urandom(), $urandom()});
+        push_job(1, raw, e);
+        continue;
+      end
       unique case (rule % 4)
         0: begin
           make_job(1, MODE_BUILD, raw, e);
@@ -1472,7 +1552,9 @@ module tb_bus;
         statuses[ctx]++;
         complete = (status.code == rec.code) && !rec.aborted;
         outcome[complete?2 : 1]++;
-        if ((status.tag != e.tag) || (status.cycles != rec.cycles) || (status.reserved != '0)) begin
+        if ((status.tag != e.tag) || (status.cycles != rec.cycles) ||
+            (status.index != (((status.code == ST_INVALID) && (rec.desc.mode == MODE_BATCH)) ?
+                              rec.index : 8'd0))) begin
           fail($sformatf("%s: status %h", what, word));
         end
         if (!complete && (status.code != ST_ABORTED)) begin
@@ -1578,6 +1660,71 @@ module tb_bus;
     check_ctx(0);
     check_ctx(1);
     if (reads_peak != MaxReads) fail($sformatf("read peak %0d", reads_peak));
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_reads_peak[c] != CtxReads) fail($sformatf("ctx%0d read peak %0d", c, ctx_reads_peak[c]));
+    end
+  endtask
+
+  // A batch of 64 records in context 0 under a slow R channel, beside short
+  // jobs of context 1. Context 0 never has more than two reads out, and a
+  // waiting read of context 1 sees at most one grant to context 0 while it
+  // is below its own limit.
+  task automatic test_batch_reads(input bit aligned);
+    desc_raw_t raw;
+    exp_t e;
+    int unsigned wait_now, wait_max, passed, passed_max, grants[NUM_CTX];
+    bit in_batch;
+    make_job(0, MODE_BATCH, raw, e);
+    raw = set_byte(raw, 2, 8'(BATCH_MAX));
+    e.opnd_addr = alloc(MaxOpndBeats * 8 + 64, 64) + (aligned ? 64'd0 : 64'(8 * $urandom_range(7, 1)));
+    raw = set_word(raw, 3, e.opnd_addr);
+    for (int i = 0; i < int'(MaxOpndBeats); i++)
+      u_mem.write_word(e.opnd_addr + 64'(8 * i), {$urandom(), $urandom()});
+    push_job(0, raw, e);
+    push_plan(0, PLAN_NORMAL, 0, 10);
+    for (int j = 0; j < 8; j++) begin
+      add_job(1, (j % 2 == 0) ? MODE_COMMITN : MODE_BATCH);
+      push_plan(1, PLAN_NORMAL, 0, 4);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_reads_peak[c] = 0;
+      grants[c] = 0;
+    end
+    for (int i = 0; i < 9; i++) burst_lens[i] = 0;
+    wait_max   = 0;
+    passed_max = 0;
+    u_mem.set_stalls(10, 10, 10, 60, 10);
+    publish(0, write_idx[0]);
+    wait_now = 0;
+    passed   = 0;
+    in_batch = 1'b1;
+    fork
+      feed(1);
+    join_none
+    while (in_batch) begin
+      @(posedge clk);
+      if (dut.rd_req_valid[1] && !dut.rd_req_ready[1]) wait_now++;
+      else wait_now = 0;
+      if (wait_now > wait_max) wait_max = wait_now;
+      if (!dut.rd_req_valid[1] || dut.rd_req_ready[1] || (dut.rd_count[1] >= CtxReads)) passed = 0;
+      else if (dut.rd_req_ready[0]) passed++;
+      if (passed > passed_max) passed_max = passed;
+      for (int c = 0; c < NUM_CTX; c++) if (dut.rd_req_ready[c]) grants[c]++;
+      in_batch = (ring_sts[0].cons_idx != write_idx[0]) || ring_sts[0].busy;
+    end
+    wait fork;
+    wait_cons(1, write_idx[1]);
+    check_ctx(0);
+    check_ctx(1);
+    u_mem.set_stalls(20, 40, 40, 20, 40);
+    $display("tb_bus: batch reads: %0d and %0d grants, read peaks %0d and %0d, longest wait of ctx1 %0d",
+             grants[0], grants[1], ctx_reads_peak[0], ctx_reads_peak[1], wait_max);
+    $display("tb_bus: burst lengths 1..8: %p", burst_lens[1:8]);
+    if (ctx_reads_peak[0] != CtxReads) fail($sformatf("batch: ctx0 read peak %0d", ctx_reads_peak[0]));
+    if (grants[1] == 0) fail("batch: ctx1 got no read while ctx0 fetched");
+    if (passed_max > 1) fail($sformatf("batch: %0d grants to ctx0 past a waiting ctx1 read", passed_max));
+    if (aligned && (burst_lens[8] < int'(BATCH_MAX))) fail("batch: aligned records not read in bursts of 8");
+    if (aligned && (burst_lens[1:7] != '{default: 0})) fail("batch: aligned records split");
   endtask
 
   // A misaligned status address halts the ring with BAD_DESC, writes nothing
@@ -2235,6 +2382,10 @@ module tb_bus;
              checked, errors);
     test_read_limit();
     $display("tb_bus: test_read_limit done at cycle %0d, %0d descriptors checked, %0d errors",
+             cycle, checked, errors);
+    test_batch_reads(1'b0);
+    test_batch_reads(1'b1);
+    $display("tb_bus: test_batch_reads done at cycle %0d, %0d descriptors checked, %0d errors",
              cycle, checked, errors);
     test_status_align(0);
     test_status_align(1);
