@@ -41,6 +41,9 @@ module bdl_ctx
     output bdl_release_t                        release_o,
     input  table_mask_t    [MAX_SLOTS-1:0]      slot_masks_i,
     output logic           [MAX_SLOTS-1:0]      drop_o,
+    // Batch area
+    output logic                                batch_req_o,
+    input  logic                                batch_grant_i,
     // Entropy
     input  logic                                entropy_valid_i,
     input  logic           [         31:0]      entropy_i,
@@ -90,13 +93,14 @@ module bdl_ctx
     CTX_ALIGN = 4'b0110,
     CTX_RUN   = 4'b1001,
     CTX_ZERO  = 4'b1010,
-    CTX_DONE  = 4'b1100
+    CTX_DONE  = 4'b1100,
+    CTX_CLAIM = 4'b1111
   } ctx_state_e;
 
   typedef struct packed {
     mode_e                     mode;
     curve_e                    curve;
-    logic [3:0]                num_bases;
+    base_idx_t                 num_bases;
     logic [2:0]                build_slot;
     logic [MAX_BASES-1:0][2:0] slots;
     key_sel_t [KeySelects-1:0] key_sel;
@@ -124,6 +128,7 @@ module bdl_ctx
   logic built_ok_q, built_ok_d;
   zero_count_t zero_count_q;
   status_e code_q, code_d;
+  base_idx_t index_q, index_d;
   logic [31:0] cycles_q, cycles_d;
   logic has_result_q, has_result_d;
 
@@ -145,6 +150,8 @@ module bdl_ctx
   logic eng_busy;
   logic eng_done;
   logic eng_invalid;
+  logic eng_mismatch;
+  base_idx_t eng_first_index;
   logic eng_fault;
   fe_t eng_result;
   logic eng_result_we;
@@ -156,6 +163,7 @@ module bdl_ctx
   table_mask_t [MAX_BASES-1:0] load_masks;
   fe_t [MAX_BASES-1:0] oph;
   fe_t z_wide;
+  bdl_ram_req_t eng_ram_req;
 
   bdl_engine #(
       .Cfg  (Cfg),
@@ -182,6 +190,8 @@ module bdl_ctx
       .busy_o       (eng_busy),
       .done_o       (eng_done),
       .invalid_o    (eng_invalid),
+      // .mismatch_o   (eng_mismatch),
+      // .first_index_o(eng_first_index),
       .fault_o      (eng_fault),
       .result_o     (eng_result),
       .result_we_o  (eng_result_we),
@@ -195,7 +205,7 @@ module bdl_ctx
       .mul_o        (mul_o),
       .mul_rsp_i    (mul_rsp_i),
       .phase_i      (phase_i),
-      .ram_req_o    (ram_req_o),
+      .ram_req_o    (eng_ram_req),
       .ram_rsp_i    (ram_rsp_i),
       .cycles_o     (eng_cycles),
       .rom_addr_o   (rom_addr_o),
@@ -203,6 +213,11 @@ module bdl_ctx
       .rom_sb_i     (rom_sb_i),
       .rom_illegal_i(rom_illegal_i)
   );
+
+  // The engine ports of the batch verdicts are held at their idle values
+  // until both sides of the instance carry them
+  assign eng_mismatch    = 1'b0;
+  assign eng_first_index = '0;
 
   // --------------------------------------------------------------------------
   // Mode decode
@@ -231,7 +246,7 @@ module bdl_ctx
         mode_has_result = 1'b1;
         mode_claims     = 1'b1;
         for (int b = 0; b < MAX_BASES; b++) begin
-          if (4'(b) < job_q.num_bases) begin
+          if (BASES_W'(b) < job_q.num_bases) begin
             use_mask[job_q.slots[b]] = 1'b1;
             used_bases[b]            = 1'b1;
           end
@@ -250,6 +265,9 @@ module bdl_ctx
       end
       MODE_VALIDATE: begin
         mode_has_point = 1'b1;
+      end
+      MODE_BATCH: begin
+        mode_has_result = 1'b1;
       end
       default: begin
       end
@@ -347,6 +365,11 @@ module bdl_ctx
   logic done_take;
   logic build_bad;
   logic job_fault;
+  logic batch;
+  logic claim_go;
+  logic rows_in;
+  logic opnd_ready;
+  logic records_done;
 
   assign done_take = (state_q == CTX_DONE) & done_ready_i;
   assign zero_last = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
@@ -357,6 +380,13 @@ module bdl_ctx
   assign job_fault = eng_fault | eng_mask_fault;
   assign run_fault = job_fault | (eng_done & build_bad);
 
+  // A batch claims the batch area before its records are read, and its
+  // operands count as in once every row is written
+  assign batch        = (job_q.mode == MODE_BATCH);
+  assign claim_go     = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
+  assign records_done = opnd_done_i & ~opnd_err_i;
+  assign opnd_ready   = batch ? rows_in : opnd_in_q;
+
   always_comb begin
     state_d       = ctx_state_e'(state_q);
     job_active_d  = job_active_q;
@@ -364,6 +394,7 @@ module bdl_ctx
     opnd_in_d     = opnd_in_q;
     built_ok_d    = built_ok_q;
     code_d        = code_q;
+    index_d       = index_q;
     cycles_d      = cycles_q;
     has_result_d  = has_result_q;
     illegal_state = 1'b0;
@@ -375,6 +406,7 @@ module bdl_ctx
           state_d      = CTX_START;
           job_active_d = 1'b1;
           code_d       = ST_NONE;
+          index_d      = '0;
           cycles_d     = '0;
           has_result_d = 1'b0;
           built_ok_d   = 1'b0;
@@ -393,8 +425,20 @@ module bdl_ctx
         end else if (!start_ok) begin
           code_d = (claim_i == CLAIM_SLOT) ? ST_SLOT : ST_BUSY;
         end else begin
-          state_d   = CTX_FETCH;
+          state_d   = batch ? CTX_CLAIM : CTX_FETCH;
           claimed_d = claim_o.valid;
+        end
+      end
+
+      CTX_CLAIM: begin
+        if (abort_i) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_ABORTED;
+        end else if (job_fault) begin
+          state_d = CTX_ZERO;
+          code_d  = ST_FAULT;
+        end else if (batch_grant_i) begin
+          state_d = CTX_FETCH;
         end
       end
 
@@ -412,7 +456,7 @@ module bdl_ctx
           if (opnd_done_i) begin
             opnd_in_d = 1'b1;
           end
-          if (opnd_in_q && entropy_in) begin
+          if (opnd_ready && entropy_in) begin
             state_d = CTX_ALIGN;
           end
         end
@@ -439,7 +483,8 @@ module bdl_ctx
           code_d  = ST_FAULT;
         end else if (eng_done) begin
           state_d      = CTX_ZERO;
-          code_d       = eng_invalid ? ST_INVALID : ST_OK;
+          code_d       = eng_invalid ? ST_INVALID : (batch & eng_mismatch) ? ST_MISMATCH : ST_OK;
+          index_d      = (batch & eng_invalid) ? eng_first_index : '0;
           has_result_d = mode_has_result & ~eng_invalid;
           built_ok_d   = (job_q.mode == MODE_BUILD) & eng_build_ok & ~eng_invalid;
         end
@@ -479,10 +524,14 @@ module bdl_ctx
       end
     endcase
 
-    // Any end other than a clean one drops the result and the build
-    if (code_d != ST_OK) begin
+    // Any end other than a clean one drops the result and the build. A
+    // batch sum that is not of small order still writes its result.
+    if ((code_d != ST_OK) && (code_d != ST_MISMATCH)) begin
       has_result_d = 1'b0;
       built_ok_d   = 1'b0;
+    end
+    if (code_d != ST_INVALID) begin
+      index_d = '0;
     end
   end
 
@@ -495,6 +544,7 @@ module bdl_ctx
       opnd_in_q    <= 1'b0;
       built_ok_q   <= 1'b0;
       code_q       <= ST_NONE;
+      index_q      <= '0;
       cycles_q     <= '0;
       has_result_q <= 1'b0;
       fetch_q      <= 1'b0;
@@ -509,9 +559,10 @@ module bdl_ctx
       opnd_in_q    <= opnd_in_d;
       built_ok_q   <= built_ok_d;
       code_q       <= code_d;
+      index_q      <= index_d;
       cycles_q     <= cycles_d;
       has_result_q <= has_result_d;
-      fetch_q      <= start_ok;
+      fetch_q      <= (start_ok & ~batch) | claim_go;
       fault_q      <= eng_fault | illegal_state | ((state_q == CTX_RUN) & eng_done & build_bad);
       mask_fault_q <= eng_mask_fault & ~mask_seen_q;
       mask_seen_q  <= eng_mask_fault;
@@ -544,8 +595,11 @@ module bdl_ctx
   // --------------------------------------------------------------------------
   // Operand, key and entropy intake
   // --------------------------------------------------------------------------
+  bdl_ram_req_t intake_ram_req;
+
   bdl_ctx_intake #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .CtxId(CtxId)
   ) u_intake (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -559,7 +613,11 @@ module bdl_ctx
       .wipe_i         (wipe),
       .mask_wipe_i    (mask_wipe),
       .opnd_i         (opnd_i),
+      .records_done_i (records_done),
       .key_data_i     (key_data_i),
+      .phase_i        (phase_i),
+      .ram_req_o      (intake_ram_req),
+      .rows_in_o      (rows_in),
       .entropy_valid_i(entropy_valid_i),
       .entropy_i      (entropy_i),
       .entropy_ready_o(entropy_ready_o),
@@ -573,6 +631,13 @@ module bdl_ctx
   );
 
   assign z_wide = FE_W'(z_q);
+
+  // --------------------------------------------------------------------------
+  // Table RAM port
+  // --------------------------------------------------------------------------
+  // The intake writes the batch rows before the engine starts, so the two
+  // requests never meet
+  assign ram_req_o = intake_ram_req.valid ? intake_ram_req : eng_ram_req;
 
   // --------------------------------------------------------------------------
   // Result buffer
@@ -602,6 +667,11 @@ module bdl_ctx
   assign desc_ready_o = (state_q == CTX_IDLE) & live_q;
   assign fetch_o = fetch_q;
 
+  // Held from the claim to the job end, and dropped when an abort or fault
+  // takes the context to its clearing cycles
+  assign batch_req_o = batch & ((state_q == CTX_CLAIM) | (state_q == CTX_FETCH) |
+                                (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
+
   assign eng_start = (state_q == CTX_ALIGN) & (phase_i == StartPhase) & ~abort_i & ~job_fault;
   assign eng_abort = (state_q == CTX_ZERO);
   assign eng_clear = zero_last;
@@ -616,6 +686,7 @@ module bdl_ctx
   assign done_o.code = code_q;
   assign done_o.cycles = cycles_q;
   assign done_o.has_result = has_result_q;
+  assign done_o.index = 8'(index_q);
 
   assign fault_o = fault_q;
   assign mask_fault_o = mask_fault_q;
@@ -665,7 +736,12 @@ module bdl_ctx
 
   a_result_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o && done_o.has_result |-> (done_o.code == ST_OK) && mode_has_result);
+    done_valid_o && done_o.has_result
+    |-> ((done_o.code == ST_OK) || (done_o.code == ST_MISMATCH) && batch) && mode_has_result);
+
+  a_index_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && (done_o.index != '0) |-> (done_o.code == ST_INVALID) && batch);
 
   a_idle_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -677,7 +753,7 @@ module bdl_ctx
 
   a_start_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    eng_start |-> (phase_i == StartPhase) && opnd_in_q && entropy_in);
+    eng_start |-> (phase_i == StartPhase) && opnd_ready && entropy_in);
 
   a_fetch_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -697,7 +773,7 @@ module bdl_ctx
   a_beat_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     opnd_i.valid && (state_q == CTX_FETCH)
-    |-> (opnd_i.idx < opnd_beats(
+    |-> (beat_count_t'(opnd_i.idx) < opnd_beats(
       job_q.mode, job_q.num_bases
   )) && !opnd_in_q);
 
@@ -724,6 +800,40 @@ module bdl_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_o.valid && release_o.built_ok
     |-> (release_o.masks == (COMB_TABLES * MASK_W)'(mask_word_q)) && (job_q.mode == MODE_BUILD));
+
+  // Batch area request
+  a_batch_req_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q inside {CTX_IDLE, CTX_START, CTX_ZERO, CTX_DONE}) |-> !batch_req_o);
+
+  a_batch_req_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    batch_req_o && abort_i |=> !batch_req_o);
+
+  a_batch_fetch_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_o && batch |-> $past(batch_grant_i) && batch_req_o);
+
+  a_claim_only_batch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CTX_CLAIM) |-> batch);
+
+  // Table RAM requests of the intake and the engine
+  a_ram_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(intake_ram_req.valid && eng_ram_req.valid));
+
+  a_intake_own_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    intake_ram_req.valid |-> (phase_i[0] == CtxId) && (state_q == CTX_FETCH));
+
+  a_intake_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    intake_ram_req.valid |-> batch_req_o && batch_grant_i);
+
+  a_intake_area :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    intake_ram_req.valid |-> intake_ram_req.we && (intake_ram_req.row >= batch_row(Cfg)) &&
+                             (32'(intake_ram_req.row) < 32'(batch_row(Cfg)) + BATCH_ROWS));
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,6 +6,7 @@ module bdl_ctx_intake
   import bdl_pkg::*;
 #(
     parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
+    parameter logic CtxId = 1'b0,
     localparam int unsigned KeySelects = 2,
     localparam int unsigned EntropyW = 32
 ) (
@@ -16,7 +17,7 @@ module bdl_ctx_intake
     // Job
     input  mode_e                                     mode_i,
     input  curve_e                                    curve_i,
-    input  logic           [           3:0]           num_bases_i,
+    input  base_idx_t                                 num_bases_i,
     input  key_sel_t       [KeySelects-1:0]           key_sel_i,
     input  logic                                      point_i,
     input  logic                                      fetch_i,
@@ -25,7 +26,14 @@ module bdl_ctx_intake
     input  logic                                      mask_wipe_i,
     // Operand beats and key slots
     input  bdl_opnd_beat_t                            opnd_i,
+    input  logic                                      records_done_i,
     input  key_t           [KeySelects-1:0]           key_data_i,
+    // Batch rows
+    /* verilator lint_off UNUSEDSIGNAL */  // the port alternates on phase bit 0
+    input  phase_t                                    phase_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bdl_ram_req_t                              ram_req_o,
+    output logic                                      rows_in_o,
     // Entropy
     input  logic                                      entropy_valid_i,
     input  logic           [  EntropyW-1:0]           entropy_i,
@@ -67,7 +75,8 @@ module bdl_ctx_intake
   // --------------------------------------------------------------------------
   // Operand beats
   // --------------------------------------------------------------------------
-  logic        [           5:0]              beat_count;
+  beat_count_t                               beat_count;
+  logic                                      batch;
   logic        [ MAX_BASES-1:0]              keyed;
   logic                                      beat_take;
   logic        [           3:0]              beat_group;
@@ -75,8 +84,9 @@ module bdl_ctx_intake
   logic        [   FeBeats-1:0]              pt_we;
   logic        [ MAX_BASES-1:0][FeBeats-1:0] opl_we;
 
+  assign batch      = (mode_i == MODE_BATCH);
   assign beat_count = opnd_beats(mode_i, num_bases_i);
-  assign beat_take  = fetch_i & opnd_i.valid & (opnd_i.idx < beat_count);
+  assign beat_take  = fetch_i & ~batch & opnd_i.valid & (beat_count_t'(opnd_i.idx) < beat_count);
   assign beat_group = opnd_i.idx[5:2];
   assign beat_word  = opnd_i.idx[1:0];
 
@@ -246,6 +256,116 @@ module bdl_ctx_intake
   end
 
   // --------------------------------------------------------------------------
+  // Batch records
+  // --------------------------------------------------------------------------
+  // Each half of a record (four beats, little-endian) becomes one row of the
+  // batch area. A finished row waits in its own register for the next own
+  // port cycle, which comes within two cycles, while the next half collects.
+  localparam int unsigned HalfBeats = FE_W / BeatW;
+  localparam row_t BatchBase = batch_row(Cfg);
+
+  typedef logic [BASES_W:0] record_t;
+
+  function automatic row_t record_row(input record_t base, input logic half);
+    return BatchBase + row_t'(base) * row_t'(BATCH_REC_ROWS) + row_t'(half);
+  endfunction
+
+  logic        [(HalfBeats-1)*BeatW-1:0] half_q;
+  logic                                  row_valid_q;
+  row_t                                  row_addr_q;
+  fe_t                                   row_data_q;
+  logic                                  pad_on_q;
+  record_t                               pad_base_q;
+  logic                                  pad_half_q;
+  logic                                  record_take;
+  logic                                  half_last;
+  logic                                  own_cycle;
+  logic                                  pad_left;
+  logic                                  row_write;
+  logic                                  pad_write;
+  record_t                               padded;
+  fe_t                                   pad_enc;
+
+  assign record_take = fetch_i & batch & opnd_i.valid & (beat_count_t'(opnd_i.idx) < beat_count);
+  assign half_last   = (opnd_i.idx[1:0] == 2'd3);
+  assign own_cycle   = (phase_i[0] == CtxId);
+  assign padded      = batch_padded(num_bases_i);
+  assign pad_left    = pad_on_q & (pad_base_q != padded);
+  assign row_write   = fetch_i & batch & own_cycle & row_valid_q;
+  assign pad_write   = fetch_i & batch & own_cycle & ~row_valid_q & pad_left;
+
+  // Padding encoding: the compressed generator, sign of x in bit 255
+  assign pad_enc = {Cfg.curve[curve_i].gx[0], Cfg.curve[curve_i].gy[FE_W-2:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q      <= '0;
+      row_valid_q <= 1'b0;
+      row_addr_q  <= '0;
+      row_data_q  <= '0;
+    end else if (wipe_i) begin
+      half_q      <= '0;
+      row_valid_q <= 1'b0;
+      row_addr_q  <= '0;
+      row_data_q  <= '0;
+    end else begin
+      if (row_write) begin
+        row_valid_q <= 1'b0;
+        row_addr_q  <= '0;
+        row_data_q  <= '0;
+      end
+      if (record_take && !half_last) begin
+        half_q[opnd_i.idx[1:0]*BeatW+:BeatW] <= opnd_i.data;
+      end
+      if (record_take && half_last) begin
+        half_q      <= '0;
+        row_valid_q <= 1'b1;
+        row_addr_q  <= record_row(record_t'(opnd_i.idx[BEAT_IDX_W-1:3]), opnd_i.idx[2]);
+        row_data_q  <= {opnd_i.data, half_q};
+      end
+    end
+  end
+
+  // Padding records n .. padded(n) - 1, after the last record's row
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_on_q   <= 1'b0;
+      pad_base_q <= '0;
+      pad_half_q <= 1'b0;
+    end else if (wipe_i) begin
+      pad_on_q   <= 1'b0;
+      pad_base_q <= '0;
+      pad_half_q <= 1'b0;
+    end else if (fetch_i && batch && records_done_i) begin
+      pad_on_q   <= 1'b1;
+      pad_base_q <= record_t'(num_bases_i);
+      pad_half_q <= 1'b0;
+    end else if (pad_write) begin
+      pad_half_q <= ~pad_half_q;
+      if (pad_half_q) begin
+        pad_base_q <= pad_base_q + record_t'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    ram_req_o = '0;
+    if (row_write) begin
+      ram_req_o.valid = 1'b1;
+      ram_req_o.we    = 1'b1;
+      ram_req_o.row   = row_addr_q;
+      ram_req_o.wdata = row_data_q;
+    end else if (pad_write) begin
+      ram_req_o.valid = 1'b1;
+      ram_req_o.we    = 1'b1;
+      ram_req_o.row   = record_row(pad_base_q, pad_half_q);
+      ram_req_o.wdata = pad_half_q ? '0 : pad_enc;
+    end
+  end
+
+  assign rows_in_o = pad_on_q & ~pad_left & ~row_valid_q;
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   assign opl_o       = opl_q;
@@ -279,6 +399,33 @@ module bdl_ctx_intake
   a_wipe_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wipe_i |=> (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0) && (rho_q == '0));
+
+  // Batch rows
+  a_row_own_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_req_o.valid |-> own_cycle && fetch_i);
+
+  a_row_in_area :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_req_o.valid |-> ram_req_o.we && (ram_req_o.row >= BatchBase) &&
+                        (32'(ram_req_o.row) < 32'(BatchBase) + BATCH_ROWS));
+
+  // A row is written before the next half completes
+  a_row_no_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    record_take && half_last |-> !row_valid_q || row_write);
+
+  a_pad_after_records :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pad_on_q |-> !record_take);
+
+  a_pad_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pad_on_q |-> (pad_base_q <= padded));
+
+  a_batch_wipe_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wipe_i |=> (half_q == '0) && !row_valid_q && (row_data_q == '0) && !pad_on_q);
+
+  a_no_rows_other_modes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !batch |-> !ram_req_o.valid && !pad_on_q);
 
   a_mask_wipe_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mask_wipe_i |=> (mask_word_q == '0));
