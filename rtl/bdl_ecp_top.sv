@@ -101,6 +101,8 @@ module bdl_ecp_top
   bdl_mul_rsp_t [NUM_CTX-1:0] mul_rsp;
 
   // Table RAM and microcode
+  logic [NUM_CTX-1:0] batch_req;
+  logic [NUM_CTX-1:0] batch_grant;
   bdl_ram_req_t [NUM_CTX-1:0] ram_req;
   bdl_ram_rsp_t [NUM_CTX-1:0] ram_rsp;
   logic [NUM_CTX-1:0][RomAddrW-1:0] rom_addr;
@@ -255,6 +257,8 @@ module bdl_ecp_top
       .release_o      (claim_release[0]),
       .slot_masks_i   (slot_masks),
       .drop_o         (slot_drop[0]),
+      .batch_req_o    (batch_req[0]),
+      .batch_grant_i  (batch_grant[0]),
       .entropy_valid_i(entropy_valid[0]),
       .entropy_i      (entropy_i),
       .entropy_ready_o(entropy_ready[0]),
@@ -305,6 +309,8 @@ module bdl_ecp_top
       .release_o      (claim_release[1]),
       .slot_masks_i   (slot_masks),
       .drop_o         (slot_drop[1]),
+      .batch_req_o    (batch_req[1]),
+      .batch_grant_i  (batch_grant[1]),
       .entropy_valid_i(entropy_valid[1]),
       .entropy_i      (entropy_i),
       .entropy_ready_o(entropy_ready[1]),
