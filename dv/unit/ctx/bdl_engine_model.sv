@@ -14,7 +14,7 @@ module bdl_engine
     input  logic                        start_i,
     input  mode_e                       mode_i,
     input  curve_e                      curve_i,
-    input  logic         [    3:0]      num_bases_i,
+    input  base_idx_t                   num_bases_i,
     input  logic         [    7:0][2:0] slots_i,
     input  logic         [    2:0]      build_slot_i,
     input  fe_t          [    7:0]      opl_i,
@@ -30,6 +30,8 @@ module bdl_engine
     output logic                        busy_o,
     output logic                        done_o,
     output logic                        invalid_o,
+    output logic                        mismatch_o,
+    output base_idx_t                   first_index_o,
     output logic                        fault_o,
     output fe_t                         result_o,
     output logic                        result_we_o,
@@ -59,6 +61,8 @@ module bdl_engine
   int unsigned        result_at = 30;
   int unsigned        fault_at = 0;
   bit                 invalid = 1'b0;
+  bit                 mismatch = 1'b0;
+  base_idx_t          first_index = '1;
   bit                 build_ok = 1'b1;
   bit                 fault_now = 1'b0;
   // A mask fault this many cycles after the mask load, flagging these bases
@@ -228,6 +232,8 @@ module bdl_engine
   assign busy_o      = running;
   assign done_o      = running && !abort_i && (count == latency);
   assign invalid_o   = done_o && invalid;
+  assign mismatch_o  = done_o && mismatch;
+  assign first_index_o = first_index;
   assign build_ok_o  = done_o && build_ok;
   assign fault_o     = fault_now || (running && (fault_at != 0) && (count == fault_at));
   assign result_we_o = running && (count == result_at);

@@ -13,7 +13,8 @@ module tb_ctx;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned DefaultSeed = 1;
   localparam int unsigned RandomJobs = 60;
-  localparam int unsigned MaxBeats = 32;
+  localparam int unsigned MaxBeats = BATCH_MAX * RECORD_BEATS;
+  localparam row_t BatchBase = batch_row(BDL_CFG_DEFAULT);
   localparam int unsigned ZeroCycles = 4;
   localparam int unsigned StateWaitMax = 2000;
 
@@ -25,11 +26,13 @@ module tb_ctx;
   localparam logic [3:0] StRun = 4'b1001;
   localparam logic [3:0] StZero = 4'b1010;
   localparam logic [3:0] StDone = 4'b1100;
+  localparam logic [3:0] StClaim = 4'b1111;
   localparam logic [3:0] StIllegal = 4'b0111;
 
   typedef enum int unsigned {
     AT_NONE,
     AT_START,
+    AT_CLAIM,
     AT_FETCH,
     AT_ENTROPY,
     AT_ALIGN,
@@ -79,6 +82,8 @@ module tb_ctx;
   table_mask_t [MAX_SLOTS-1:0] slot_masks;
   logic [MAX_SLOTS-1:0] drop;
   logic mask_fault;
+  logic batch_req;
+  logic batch_grant;
 
   bdl_ctx #(
       .Cfg  (BDL_CFG_DEFAULT),
@@ -108,6 +113,8 @@ module tb_ctx;
       .release_o      (release_req),
       .slot_masks_i   (slot_masks),
       .drop_o         (drop),
+      .batch_req_o    (batch_req),
+      .batch_grant_i  (batch_grant),
       .entropy_valid_i(entropy_valid),
       .entropy_i      (entropy),
       .entropy_ready_o(entropy_ready),
@@ -187,6 +194,34 @@ module tb_ctx;
   end
 
   // --------------------------------------------------------------------------
+  // Batch area
+  // --------------------------------------------------------------------------
+  // The grant follows the request after a set delay, or not at all while
+  // held, and falls in the cycle after the request
+  bit batch_hold;
+  int batch_grant_delay;
+  int batch_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_grant <= 1'b0;
+      batch_wait = 0;
+    end else if (!batch_req) begin
+      batch_grant <= 1'b0;
+      batch_wait = 0;
+    end else if (!batch_grant && !batch_hold) begin
+      if (batch_wait >= batch_grant_delay) batch_grant <= 1'b1;
+      else batch_wait++;
+    end
+  end
+
+  // The engine model's verdicts reach the context through its tie-offs
+  initial begin
+    force dut.eng_mismatch = dut.u_engine.mismatch_o;
+    force dut.eng_first_index = dut.u_engine.first_index_o;
+  end
+
+  // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
   int n_fetch;
@@ -217,6 +252,13 @@ module tb_ctx;
   bit tb_claimed;
   bit done_seen;
   logic [3:0] ready_phases_seen;
+  fe_t batch_rows[int];
+  int n_row_writes;
+  int last_row_cycle;
+  phase_t last_row_phase;
+  int n_batch_req_rise;
+  int n_batch_req_fall;
+  bit batch_req_seen;
 
   always @(posedge clk) begin
     entropy_taken = entropy_valid && entropy_ready;
@@ -254,11 +296,27 @@ module tb_ctx;
       end
       if (fault) n_fault++;
       if (mask_fault) n_mask_fault++;
+      if (ram_req.valid) begin
+        if (!ram_req.we) fail("intake read the table RAM");
+        if (phase[0] != 1'b0) fail("row written outside the own port cycle");
+        if (!batch_req || !batch_grant) fail("row written without the batch area");
+        if (batch_rows.exists(int'(ram_req.row))) fail($sformatf("row %0d written twice", ram_req.row));
+        batch_rows[int'(ram_req.row)] = ram_req.wdata;
+        n_row_writes++;
+        last_row_cycle = cycle;
+        last_row_phase = phase;
+      end
+      if (batch_req && !batch_req_seen) n_batch_req_rise++;
+      if (!batch_req && batch_req_seen) n_batch_req_fall++;
+      batch_req_seen = batch_req;
+      if (batch_req && (dut.state_q inside {StIdle, StStart, StZero, StDone}))
+        fail("batch area requested outside the job");
       drops_seen |= drop;
       if (kill) n_kill++;
       if (flush) n_flush++;
       if (done_valid && !done_seen) begin
         if (tb_claimed) fail("done offered before the claims were released");
+        if (batch_req) fail("done offered with the batch area requested");
         if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
             || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0 || dut.u_engine.mask_word_i != '0)
           fail("operands not zeroized when done is offered");
@@ -272,7 +330,7 @@ module tb_ctx;
         done_seen        = 1'b0;
       end
       // Ports stay quiet while the context has no job
-      if (dut.state_q == StIdle && (fetch || claim.valid || entropy_ready || done_valid))
+      if (dut.state_q == StIdle && (fetch || claim.valid || entropy_ready || done_valid || batch_req))
         fail("activity while idle");
     end else begin
       tb_claimed = 1'b0;
@@ -287,7 +345,7 @@ module tb_ctx;
   always @(negedge clk) begin
     if (!rst_n && reset_held) begin
       if (desc_ready || fetch || done_valid || claim.valid || release_req.valid || entropy_ready
-          || flush || kill || fault || result != '0)
+          || flush || kill || fault || result != '0 || batch_req || ram_req.valid)
         fail("port active in reset");
       if (dut.u_engine.opl_i != '0 || dut.u_engine.pt_i != '0 || dut.u_engine.z_i != '0
           || dut.u_engine.oph_i != '0 || dut.u_engine.rho_i != '0
@@ -320,7 +378,7 @@ module tb_ctx;
   endfunction
 
   function automatic bit mode_has_result(input mode_e mode);
-    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_REDUCE};
+    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_REDUCE, MODE_BATCH};
   endfunction
 
   function automatic bit mode_claims(input mode_e mode);
@@ -379,6 +437,7 @@ module tb_ctx;
     opl    = '0;
     oph    = '0;
     pt     = '0;
+    if (job_desc.mode == MODE_BATCH) return;
     nbeats = int'(opnd_beats(job_desc.mode, job_desc.num_bases));
     for (int b = 0; b < nbeats; b++) begin
       if (mode_has_point(job_desc.mode)) begin
@@ -435,7 +494,7 @@ module tb_ctx;
       repeat ($urandom_range(0, job_gap_max)) @(negedge clk);
       if (abort_sent) break;
       opnd.valid = 1'b1;
-      opnd.idx   = 6'(b);
+      opnd.idx   = BEAT_IDX_W'(b);
       opnd.data  = job_beats[b];
       @(negedge clk);
       opnd = '0;
@@ -475,6 +534,7 @@ module tb_ctx;
     if (job_abort_at == AT_NONE) return;
     unique case (job_abort_at)
       AT_START: target = StStart;
+      AT_CLAIM: target = StClaim;
       AT_FETCH, AT_ENTROPY: target = StFetch;
       AT_ALIGN: target = StAlign;
       AT_RUN: target = StRun;
@@ -510,6 +570,33 @@ module tb_ctx;
                  || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0
                  || dut.u_engine.mask_word_i != '0 || result != '0 || done.has_result) begin
       fail("aborted job not zeroized");
+    end
+  endtask
+
+  // Rows of the records and of the padding, each written once
+  task automatic check_batch_rows();
+    int n;
+    int padded;
+    fe_t expected;
+    bdl_curve_t curve;
+    n      = int'(job_desc.num_bases);
+    padded = 4 * ((n + 3) / 4);
+    curve  = BDL_CFG_DEFAULT.curve[job_desc.curve];
+    if (batch_rows.size() != 2 * padded)
+      fail($sformatf("batch of %0d: %0d rows written, expected %0d", n, batch_rows.size(), 2 * padded));
+    for (int i = 0; i < padded; i++) begin
+      for (int half = 0; half < 2; half++) begin
+        if (i < n) begin
+          for (int w = 0; w < 4; w++) expected[64*w+:64] = job_beats[8*i+4*half+w];
+        end else begin
+          expected = (half == 0) ? {curve.gx[0], curve.gy[254:0]} : '0;
+        end
+        if (!batch_rows.exists(int'(BatchBase) + 26 * i + half))
+          fail($sformatf("batch of %0d: row of base %0d half %0d missing", n, i, half));
+        else if (batch_rows[int'(BatchBase)+26*i+half] != expected)
+          fail($sformatf("batch of %0d: row of base %0d half %0d holds %h", n, i, half,
+                         batch_rows[int'(BatchBase)+26*i+half]));
+      end
     end
   endtask
 
@@ -558,10 +645,22 @@ module tb_ctx;
     rho_t [7:0] exp_rho;
     logic [31:0] exp_mask_word;
     table_mask_t [7:0] exp_masks;
+    bit mismatch;
+    bit batch;
+    bit exp_req;
+    int base_rows;
+    int base_req_rise;
+    int base_req_fall;
 
     latency          = int'(dut.u_engine.latency);
     fault_at         = int'(dut.u_engine.fault_at);
     invalid          = dut.u_engine.invalid;
+    mismatch         = dut.u_engine.mismatch;
+    batch            = (job_desc.mode == MODE_BATCH);
+    base_rows        = n_row_writes;
+    base_req_rise    = n_batch_req_rise;
+    base_req_fall    = n_batch_req_fall;
+    batch_rows.delete();
     build_ok         = dut.u_engine.build_ok;
 
     job_over         = 1'b0;
@@ -591,7 +690,8 @@ module tb_ctx;
 
     // Expected outcome
     exp_claim = mode_claims(job_desc.mode) && !key_bad(job_desc) && job_abort_at != AT_START;
-    exp_fetch = !key_bad(job_desc) && job_abort_at != AT_START &&
+    exp_req = batch && !key_bad(job_desc) && job_abort_at != AT_START;
+    exp_fetch = !key_bad(job_desc) && !(job_abort_at inside {AT_START, AT_CLAIM}) &&
         (!mode_claims(job_desc.mode) || claim_answer == CLAIM_OK);
     // A mask fault in the fetch follows the mask load, and one in the run
     // acts as an engine fault
@@ -614,10 +714,11 @@ module tb_ctx;
     else if (fault_at != 0 && fault_at <= latency) exp_code = ST_FAULT;
     else if (job_desc.mode == MODE_BUILD && !invalid && !build_ok) exp_code = ST_FAULT;
     else if (invalid) exp_code = ST_INVALID;
+    else if (batch && mismatch) exp_code = ST_MISMATCH;
     else exp_code = ST_OK;
     if (exp_start && fault_at != 0 && fault_at <= latency && job_abort_at != AT_RUN) exp_faults = 1;
     if (exp_engine_done && job_desc.mode == MODE_BUILD && !invalid && !build_ok) exp_faults = 1;
-    exp_result = (exp_code == ST_OK) && mode_has_result(job_desc.mode);
+    exp_result = (exp_code inside {ST_OK, ST_MISMATCH}) && mode_has_result(job_desc.mode);
     // The claims are released before done is offered, so an abort while done
     // waits leaves a finished build in place.
     exp_built_ok = job_desc.mode == MODE_BUILD && exp_engine_done && !invalid && build_ok
@@ -634,13 +735,26 @@ module tb_ctx;
     if (n_done != base_done + 1) fail($sformatf("%0d done handshakes", n_done - base_done));
     if (last_done.code != exp_code)
       fail($sformatf(
-           "%s job ended with %s, expected %s (abort %s)",
+           "%s job (%0d bases) ended with %s, expected %s (abort %s)",
            job_desc.mode.name(),
+           job_desc.num_bases,
            last_done.code.name(),
            exp_code.name(),
            job_abort_at.name()
            ));
-    if (last_done.has_result != exp_result) fail("has_result wrong");
+    if (last_done.has_result != exp_result)
+      fail($sformatf("%s %s: has_result wrong", job_desc.mode.name(), last_done.code.name()));
+    if (last_done.index != ((batch && exp_code == ST_INVALID) ? 8'(dut.u_engine.first_index) : 8'd0))
+      fail($sformatf("status index %0d", last_done.index));
+
+    // Batch area request, records and padding
+    if (n_batch_req_rise != base_req_rise + int'(exp_req) || n_batch_req_fall != n_batch_req_rise)
+      fail($sformatf("batch area requested %0d times, dropped %0d times, expected %0d",
+                     n_batch_req_rise - base_req_rise, n_batch_req_fall - base_req_fall, exp_req));
+    if (exp_start && batch) check_batch_rows();
+    else if (!batch && n_row_writes != base_rows) fail("rows written outside a batch");
+    if (exp_start && batch && last_start_cycle <= last_row_cycle)
+      fail("engine started before the last row was written");
     if (last_done.cycles != (exp_engine_done ? 32'(latency) : 32'd0))
       fail($sformatf("cycles %0d, expected %0d", last_done.cycles, exp_engine_done ? latency : 0));
 
@@ -694,7 +808,13 @@ module tb_ctx;
       if (dut.u_engine.snap_mask_word != exp_mask_word) fail("mask word wrong");
       if (job_desc.mode == MODE_BUILD && exp_built_ok && last_release_masks != exp_mask_word[19:0])
         fail("release masks differ from the mask word");
-      if (last_opnd_done_cycle >= last_entropy_cycle) begin
+      // A batch is in once its rows are written, padding included, which
+      // starts with the operand end
+      if (batch && (last_row_cycle >= last_entropy_cycle) &&
+          (last_row_cycle > last_opnd_done_cycle)) begin
+        ready_cycle = last_row_cycle;
+        ready_phase = last_row_phase;
+      end else if (last_opnd_done_cycle >= last_entropy_cycle) begin
         ready_cycle = last_opnd_done_cycle;
         ready_phase = last_opnd_done_phase;
       end else begin
@@ -705,7 +825,9 @@ module tb_ctx;
       exp_start_cycle = ready_cycle + 2 + int'(2'(2'd2 - ready_phase));
       if (last_start_phase != 2'd0) fail("engine started outside phase 0");
       if (last_start_cycle != exp_start_cycle)
-        fail($sformatf("start in cycle %0d, expected %0d", last_start_cycle, exp_start_cycle));
+        fail($sformatf("%s: start in cycle %0d, expected %0d (rows %0d, operands %0d, entropy %0d)",
+                       job_desc.mode.name(), last_start_cycle, exp_start_cycle, last_row_cycle,
+                       last_opnd_done_cycle, last_entropy_cycle));
       expected_operands(exp_opl, exp_oph, exp_pt);
       exp_z = (entropy_log.size() > 0) ? FE_W'(entropy_log[0] | 32'd1) : '0;
       if (dut.u_engine.snap_opl != exp_opl)
@@ -767,6 +889,10 @@ module tb_ctx;
     dut.u_engine.result_at        = $urandom_range(2, dut.u_engine.latency - 1);
     dut.u_engine.fault_at         = 0;
     dut.u_engine.invalid          = 1'b0;
+    dut.u_engine.mismatch         = 1'b0;
+    dut.u_engine.first_index      = BASES_W'($urandom_range(0, BATCH_MAX - 1));
+    batch_hold                    = 1'b0;
+    batch_grant_delay             = $urandom_range(0, 20);
     dut.u_engine.build_ok         = 1'b1;
     dut.u_engine.mask_fault_after = 0;
     dut.u_engine.mask_fault_at    = 0;
@@ -779,7 +905,9 @@ module tb_ctx;
     job_desc            = '0;
     job_desc.mode       = mode;
     job_desc.curve      = curve_e'($urandom_range(0, 1));
-    job_desc.num_bases  = (mode == MODE_COMMITN) ? 4'($urandom_range(1, 8)) : 4'd2;
+    if (mode == MODE_COMMITN) job_desc.num_bases = BASES_W'($urandom_range(1, 8));
+    else if (mode == MODE_BATCH) job_desc.num_bases = BASES_W'($urandom_range(1, BATCH_MAX));
+    else job_desc.num_bases = BASES_W'(2);
     job_desc.build_slot = 3'($urandom);
     job_desc.tag        = 16'($urandom);
     for (int b = 0; b < MAX_BASES; b++) job_desc.slots[b] = 3'($urandom);
@@ -850,7 +978,7 @@ module tb_ctx;
     claim_answer = CLAIM_SLOT;
     run_job();
     random_job(MODE_COMMITN);
-    job_desc.num_bases = 4'd8;
+    job_desc.num_bases = BASES_W'(8);
     claim_answer = CLAIM_SLOT;
     run_job();
     random_job(MODE_BUILD);
@@ -871,7 +999,7 @@ module tb_ctx;
     job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd7, scalar: 3'd1};
     run_job();
     random_job(MODE_COMMITN);
-    job_desc.num_bases  = 4'd8;
+    job_desc.num_bases  = BASES_W'(8);
     job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd1, scalar: 3'd6};
     job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd2, scalar: 3'd6};
     run_job();
@@ -882,7 +1010,7 @@ module tb_ctx;
 
   task automatic test_bus_error();
     random_job(MODE_COMMITN);
-    job_desc.num_bases = 4'd4;
+    job_desc.num_bases = BASES_W'(4);
     job_err_after = 0;
     run_job();
     random_job(MODE_BUILD);
@@ -957,7 +1085,7 @@ module tb_ctx;
         for (int n = 1; n <= ((modes[m] == MODE_COMMITN) ? 8 : 1); n++) begin
           random_job(modes[m]);
           job_desc.curve = curve_e'(c);
-          if (modes[m] == MODE_COMMITN) job_desc.num_bases = 4'(n);
+          if (modes[m] == MODE_COMMITN) job_desc.num_bases = BASES_W'(n);
           job_gap_max = 0;
           run_job();
         end
@@ -984,13 +1112,13 @@ module tb_ctx;
     // Bases the job does not use drop nothing
     for (int n = 1; n <= 8; n++) begin
       random_job(MODE_COMMITN);
-      job_desc.num_bases = 4'(n);
+      job_desc.num_bases = BASES_W'(n);
       dut.u_engine.mask_fault_after = $urandom_range(1, 3);
       dut.u_engine.mask_bad_bases = 8'($urandom);
       run_job();
     end
     random_job(MODE_COMMITN);
-    job_desc.num_bases = 4'd8;
+    job_desc.num_bases = BASES_W'(8);
     dut.u_engine.mask_fault_at = $urandom_range(2, dut.u_engine.latency - 2);
     dut.u_engine.mask_bad_bases = 8'hFF;
     run_job();
@@ -1062,6 +1190,81 @@ module tb_ctx;
     repeat (10) @(negedge clk);
     if (n_done != base_done + 1 || done_valid) fail("abort in idle produced a done");
     if (!desc_ready) fail("context not idle after an idle abort");
+  endtask
+
+  // Batch jobs: claim wait, records and padding rows, verdicts, bus error and
+  // aborts in the claim wait and during the intake
+  task automatic test_batch();
+    int sizes[10] = '{1, 2, 3, 4, 5, 6, 7, 8, 63, 64};
+    abort_at_e points[5] = '{AT_CLAIM, AT_FETCH, AT_ENTROPY, AT_RUN, AT_DONE};
+    foreach (sizes[i]) begin
+      for (int c = 0; c < 2; c++) begin
+        random_job(MODE_BATCH);
+        job_desc.num_bases = BASES_W'(sizes[i]);
+        job_desc.curve     = curve_e'(c);
+        job_gap_max        = (i % 3);
+        run_job();
+      end
+    end
+    // A long claim wait, the grant given in each frame phase
+    for (int d = 0; d < 4; d++) begin
+      random_job(MODE_BATCH);
+      batch_grant_delay = 300 + d;
+      run_job();
+    end
+    // Verdicts
+    random_job(MODE_BATCH);
+    dut.u_engine.invalid = 1'b1;
+    run_job();
+    random_job(MODE_BATCH);
+    dut.u_engine.invalid     = 1'b1;
+    dut.u_engine.first_index = BASES_W'(0);
+    run_job();
+    random_job(MODE_BATCH);
+    dut.u_engine.invalid  = 1'b1;
+    dut.u_engine.mismatch = 1'b1;
+    run_job();
+    random_job(MODE_BATCH);
+    dut.u_engine.mismatch = 1'b1;
+    run_job();
+    // Other modes report index 0 whatever the engine holds
+    random_job(MODE_VARMUL);
+    dut.u_engine.invalid     = 1'b1;
+    dut.u_engine.first_index = BASES_W'(5);
+    run_job();
+    random_job(MODE_COMMIT2);
+    dut.u_engine.mismatch = 1'b1;
+    run_job();
+    // Bus error on a record read
+    for (int j = 0; j < 3; j++) begin
+      random_job(MODE_BATCH);
+      job_desc.num_bases = BASES_W'(9 + j);
+      job_err_after = $urandom_range(0, 8 * (9 + j) - 1);
+      run_job();
+    end
+    // Aborts, the claim wait held so that the abort meets it
+    foreach (points[p]) begin
+      for (int j = 0; j < 3; j++) begin
+        random_job(MODE_BATCH);
+        job_abort_at = points[p];
+        unique case (points[p])
+          AT_CLAIM: begin
+            batch_hold      = 1'b1;
+            job_abort_delay = $urandom_range(0, 40);
+          end
+          AT_FETCH: job_abort_delay = $urandom_range(0, 8 * int'(job_desc.num_bases));
+          AT_RUN:   job_abort_delay = $urandom_range(0, dut.u_engine.latency - 2);
+          AT_DONE: begin
+            job_abort_delay = $urandom_range(0, 3);
+            job_done_delay  = job_abort_delay + 2;
+          end
+          default:  job_abort_delay = 0;
+        endcase
+        if (points[p] == AT_ENTROPY) entropy_on = 1'b0;
+        run_job();
+        entropy_on = 1'b1;
+      end
+    end
   endtask
 
   task automatic test_illegal_state();
@@ -1186,6 +1389,7 @@ module tb_ctx;
     test_entropy();
     test_mask_fault();
     test_abort();
+    test_batch();
     test_illegal_state();
     test_reset();
 
