@@ -54,7 +54,7 @@
  * ----------------------------------------------------------------------------
  */
 #define BDL_ID_VALUE            0x42444C45u
-#define BDL_VERSION_VALUE       0x00010102u
+#define BDL_VERSION_VALUE       0x00010200u
 
 #define BDL_CONFIG_SLOTS_SHIFT  0u
 #define BDL_CONFIG_SLOTS_MASK   0x0000000Fu
@@ -126,7 +126,8 @@ enum bdl_mode {
   BDL_MODE_VARMUL   = 2,
   BDL_MODE_BUILD    = 3,
   BDL_MODE_REDUCE   = 4,
-  BDL_MODE_VALIDATE = 5
+  BDL_MODE_VALIDATE = 5,
+  BDL_MODE_BATCH    = 6
 };
 
 enum bdl_curve {
@@ -144,7 +145,8 @@ enum bdl_status {
   BDL_ST_KEY      = 0x06,
   BDL_ST_BUS_ERR  = 0x07,
   BDL_ST_FAULT    = 0x08,
-  BDL_ST_ABORTED  = 0x09
+  BDL_ST_ABORTED  = 0x09,
+  BDL_ST_MISMATCH = 0x0A
 };
 
 /* ----------------------------------------------------------------------------
@@ -153,6 +155,7 @@ enum bdl_status {
  */
 #define BDL_DESC_BYTES          64u
 #define BDL_MAX_BASES           8u
+#define BDL_BATCH_MAX           64u
 #define BDL_KEY_SELECTS         2u
 
 #define BDL_DESC_MODE           0u
@@ -200,14 +203,17 @@ BDL_STATIC_ASSERT(sizeof(struct bdl_desc) == BDL_DESC_BYTES, "descriptor size");
  */
 #define BDL_STW_CODE_SHIFT      0u
 #define BDL_STW_CODE_MASK       0x00000000000000FFull
+#define BDL_STW_INDEX_SHIFT     8u
+#define BDL_STW_INDEX_MASK      0x000000000000FF00ull
 #define BDL_STW_TAG_SHIFT       16u
 #define BDL_STW_TAG_MASK        0x00000000FFFF0000ull
 #define BDL_STW_CYCLES_SHIFT    32u
 #define BDL_STW_CYCLES_MASK     0xFFFFFFFF00000000ull
 
+/* index: first rejected base of a BATCH that ends INVALID, zero otherwise */
 struct bdl_status_word {
   uint8_t  code;
-  uint8_t  reserved;
+  uint8_t  index;
   uint16_t tag;
   uint32_t cycles;
 };
