@@ -392,7 +392,9 @@ package bdl_ref_pkg;
     return {pt.x[0], pt.y[254:0]};
   endfunction
 
-  function automatic decoded_t decompress(input curve_e c, input fe_t enc);
+  // A batch base skips the subgroup test, so a point with a torsion
+  // component decodes as valid there
+  function automatic decoded_t decode_point(input curve_e c, input fe_t enc, input logic subgroup);
     /*verilator no_inline_task*/
     fe_t  p = field_p(c);
     fe_t  y = {1'b0, enc[254:0]};
@@ -425,11 +427,16 @@ package bdl_ref_pkg;
       res.verdict = DEC_SMALL_ORDER;
       return res;
     end
-    if (!in_subgroup(c, res.pt)) begin
+    if (subgroup && !in_subgroup(c, res.pt)) begin
       res.verdict = DEC_SUBGROUP;
       return res;
     end
     return res;
+  endfunction
+
+  function automatic decoded_t decompress(input curve_e c, input fe_t enc);
+    /*verilator no_inline_task*/
+    return decode_point(c, enc, 1'b1);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1325,6 +1332,194 @@ package bdl_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Batch
+  // --------------------------------------------------------------------------
+  // One record as it lies in memory: the encoding in bytes 0 to 31, the
+  // scalar in bytes 32 to 63
+  typedef struct packed {
+    fe_t scalar;
+    fe_t enc;
+  } batch_record_t;
+
+  typedef batch_record_t batch_records_t[BATCH_MAX];
+  typedef point_t batch_points_t[BATCH_MAX];
+  typedef fe_t batch_scalars_t[BATCH_MAX];
+
+  typedef struct packed {
+    status_e    code;
+    logic       has_result;
+    fe_t        result;
+    logic [7:0] index;
+  } batch_expect_t;
+
+  function automatic decoded_t batch_decode(input curve_e c, input fe_t enc);
+    /*verilator no_inline_task*/
+    return decode_point(c, enc, 1'b0);
+  endfunction
+
+  // Bases padded to a multiple of four
+  function automatic int unsigned batch_padded_count(input int unsigned n);
+    /*verilator no_inline_task*/
+    return 4 * ((n + 3) / 4);
+  endfunction
+
+  // Sum of k_i P_i by one shared double-and-add over the bits of every k_i
+  function automatic point_t batch_sum(input curve_e c, input int unsigned n,
+                                       input batch_scalars_t k, input batch_points_t base);
+    /*verilator no_inline_task*/
+    point_t acc = identity();
+    int top = -1;
+    for (int unsigned i = 0; i < n; i++) begin
+      for (int b = 255; b > top; b--) begin
+        if (k[i][b]) begin
+          top = b;
+          break;
+        end
+      end
+    end
+    for (int b = top; b >= 0; b--) begin
+      if (b != top) acc = pt_dbl(c, acc);
+      for (int unsigned i = 0; i < n; i++) begin
+        if (k[i][b]) acc = pt_add(c, acc, base[i]);
+      end
+    end
+    return acc;
+  endfunction
+
+  // Outcome of a batch on n records: descriptor checks, the first rejected
+  // base, then S = sum (c_i mod l) P_i and the verdict on 8 S
+  function automatic batch_expect_t expect_batch(input bdl_desc_t desc,
+                                                 input batch_records_t recs);
+    /*verilator no_inline_task*/
+    batch_expect_t res;
+    curve_e c = desc.curve;
+    int unsigned n = int'(desc.num_bases);
+    batch_scalars_t k;
+    batch_points_t base;
+    decoded_t dec;
+    point_t sum;
+
+    res.code = ST_OK;
+    res.has_result = 1'b0;
+    res.result = '0;
+    res.index = '0;
+
+    // Descriptor checks
+    if (desc.mode != MODE_BATCH || n == 0 || n > BATCH_MAX || desc.key_sel[0].en ||
+        desc.key_sel[1].en || desc.opnd_addr[2:0] != '0 || desc.status_addr[2:0] != '0 ||
+        desc.result_addr[4:0] != '0) begin
+      res.code = ST_BAD_DESC;
+      return res;
+    end
+
+    // Bases
+    for (int unsigned i = 0; i < n; i++) begin
+      dec = batch_decode(c, recs[i].enc);
+      if (dec.verdict != DEC_OK) begin
+        res.code  = ST_INVALID;
+        res.index = 8'(i);
+        return res;
+      end
+      base[i] = dec.pt;
+      k[i] = reduce_scalar(c, recs[i].scalar);
+    end
+
+    sum = batch_sum(c, n, k, base);
+    res.has_result = 1'b1;
+    res.result = compress(sum);
+    res.code = is_identity(pt_mul(c, fe_t'(CFG.curve[c].cofactor), sum)) ? ST_OK : ST_MISMATCH;
+    return res;
+  endfunction
+
+  // Encoding of a point on the curve, whatever its order
+  function automatic logic enc_on_curve(input curve_e c, input fe_t enc);
+    /*verilator no_inline_task*/
+    decode_e verdict = batch_decode(c, enc).verdict;
+    return verdict == DEC_OK || verdict == DEC_SMALL_ORDER;
+  endfunction
+
+  // Radix-16 Booth digit of window w, with bit -1 taken as zero
+  function automatic int booth_digit(input fe_t k, input int unsigned w);
+    /*verilator no_inline_task*/
+    int d = -8 * int'(k[4*w+3]) + 4 * int'(k[4*w+2]) + 2 * int'(k[4*w+1]) + int'(k[4*w]);
+    if (w != 0) d += int'(k[4*w-1]);
+    return d;
+  endfunction
+
+  // Digits -8 to 8 seen in the windows of k mod l, digit d at bit d + 8
+  function automatic logic [16:0] booth_digits_seen(input curve_e c, input fe_t k);
+    /*verilator no_inline_task*/
+    logic [16:0] seen = '0;
+    fe_t kr = reduce_scalar(c, k);
+    for (int unsigned w = 0; w < FE_W / 4; w++) seen[booth_digit(kr, w)+8] = 1'b1;
+    return seen;
+  endfunction
+
+  // Scalar below 2^250 whose even windows 2 to 32 take the 5-bit patterns
+  // first .. first + 15, pattern bits 4:1 the window and bit 0 the bit below
+  function automatic fe_t booth_pattern_scalar(input int unsigned first);
+    /*verilator no_inline_task*/
+    fe_t k = rand_fe();
+    logic [4:0] pattern;
+    k[255:250] = '0;
+    for (int unsigned q = 0; q < 16; q++) begin
+      pattern = 5'(first + q);
+      k[4*(2*q+2)+:4] = pattern[4:1];
+      k[4*(2*q+2)-1] = pattern[0];
+    end
+    return k;
+  endfunction
+
+  // Booth sums against the scalar, and the DR16 reduction of a torsion base
+  function automatic int unsigned check_batch_curve(input string name, input curve_e c);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    fe_t l = order_l(c);
+    fe_t k;
+    logic signed [FE_W+1:0] sum;
+    logic [16:0] seen = '0;
+    bdl_desc_t desc = '0;
+    batch_records_t recs;
+    batch_expect_t res;
+    point_t base = rand_point(c);
+    point_t mixed = pt_add(c, base, order8_point(c));
+
+    for (int i = 0; i < 6; i++) begin
+      k = (i < 2) ? booth_pattern_scalar(16 * i) : (i == 2) ? l - fe_t'(1) : rand_scalar(c);
+      sum = '0;
+      for (int w = FE_W / 4 - 1; w >= 0; w--) sum = (sum <<< 4) + booth_digit(k, w);
+      if (sum != (FE_W + 2)'(k)) begin
+        $display("MODEL %s: Booth digits of %h do not sum to it", name, k);
+        errors++;
+      end
+      if (i < 2) seen |= booth_digits_seen(c, k);
+    end
+    if (seen != '1) begin
+      $display("MODEL %s: Booth pattern scalars miss digits, seen %b", name, seen);
+      errors++;
+    end
+
+    // (l + 1)(P + T8) counts as P + T8, and adding (l - 1) P leaves T8
+    desc.mode = MODE_BATCH;
+    desc.curve = c;
+    desc.num_bases = 7'd2;
+    recs[0] = '{scalar: l + fe_t'(1), enc: compress(mixed)};
+    recs[1] = '{scalar: l - fe_t'(1), enc: compress(base)};
+    res = expect_batch(desc, recs);
+    if (res.code != ST_OK || res.result != compress(order8_point(c))) begin
+      $display("MODEL %s: torsion batch gives code %h and %h", name, res.code, res.result);
+      errors++;
+    end
+    recs[1].enc = non_square_enc(c);
+    res = expect_batch(desc, recs);
+    if (res.code != ST_INVALID || res.index != 8'd1 || res.has_result) begin
+      $display("MODEL %s: a non-square base gives code %h index %0d", name, res.code, res.index);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Constant check
   // --------------------------------------------------------------------------
   function automatic int unsigned check_modulus(input string name, input bdl_mod_t m);
@@ -1475,6 +1670,9 @@ package bdl_ref_pkg;
     errors = check_recoding();
     if (errors != 0) $fatal(1, "MODEL recoding check failed with %0d errors", errors);
     $display("MODEL recodings checked");
+    errors = check_batch_curve("Ed25519", CURVE_ED25519) + check_batch_curve("Jubjub", CURVE_JUBJUB);
+    if (errors != 0) $fatal(1, "MODEL batch check failed with %0d errors", errors);
+    $display("MODEL batch digits and torsion checked");
   endtask
 
 endpackage
