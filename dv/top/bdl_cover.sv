@@ -74,6 +74,7 @@ module bdl_cover
   logic        result_open  [2];
   logic        status_open  [2];
   logic [15:0] cons_count   [2];
+  logic        batch_waited [2];
 
   tag_t        rd_tags      [16][$];
   tag_t        wr_tags      [16][$];
@@ -154,6 +155,8 @@ module bdl_cover
   logic [1:0] cov_wrap;
   logic [1:0] cov_busy;
   logic [1:0] cov_compute;
+  int unsigned cov_bases;
+  logic       cov_wait;
 
   // ==========================================================================
   // Covergroups
@@ -166,6 +169,7 @@ module bdl_cover
       bins build = {MODE_BUILD};
       bins reduce = {MODE_REDUCE};
       bins validate = {MODE_VALIDATE};
+      bins batch = {MODE_BATCH};
     }
     cp_curve: coverpoint cov_curve {
       bins ed25519 = {CURVE_ED25519};
@@ -185,6 +189,7 @@ module bdl_cover
       bins bus_err = {ST_BUS_ERR};
       bins fault = {ST_FAULT};
       bins aborted = {ST_ABORTED};
+      bins mismatch = {ST_MISMATCH};
     }
     cp_ctx: coverpoint cov_ctx {
       bins ctx0 = {1'b0};
@@ -306,6 +311,28 @@ module bdl_cover
     }
   endgroup
 
+  // Batches that computed: the verdict on each curve, one and 64 bases, and
+  // a batch accepted while the other context held a batch
+  covergroup cg_batch;
+    cp_code: coverpoint cov_code {
+      bins ok = {ST_OK};
+      bins mismatch = {ST_MISMATCH};
+      bins invalid = {ST_INVALID};
+    }
+    cp_curve: coverpoint cov_curve {
+      bins ed25519 = {CURVE_ED25519};
+      bins jubjub = {CURVE_JUBJUB};
+    }
+    x_code_curve: cross cp_code, cp_curve;
+    cp_bases: coverpoint cov_bases {
+      bins one = {1};
+      bins full = {BATCH_MAX};
+    }
+    cp_wait: coverpoint cov_wait {
+      bins waited = {1'b1};
+    }
+  endgroup
+
   cg_mode_curve  mode_curve_cov = new;
   cg_status_code status_code_cov = new;
   cg_abort_state abort_state_cov = new;
@@ -317,6 +344,7 @@ module bdl_cover
   cg_fault_cause fault_cause_cov = new;
   cg_hardened    hardened_cov = new;
   cg_entropy_stall entropy_stall_cov = new;
+  cg_batch       batch_cov = new;
 
   // ==========================================================================
   // Sampling
@@ -336,6 +364,11 @@ module bdl_cover
     if (code == ST_OK) mode_curve_cov.sample();
     if (code == ST_OK && mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD}) begin
       hardened_cov.sample();
+    end
+    if (mode == MODE_BATCH && code inside {ST_OK, ST_MISMATCH, ST_INVALID}) begin
+      cov_bases = int'(raw[23:16]);
+      cov_wait  = batch_waited[k];
+      batch_cov.sample();
     end
 
     if (mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD} && code != ST_KEY) begin
@@ -402,6 +435,7 @@ module bdl_cover
       result_open[k]   = 1'b0;
       status_open[k]   = 1'b0;
       cons_count[k]    = '0;
+      batch_waited[k]  = 1'b0;
     end
     for (int id = 0; id < 16; id++) begin
       rd_tags[id].delete();
@@ -490,7 +524,9 @@ module bdl_cover
               job_active[t.ctx]    = 1'b1;
               opnd_seen[t.ctx]     = 0;
               opnd_expected[t.ctx] = int'(opnd_beats(mode_e'(desc_raw[t.ctx][7:0]),
-                                                     desc_raw[t.ctx][19:16]));
+                                                     desc_raw[t.ctx][22:16]));
+              batch_waited[t.ctx]  = desc_raw[t.ctx][7:0] == MODE_BATCH &&
+                  job_active[1-t.ctx] && desc_raw[1-t.ctx][7:0] == MODE_BATCH;
             end
           end
           if (t.kind == XFER_DESC) desc_dropped[t.ctx] = 1'b0;

@@ -23,11 +23,20 @@ module tb_top;
   localparam logic [63:0] StatusArea = 64'h0003_8000;
   localparam logic [63:0] ContextStride = 64'h0000_4000;
 
+  // Batch records: 64 KiB per context, 8 KiB per ring index modulo 8
+  localparam logic [63:0] BatchArea = 64'h0010_0000;
+  localparam logic [63:0] BatchStride = 64'h0001_0000;
+  localparam logic [63:0] BatchSpacing = 64'h0000_2000;
+  localparam int unsigned BatchPlaces = 8;
+
   localparam logic [63:0] Poison = 64'hdead_beef_0bad_f00d;
 
   localparam longint Commit2Target = 11000;
   localparam longint VarmulTarget = 36000;
   localparam longint AbortTarget = 64;
+  localparam longint BatchCycleLimit = 300000;
+  localparam int unsigned ReadsPerContext = 2;
+  localparam int unsigned RecordBurstBeats = 8;
 
   localparam string TbName = "tb_top";
   localparam longint unsigned WatchdogCycles = 6_000_000;
@@ -153,9 +162,19 @@ module tb_top;
   int unsigned            result_responses  [ 2];
   int unsigned            results_open      [ 2];
   int unsigned            reads_outstanding;
+  int unsigned            context_reads     [ 2];
   logic                   status_aw_pending [ 2];
   logic                   abort_seen        [ 2];
   longint unsigned        abort_cycle       [ 2];
+
+  // Every record read address taken, with its context and cycle
+  typedef struct {
+    longint unsigned cycle;
+    int              ctx;
+    logic [63:0]     addr;
+  } record_read_t;
+
+  record_read_t           record_reads      [ $];
 
   function automatic int area_ctx(input logic [63:0] addr, input logic [63:0] base,
                                   input logic [63:0] size);
@@ -163,6 +182,10 @@ module tb_top;
       if (addr >= base + ContextStride * k && addr < base + ContextStride * k + size) return k;
     end
     return -1;
+  endfunction
+
+  function automatic bit in_batch_area(input logic [63:0] addr);
+    return addr >= BatchArea && addr < BatchArea + 2 * BatchStride;
   endfunction
 
   function automatic xfer_t classify(input logic [63:0] addr, input bit write);
@@ -176,6 +199,9 @@ module tb_top;
     end else if (!write && area_ctx(addr, OpndArea, ContextStride) >= 0) begin
       x.kind = XFER_OPND;
       x.ctx  = area_ctx(addr, OpndArea, ContextStride);
+    end else if (!write && in_batch_area(addr)) begin
+      x.kind = XFER_OPND;
+      x.ctx  = (addr >= BatchArea + BatchStride) ? 1 : 0;
     end else if (write && area_ctx(addr, ResultArea, 64'h1000) >= 0) begin
       x.kind = XFER_RESULT;
       x.ctx  = area_ctx(addr, ResultArea, 64'h1000);
@@ -192,7 +218,9 @@ module tb_top;
       wr_tags[id].delete();
     end
     reads_outstanding = 0;
+    record_reads.delete();
     for (int k = 0; k < 2; k++) begin
+      context_reads[k] = 0;
       results_open[k] = 0;
       status_aw_pending[k] = 1'b0;
       abort_seen[k] = 1'b0;
@@ -210,6 +238,19 @@ module tb_top;
         rd_tags[axi_req.ar.id].push_back(x);
         ar_log.push_back(axi_req.ar.addr);
         reads_outstanding++;
+        if (x.ctx >= 0) begin
+          context_reads[x.ctx]++;
+          if (context_reads[x.ctx] > ReadsPerContext) begin
+            fail($sformatf("context %0d has %0d reads outstanding", x.ctx, context_reads[x.ctx]));
+          end
+        end
+        if (in_batch_area(axi_req.ar.addr)) begin
+          if (int'(axi_req.ar.len) + 1 > RecordBurstBeats) begin
+            fail($sformatf("record read of %0d beats at %h", int'(axi_req.ar.len) + 1,
+                           axi_req.ar.addr));
+          end
+          record_reads.push_back('{cycle: cycle, ctx: x.ctx, addr: axi_req.ar.addr});
+        end
       end
       if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) begin
         if (rd_tags[axi_rsp.r_id].size() == 0) begin
@@ -217,6 +258,7 @@ module tb_top;
         end
         x = rd_tags[axi_rsp.r_id].pop_front();
         reads_outstanding--;
+        if (x.ctx >= 0) context_reads[x.ctx]--;
         if (x.kind == XFER_DESC) desc_accept[x.ctx] = cycle;
       end
 
@@ -394,6 +436,7 @@ module tb_top;
   `include "test_mask_fault.svh"
   `include "test_varmul_mask_fault.svh"
   `include "test_spans.svh"
+  `include "test_batch_common.svh"
 `undef TB_TOP_MODULE_ITEMS
 
   // A force inside a class method becomes a plain assignment in the Verilator
@@ -522,6 +565,8 @@ module tb_top;
     status_word_t sw;
     fe_t          result;
     longint       span;
+    batch_records_t recs;
+    logic [7:0]   exp_index;
   } job_t;
 
   static function automatic logic [63:0] ring_addr(input int k, input logic [15:0] idx);
@@ -530,6 +575,10 @@ module tb_top;
 
   static function automatic logic [63:0] default_opnd_addr(input int k, input logic [15:0] idx);
     return OpndArea + ContextStride * k + 64'd256 * 64'(idx % RingEntries);
+  endfunction
+
+  static function automatic logic [63:0] batch_opnd_addr(input int k, input logic [15:0] idx);
+    return BatchArea + BatchStride * k + BatchSpacing * 64'(idx % BatchPlaces);
   endfunction
 
   static function automatic logic [63:0] default_result_addr(input int k, input logic [15:0] idx);
@@ -574,6 +623,8 @@ module tb_top;
     j.sw            = '0;
     j.result        = '0;
     j.span          = 0;
+    j.recs          = '{default: '0};
+    j.exp_index     = '0;
     return j;
   endfunction
 
@@ -622,13 +673,22 @@ module tb_top;
     desc_raw_t   raw;
     j.idx = prod[k];
     if (!j.fixed_addr) begin
-      j.desc.opnd_addr   = default_opnd_addr(k, j.idx);
+      j.desc.opnd_addr   = (j.desc.mode == MODE_BATCH) ? batch_opnd_addr(k, j.idx) :
+          default_opnd_addr(k, j.idx);
       j.desc.result_addr = default_result_addr(k, j.idx);
       j.desc.status_addr = default_status_addr(k, j.idx);
     end
-    beats = 32;
-    for (int b = 0; b < beats; b++)
-      u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.opnd[64*b+:64]);
+    if (j.desc.mode == MODE_BATCH) begin
+      beats = RECORD_BEATS * ((int'(j.desc.num_bases) > BATCH_MAX) ? BATCH_MAX :
+                              int'(j.desc.num_bases));
+      for (int b = 0; b < beats; b++) begin
+        u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.recs[b/RECORD_BEATS][64*(b%RECORD_BEATS)+:64]);
+      end
+    end else begin
+      beats = 32;
+      for (int b = 0; b < beats; b++)
+        u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.opnd[64*b+:64]);
+    end
     for (int b = 0; b < 4; b++) u_mem.write_word(j.desc.result_addr + 64'(8 * b), Poison);
     u_mem.write_word(j.desc.status_addr, '0);
     raw = encode_desc(j.desc) ^ j.raw_xor;
@@ -688,7 +748,8 @@ module tb_top;
   endtask
 
   static function automatic string cycle_key(input job_t j);
-    int n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN}) ? int'(j.desc.num_bases) : 1;
+    int n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BATCH}) ?
+        int'(j.desc.num_bases) : 1;
     return $sformatf("%s_%s_%0d", j.desc.mode.name(), j.desc.curve.name(), n);
   endfunction
 
@@ -700,7 +761,7 @@ module tb_top;
         fail($sformatf("%s status %s reports %0d cycles", key, j.sw.code.name(), j.sw.cycles));
       return;
     end
-    if (!(j.sw.code inside {ST_OK, ST_INVALID})) return;
+    if (!(j.sw.code inside {ST_OK, ST_INVALID, ST_MISMATCH})) return;
     if (ref_cycles.exists(key)) begin
       if (ref_cycles[key] != j.sw.cycles) begin
         fail($sformatf(
@@ -713,8 +774,15 @@ module tb_top;
 
   static task automatic check_job(inout job_t j);
     job_expect_t exp;
+    batch_expect_t batch;
+    logic [7:0] index;
     if (j.custom_expect) begin
       exp = j.exp;
+    end else if (j.desc.mode == MODE_BATCH) begin
+      batch = expect_batch(j.desc, j.recs);
+      exp = '{code: batch.code, has_result: batch.has_result, result: batch.result};
+      j.exp = exp;
+      j.exp_index = batch.index;
     end else begin
       exp   = expect_job(j.desc, j.opnd, key_array(), key_valid, slot_array(), NumSlots);
       j.exp = exp;
@@ -730,6 +798,17 @@ module tb_top;
            ));
     end
     if (j.sw.tag != j.desc.tag) fail($sformatf("status tag %h, expected %h", j.sw.tag, j.desc.tag));
+    index = (j.desc.mode == MODE_BATCH && exp.code == ST_INVALID) ? j.exp_index : '0;
+    if (j.sw.index != index) begin
+      fail($sformatf(
+           "context %0d index %0d %s: status index %0d, expected %0d",
+           j.ctx,
+           j.idx,
+           j.desc.mode.name(),
+           j.sw.index,
+           index
+           ));
+    end
     if (exp.has_result && j.result != exp.result) begin
       fail($sformatf(
            "context %0d index %0d %s: result %h, expected %h",
@@ -1830,7 +1909,7 @@ module tb_top;
     reg_write(ctx_reg(0, CTX_CTRL), 32'd0);
     reg_write(ctx_reg(1, CTX_CTRL), 32'd0);
     reg_expect(REG_ID, BDL_ID_VALUE);
-    reg_expect(REG_VERSION, 32'h0001_0102);
+    reg_expect(REG_VERSION, 32'h0001_0200);
     reg_expect(REG_CONFIG, {16'd0, 8'd8, 4'd2, 4'(NumSlots)});
     reg_expect(REG_IRQ_STATUS, 32'd0);
     reg_expect(REG_IRQ_ENABLE, 32'd0);
@@ -1843,7 +1922,7 @@ module tb_top;
     reg_write(REG_ID, 32'h1234_5678);
     reg_expect(REG_ID, BDL_ID_VALUE);
     reg_write(REG_VERSION, '1);
-    reg_expect(REG_VERSION, 32'h0001_0102);
+    reg_expect(REG_VERSION, 32'h0001_0200);
     reg_write(REG_CONFIG, '1);
     reg_expect(REG_CONFIG, {16'd0, 8'd8, 4'd2, 4'(NumSlots)});
     reg_write(REG_SLOT_STATE, '1);
@@ -1977,6 +2056,13 @@ module tb_top;
   `include "test_abort_status_req.svh"
   `include "test_varmul_torsion.svh"
   `include "test_spans.svh"
+  `include "test_batch_common.svh"
+  `include "test_batch_model.svh"
+  `include "test_batch_sig.svh"
+  `include "test_batch_reject.svh"
+  `include "test_batch_claims.svh"
+  `include "test_batch_abort.svh"
+  `include "test_batch_faults.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2031,6 +2117,12 @@ module tb_top;
       "build_norm_parity": test_build_norm_parity();
       "abort_status_req": test_abort_status_req();
       "varmul_torsion":   test_varmul_torsion();
+      "batch_model":      test_batch_model();
+      "batch_sig":        test_batch_sig();
+      "batch_reject":     test_batch_reject();
+      "batch_claims":     test_batch_claims();
+      "batch_abort":      test_batch_abort();
+      "batch_faults":     test_batch_faults();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
