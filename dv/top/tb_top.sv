@@ -245,7 +245,8 @@ module tb_top;
           end
         end
         if (in_batch_area(axi_req.ar.addr)) begin
-          if (int'(axi_req.ar.len) + 1 > RecordBurstBeats) begin
+          if (int'(axi_req.ar.len) + 1 > RecordBurstBeats ||
+              int'(axi_req.ar.addr[5:0]) + 8 * (int'(axi_req.ar.len) + 1) > 64) begin
             fail($sformatf("record read of %0d beats at %h", int'(axi_req.ar.len) + 1,
                            axi_req.ar.addr));
           end
@@ -753,9 +754,14 @@ module tb_top;
     return $sformatf("%s_%s_%0d", j.desc.mode.name(), j.desc.curve.name(), n);
   endfunction
 
-  // Equal counts for every job of one mode, curve and base count
+  // Equal counts for every job of one mode, curve and base count. A batch
+  // computes on its base count rounded up to a multiple of four.
   static task automatic check_cycles(input job_t j);
     string key = cycle_key(j);
+    if (j.desc.mode == MODE_BATCH) begin
+      key = $sformatf("BATCH_%s_padded_%0d", j.desc.curve.name(),
+                      4 * ((int'(j.desc.num_bases) + 3) / 4));
+    end
     if (j.sw.code inside {ST_KEY, ST_SLOT, ST_BUSY}) begin
       if (j.sw.cycles != 0)
         fail($sformatf("%s status %s reports %0d cycles", key, j.sw.code.name(), j.sw.cycles));

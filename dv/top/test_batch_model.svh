@@ -5,18 +5,31 @@
   // --------------------------------------------------------------------------
   // Intake rows
   // --------------------------------------------------------------------------
-  // After the job the encoding rows hold the encodings as read and the scalar
-  // rows c mod l, and the padding records the generator with scalar zero.
-  // Every row carries even parity per 64-bit word.
+  // After a job with valid bases the encoding rows hold the encodings as
+  // read, the scalar rows c mod l and the entry rows e P in affine-Niels
+  // form, and the padding records the generator with scalar zero. Every row
+  // carries even parity per 64-bit word.
   static task automatic check_batch_rows(input job_t j);
     int n = int'(j.desc.num_bases);
     curve_e c = j.desc.curve;
     logic [259:0] row;
-    fe_t want[2];
+    fe_t want[BATCH_REC_ROWS];
+    point_t base;
+    point_t multiple;
+    niels_t entry;
     for (int i = 0; i < int'(batch_padded_count(n)); i++) begin
-      want[0] = (i < n) ? j.recs[i].enc : compress(generator(c));
-      want[1] = (i < n) ? reduce_scalar(c, j.recs[i].scalar) : '0;
-      for (int offset = 0; offset < 2; offset++) begin
+      want[BATCH_ENC] = (i < n) ? j.recs[i].enc : compress(generator(c));
+      want[BATCH_SCALAR] = (i < n) ? reduce_scalar(c, j.recs[i].scalar) : '0;
+      base = batch_decode(c, want[BATCH_ENC]).pt;
+      multiple = base;
+      for (int e = 1; e <= BATCH_ENTRIES; e++) begin
+        entry = comb_niels(c, multiple);
+        for (int coord = 0; coord < ENTRY_ROWS; coord++) begin
+          want[BATCH_ENTRY+ENTRY_ROWS*(e-1)+coord] = entry[coord];
+        end
+        multiple = pt_add(c, multiple, base);
+      end
+      for (int offset = 0; offset < BATCH_REC_ROWS; offset++) begin
         row = ram_row(batch_rec_row(i, offset));
         if (row[255:0] != want[offset]) begin
           fail($sformatf("%s record %0d row %0d holds %h, expected %h", cycle_key(j), i, offset,
