@@ -632,7 +632,7 @@ module tb_top;
   static function automatic job_t job_commit(input int k, input curve_e curve, input int n,
                                       input logic [7:0][2:0] slot_list, input fe_t [7:0] scalars);
     job_t j = new_job(k, (n == 2) ? MODE_COMMIT2 : MODE_COMMITN, curve);
-    j.desc.num_bases = 4'(n);
+    j.desc.num_bases = BASES_W'(n);
     j.desc.slots = slot_list;
     for (int i = 0; i < n; i++) j.opnd[256*i+:256] = scalars[i];
     return j;

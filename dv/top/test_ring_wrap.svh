@@ -279,7 +279,7 @@
     // Port transfers owed by the job
     n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN}) ? int'(j.desc.num_bases) : 1;
     if (j.exp.code inside {ST_OK, ST_INVALID}) begin
-      wrap_opnd_expect[j.ctx] += longint'(opnd_beats(j.desc.mode, 4'(n)));
+      wrap_opnd_expect[j.ctx] += longint'(opnd_beats(j.desc.mode, BASES_W'(n)));
     end
     if (j.exp.has_result) wrap_result_expect[j.ctx] += 4;
     wrap_codes[j.ctx][j.sw.code[3:0]]++;
