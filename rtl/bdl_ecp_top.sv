@@ -103,8 +103,6 @@ module bdl_ecp_top
   bdl_mul_rsp_t [NUM_CTX-1:0] mul_rsp;
 
   // Table RAM and microcode
-  logic [NUM_CTX-1:0] batch_req;
-  logic [NUM_CTX-1:0] batch_grant;
   bdl_ram_req_t [NUM_CTX-1:0] ram_req;
   bdl_ram_rsp_t [NUM_CTX-1:0] ram_rsp;
   logic [NUM_CTX-1:0][RomAddrW-1:0] rom_addr;
