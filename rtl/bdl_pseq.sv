@@ -15,7 +15,7 @@ module bdl_pseq
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                      start_i,
     input  logic        [        PcW-1:0]             entry_i,
-    input  logic        [            3:0]             num_bases_i,
+    input  base_idx_t                                 num_bases_i,
     input  logic                                      abort_i,
     input  logic                                      issue_i,
     output logic        [        PcW-1:0]             rom_addr_o,
@@ -26,6 +26,7 @@ module bdl_pseq
     output uop_alu_t                                  alu_o,
     output bdl_sb_req_t                               sb_o,
     output logic        [NumCounters-1:0][CountW-1:0] loop_cnt_o,
+    output base_idx_t                                 base_o,
     output logic                                      busy_o,
     output logic                                      done_o,
     output logic                                      fault_o
@@ -58,6 +59,7 @@ module bdl_pseq
   } fetch_e;
 
   typedef struct packed {
+    logic                   batch;
     logic [CounterIdxW-1:0] counter;
     logic [PcW-1:0]         body;
   } loop_frame_t;
@@ -191,6 +193,8 @@ module bdl_pseq
   logic [PcW-1:0] pc_next;
   logic loop_exit;
   logic [CountW-1:0] loop_count;
+  logic batch_loop;
+  logic batch_sets_base;
 
   assign running = (state_q == SEQ_RUN);
   assign last_issue = running && issue_i && (rep_q == '0);
@@ -210,7 +214,19 @@ module bdl_pseq
     end
   end
 
-  assign loop_count = word_q.ctl.nbase ? CountW'(num_bases_i) : word_q.ctl.target[CountW-1:0];
+  // Batch loops count groups of 2^s padded bases, s = target[1:0]
+  assign batch_loop = word_q.ctl.nbase && word_q.ctl.target[3];
+  assign batch_sets_base = batch_loop && (word_q.ctl.cnt == 2'd1);
+
+  always_comb begin
+    if (batch_loop) begin
+      loop_count = CountW'(batch_padded(num_bases_i) >> word_q.ctl.target[1:0]);
+    end else if (word_q.ctl.nbase) begin
+      loop_count = CountW'(num_bases_i);
+    end else begin
+      loop_count = word_q.ctl.target[CountW-1:0];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Next fetch address
@@ -254,7 +270,7 @@ module bdl_pseq
       unique case (word_q.ctl.op)
         C_LOOP: begin
           ctl_bad = (loop_level_q == LoopLevelW'(LoopDepth)) || (word_q.ctl.cnt >= 2'(NumCounters)) ||
-              (loop_count == '0);
+              (loop_count == '0) || (batch_loop && word_q.ctl.target[1:0] == 2'd3);
         end
         C_ENDL: begin
           ctl_bad = (loop_level_q == '0) || (word_q.ctl.cnt != 2'(loop_top.counter));
@@ -351,7 +367,8 @@ module bdl_pseq
           count_q[word_q.ctl.cnt[CounterIdxW-1:0]] <= loop_count - CountW'(1);
           count_zero_q[word_q.ctl.cnt[CounterIdxW-1:0]] <= (loop_count == CountW'(1));
           loop_q <= {
-            loop_q[LoopDepth-2:0], loop_frame_t'{word_q.ctl.cnt[CounterIdxW-1:0], pc_next}
+            loop_q[LoopDepth-2:0],
+            loop_frame_t'{batch_sets_base, word_q.ctl.cnt[CounterIdxW-1:0], pc_next}
           };
           loop_level_q <= loop_level_q + LoopLevelW'(1);
         end
@@ -378,6 +395,51 @@ module bdl_pseq
   end
 
   // --------------------------------------------------------------------------
+  // Batch base
+  // --------------------------------------------------------------------------
+  // The base steps with counter 1 instead of being derived from it, so the
+  // memory-op unit gets it straight from a register.
+  logic base_on_q;
+  logic base_up_q;
+  logic [1:0] base_shift_q;
+  base_idx_t base_q;
+  base_idx_t base_step;
+  base_idx_t base_first;
+
+  assign base_step  = base_idx_t'(1) << base_shift_q;
+  assign base_first = base_idx_t'(loop_count - CountW'(1)) << word_q.ctl.target[1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_on_q    <= 1'b0;
+      base_up_q    <= 1'b0;
+      base_shift_q <= '0;
+      base_q       <= '0;
+    end else if (abort_i || fault_d || state_q == SEQ_IDLE) begin
+      base_on_q    <= 1'b0;
+      base_up_q    <= 1'b0;
+      base_shift_q <= '0;
+      base_q       <= '0;
+    end else if (last_issue) begin
+      if (word_q.ctl.op == C_LOOP && batch_sets_base) begin
+        base_on_q    <= 1'b1;
+        base_up_q    <= word_q.ctl.target[2];
+        base_shift_q <= word_q.ctl.target[1:0];
+        base_q       <= word_q.ctl.target[2] ? '0 : base_first;
+      end else if (word_q.ctl.op == C_ENDL && loop_top.batch) begin
+        if (loop_exit) begin
+          base_on_q    <= 1'b0;
+          base_up_q    <= 1'b0;
+          base_shift_q <= '0;
+          base_q       <= '0;
+        end else begin
+          base_q <= base_up_q ? base_q + base_step : base_q - base_step;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   always_comb begin
@@ -388,6 +450,7 @@ module bdl_pseq
   assign mul_o      = word_q.mul;
   assign alu_o      = word_q.alu;
   assign loop_cnt_o = count_q;
+  assign base_o     = base_q;
   assign busy_o     = (state_q != SEQ_IDLE);
   assign done_o     = (state_q == SEQ_DRAIN) && (drain_q == '0);
   assign fault_o    = fault_q;
@@ -430,6 +493,32 @@ module bdl_pseq
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o)
   else $error("done longer than one cycle");
+
+  // Batch base against counter 1 and the count of its loop
+  logic [CountW-1:0] base_count;
+  logic [CountW-1:0] base_index;
+
+  assign base_count = CountW'(batch_padded(num_bases_i) >> base_shift_q);
+  assign base_index = base_up_q ? base_count - CountW'(1) - count_q[1] : count_q[1];
+
+  a_base_counter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      base_on_q |-> 32'(base_q) == (32'(base_index) << base_shift_q))
+  else $error("batch base out of step with counter 1");
+
+  a_base_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      base_on_q |-> 32'(base_q) < 32'(batch_padded(num_bases_i)))
+  else $error("batch base beyond the padded base count");
+
+  a_base_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !base_on_q |-> base_q == '0)
+  else $error("batch base set outside a batch loop");
+
+  a_base_loop_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      base_on_q |-> loop_q[0].batch || loop_q[1].batch || loop_q[2].batch)
+  else $error("batch base without its loop");
 `endif
 
 endmodule
