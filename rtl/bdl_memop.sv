@@ -11,7 +11,8 @@ module bdl_memop
     localparam int unsigned CombIdxW = 5,
     localparam int unsigned DigitW = 4,
     localparam int unsigned CoordIdxW = $clog2(EB_COORDS),
-    localparam int unsigned ScratchOffW = 7
+    localparam int unsigned ParamW = 9,
+    localparam int unsigned WindowW = 6
 ) (
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
     input  logic                                clk_i,
@@ -24,9 +25,11 @@ module bdl_memop
     input  logic                                req_i,
     input  logic                                write_i,
     input  amode_e                              amode_i,
-    input  logic         [ScratchOffW-1:0]      param_i,
+    input  logic         [     ParamW-1:0]      param_i,
     input  logic         [  MAX_BASES-1:0][2:0] slots_i,
     input  logic         [ ScalarIdxW-1:0]      base_i,
+    input  base_idx_t                           batch_base_i,
+    input  logic         [    WindowW-1:0]      window_i,
     input  logic         [   CombIdxW-1:0]      comb_idx_i,
     input  logic         [     DigitW-1:0]      digit_i,
     input  row_t                                tb_row_i,
@@ -48,14 +51,27 @@ module bdl_memop
   // Types and widths
   // --------------------------------------------------------------------------
   localparam int unsigned RowsW = $clog2(EB_COORDS + 1);
+  localparam int unsigned BoothW = 5;
   localparam row_t ScratchBase = scratch_row(Cfg, CtxId);
+  localparam row_t BatchBase = batch_row(Cfg);
+  localparam row_t IdentRow = ScratchBase + row_t'(BATCH_IDENT);
 
-  // One read in flight towards the entry buffer
+  // Steps of an AM_BDIG read before its entry rows
+  typedef enum logic [1:0] {
+    BDIG_NONE   = 2'd0,
+    BDIG_SCALAR = 2'd1,
+    BDIG_WAIT   = 2'd2
+  } bdig_e;
+
+  // One read in flight. The scalar row of AM_BDIG goes to the digit
+  // register instead of the entry buffer.
   typedef struct packed {
     logic                 valid;
+    logic                 scalar;
     logic                 half;
     logic [CoordIdxW-1:0] coord;
     logic                 zero_next;
+    logic                 neg;
   } flight_t;
 
   // --------------------------------------------------------------------------
@@ -64,8 +80,17 @@ module bdl_memop
   row_t             issue_row;
   logic [RowsW-1:0] issue_rows;
   row_t             comb_index;
+  base_idx_t        record;
+  row_t             record_row;
+  logic [4:0]       record_offset;
 
   assign comb_index = row_t'({param_i[1:0], comb_idx_i});
+
+  // Batch record row, 26 b = 16 b + 8 b + 2 b
+  assign record        = batch_base_i + base_idx_t'(param_i[8:7]);
+  assign record_offset = (amode_i == AM_BDIG) ? 5'(BATCH_SCALAR) : param_i[4:0];
+  assign record_row    = BatchBase + row_t'({record, 4'b0000}) + row_t'({record, 3'b000}) +
+      row_t'({record, 1'b0}) + row_t'(record_offset);
 
   always_comb begin
     issue_row  = '0;
@@ -75,13 +100,21 @@ module bdl_memop
         issue_row  = slot_row(slots_i[base_i]) + (comb_index << 1) + comb_index;
         issue_rows = RowsW'(ENTRY_ROWS);
       end
-      AM_SCR:  issue_row = ScratchBase + row_t'(param_i);
+      AM_SCR:  issue_row = ScratchBase + row_t'(param_i[6:0]);
       AM_SDIG: begin
-        issue_row = ScratchBase + row_t'(param_i) + row_t'({digit_i, 2'b00});
+        issue_row = ScratchBase + row_t'(param_i[6:0]) + row_t'({digit_i, 2'b00});
       end
       AM_TB: begin
         issue_row  = tb_row_i;
         issue_rows = tb_quad_i ? RowsW'(EB_COORDS) : RowsW'(ENTRY_ROWS);
+      end
+      AM_BAT: begin
+        issue_row  = record_row;
+        issue_rows = RowsW'(param_i[6:5]) + RowsW'(1);
+      end
+      AM_BDIG: begin
+        issue_row  = record_row;
+        issue_rows = RowsW'(1 + ENTRY_ROWS);
       end
       default: ;
     endcase
@@ -94,8 +127,13 @@ module bdl_memop
   // Access latches
   // --------------------------------------------------------------------------
   // Row, data and count are latched at issue, so the next word may change
-  // every source at once. Both latches return to zero once the last row is
+  // every source at once. Every latch returns to zero once the last row is
   // out, to avoid leaving a secret index or value behind.
+  //
+  // AM_BDIG sends its scalar row, then holds for one port cycle while the
+  // row comes back. The window bits are registered on arrival and the entry
+  // row is formed from them in the following (foreign) cycle, so the digit
+  // never sits on a path from the RAM to the address.
   logic own_cycle;
   logic [RowsW-1:0] left_q;
   row_t row_q;
@@ -105,14 +143,33 @@ module bdl_memop
   logic zero_q;
   fe_t data_q;
   logic cleanup_q;
+  bdig_e bdig_q;
+  logic [WindowW-1:0] window_q;
+  logic [BoothW-1:0] booth_q;
+  logic booth_load_q;
   logic job_go;
   logic cleanup_go;
   logic last_row;
 
   assign own_cycle  = (phase_i[0] == CtxId);
-  assign job_go     = own_cycle && (left_q != '0);
+  assign job_go     = own_cycle && (left_q != '0) && (bdig_q != BDIG_WAIT);
   assign cleanup_go = own_cycle && cleanup_q && (left_q == '0);
   assign last_row   = job_go && (left_q == RowsW'(1));
+
+  // Booth digit of the registered window bits, magnitude 0 to 8
+  logic [3:0] booth_sum;
+  logic [3:0] booth_abs;
+  logic booth_neg;
+  row_t entry_row;
+
+  assign booth_sum = 4'({booth_q[3], 2'b00}) + 4'({booth_q[2], 1'b0}) + 4'(booth_q[1]) +
+      4'(booth_q[0]);
+  assign booth_abs = booth_q[4] ? 4'd8 - booth_sum : booth_sum;
+  assign booth_neg = booth_q[4] && (booth_sum != 4'd8);
+
+  // Entry |d| starts 3 |d| - 2 rows after the scalar row
+  assign entry_row = (booth_abs == '0) ? IdentRow :
+      row_q + row_t'({booth_abs, 1'b0}) + row_t'(booth_abs) - row_t'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,6 +181,8 @@ module bdl_memop
       zero_q    <= 1'b0;
       data_q    <= '0;
       cleanup_q <= 1'b0;
+      bdig_q    <= BDIG_NONE;
+      window_q  <= '0;
     end else if (clear_i) begin
       left_q    <= '0;
       row_q     <= '0;
@@ -133,22 +192,33 @@ module bdl_memop
       zero_q    <= 1'b0;
       data_q    <= '0;
       cleanup_q <= 1'b1;
+      bdig_q    <= BDIG_NONE;
+      window_q  <= '0;
     end else if (req_i) begin
-      left_q  <= issue_rows;
-      row_q   <= issue_row;
-      coord_q <= '0;
-      write_q <= write_i;
-      half_q  <= ~eb_cur_i;
-      zero_q  <= !write_i && (amode_i == AM_COMB);
-      data_q  <= write_i ? wdata_i : '0;
+      left_q   <= issue_rows;
+      row_q    <= issue_row;
+      coord_q  <= '0;
+      write_q  <= write_i;
+      half_q   <= ~eb_cur_i;
+      zero_q   <= !write_i && (amode_i inside {AM_COMB, AM_BDIG});
+      data_q   <= write_i ? wdata_i : '0;
+      bdig_q   <= (!write_i && amode_i == AM_BDIG) ? BDIG_SCALAR : BDIG_NONE;
+      window_q <= (!write_i && amode_i == AM_BDIG) ? window_i : '0;
+    end else if (booth_load_q) begin
+      row_q  <= entry_row;
+      bdig_q <= BDIG_NONE;
     end else if (last_row) begin
-      left_q  <= '0;
-      row_q   <= '0;
-      coord_q <= '0;
-      write_q <= 1'b0;
-      half_q  <= 1'b0;
-      zero_q  <= 1'b0;
-      data_q  <= '0;
+      left_q   <= '0;
+      row_q    <= '0;
+      coord_q  <= '0;
+      write_q  <= 1'b0;
+      half_q   <= 1'b0;
+      zero_q   <= 1'b0;
+      data_q   <= '0;
+      window_q <= '0;
+    end else if (job_go && bdig_q == BDIG_SCALAR) begin
+      left_q <= left_q - RowsW'(1);
+      bdig_q <= BDIG_WAIT;
     end else if (job_go) begin
       left_q  <= left_q - RowsW'(1);
       row_q   <= row_q + row_t'(1);
@@ -184,13 +254,17 @@ module bdl_memop
   logic zero_wr_q;
   logic zero_half_q;
 
+  logic zero_neg_q;
+
   always_comb begin
     flight_d = '0;
     if (job_go && !write_q) begin
-      flight_d.valid     = 1'b1;
-      flight_d.half      = half_q;
-      flight_d.coord     = coord_q;
-      flight_d.zero_next = zero_q && (left_q == RowsW'(1));
+      flight_d.valid      = 1'b1;
+      flight_d.scalar     = (bdig_q == BDIG_SCALAR);
+      flight_d.half       = half_q;
+      flight_d.coord      = coord_q;
+      flight_d.zero_next  = zero_q && (left_q == RowsW'(1));
+      flight_d.neg = zero_q && (left_q == RowsW'(1)) && booth_neg;
     end
   end
 
@@ -198,31 +272,60 @@ module bdl_memop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flight_q    <= '0;
-      zero_wr_q   <= 1'b0;
-      zero_half_q <= 1'b0;
+      flight_q     <= '0;
+      zero_wr_q    <= 1'b0;
+      zero_half_q  <= 1'b0;
+      zero_neg_q <= 1'b0;
     end else if (clear_i) begin
-      flight_q    <= '0;
-      zero_wr_q   <= 1'b0;
-      zero_half_q <= 1'b0;
+      flight_q     <= '0;
+      zero_wr_q    <= 1'b0;
+      zero_half_q  <= 1'b0;
+      zero_neg_q <= 1'b0;
     end else begin
-      flight_q    <= {flight_q[RAM_RD_LAT-2:0], flight_d};
-      zero_wr_q   <= arrive.valid && arrive.zero_next;
-      zero_half_q <= arrive.valid && arrive.half;
+      flight_q     <= {flight_q[RAM_RD_LAT-2:0], flight_d};
+      zero_wr_q    <= arrive.valid && arrive.zero_next;
+      zero_half_q  <= arrive.valid && arrive.half;
+      zero_neg_q <= arrive.valid && arrive.neg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Booth window of the scalar row
+  // --------------------------------------------------------------------------
+  // Bits s[4w+3:4w-1] with s[-1] = 0, kept until the last entry row is out
+  logic [FE_W:0] scalar_bits;
+  logic booth_take;
+
+  assign scalar_bits = {ram_rsp_i.rdata, 1'b0};
+  assign booth_take  = arrive.valid && arrive.scalar;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      booth_q      <= '0;
+      booth_load_q <= 1'b0;
+    end else if (clear_i || last_row) begin
+      booth_q      <= '0;
+      booth_load_q <= 1'b0;
+    end else begin
+      booth_load_q <= booth_take;
+      if (booth_take) begin
+        booth_q <= scalar_bits[{1'b0, window_q, 2'b00}+:BoothW];
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Entry-buffer write
   // --------------------------------------------------------------------------
-  // Rows arrive only in cycles of one parity, so the zero write of
-  // coordinate 3 in the cycle after the last row never meets a row write.
+  // Rows arrive only in cycles of one parity, so the write of coordinate 3
+  // in the cycle after the last row never meets a row write. It is zero for
+  // AM_COMB and the digit's sign for AM_BDIG.
   always_comb begin
     eb_we_o    = 1'b0;
     eb_half_o  = 1'b0;
     eb_coord_o = '0;
     eb_data_o  = '0;
-    if (arrive.valid) begin
+    if (arrive.valid && !arrive.scalar) begin
       eb_we_o    = 1'b1;
       eb_half_o  = arrive.half;
       eb_coord_o = arrive.coord;
@@ -231,6 +334,7 @@ module bdl_memop
       eb_we_o    = 1'b1;
       eb_half_o  = zero_half_q;
       eb_coord_o = CoordIdxW'(EB_COORDS - 1);
+      eb_data_o  = fe_t'(zero_neg_q);
     end
   end
 
@@ -292,8 +396,52 @@ module bdl_memop
 
   a_read_only_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_i && write_i |-> amode_i inside {AM_SCR, AM_TB})
+      req_i && write_i |-> amode_i inside {AM_SCR, AM_TB, AM_BAT})
   else $error("M_WR with a read-only address mode");
+
+  a_mode_defined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_i |-> amode_i inside {AM_COMB, AM_SCR, AM_SDIG, AM_TB, AM_BAT, AM_BDIG})
+  else $error("undefined address mode");
+
+  a_batch_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_i && amode_i inside {AM_BAT, AM_BDIG} |->
+      32'(batch_base_i) + 32'(param_i[8:7]) < BATCH_MAX)
+  else $error("batch base beyond the batch area");
+
+  a_batch_offset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_i && amode_i == AM_BAT |->
+      32'(param_i[4:0]) + (write_i ? 0 : 32'(param_i[6:5])) < BATCH_REC_ROWS)
+  else $error("batch rows beyond the record");
+
+  a_batch_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_i && amode_i inside {AM_BAT, AM_BDIG} |->
+      issue_row >= BatchBase && 32'(issue_row) < 32'(BatchBase) + BATCH_ROWS)
+  else $error("batch row outside the batch area");
+
+  a_entry_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      booth_load_q |-> !own_cycle && left_q == RowsW'(ENTRY_ROWS) && (booth_abs == '0 ||
+      (entry_row >= BatchBase && 32'(entry_row) + ENTRY_ROWS <= 32'(BatchBase) + BATCH_ROWS)))
+  else $error("Booth entry row out of step or outside the batch area");
+
+  a_booth_magnitude :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) booth_abs <= 4'd8)
+  else $error("Booth digit magnitude above 8");
+
+  a_bdig_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bdig_q == BDIG_WAIT |-> left_q == RowsW'(ENTRY_ROWS) && !write_q)
+  else $error("digit wait outside an AM_BDIG read");
+
+  a_last_row_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last_row && !req_i && !clear_i |=> row_q == '0 && data_q == '0 && window_q == '0 &&
+      booth_q == '0 && bdig_q == BDIG_NONE)
+  else $error("memory-op latches hold data after the last row");
 
   a_row_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -305,7 +453,8 @@ module bdl_memop
   a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> (row_q == '0) && (data_q == '0) && (left_q == '0) && (flight_q == '0) &&
-      !zero_wr_q && !eb_we_o)
+      !zero_wr_q && !zero_neg_q && !eb_we_o && (booth_q == '0) && (window_q == '0) &&
+      !booth_load_q && (bdig_q == BDIG_NONE))
   else $error("memory-op latches hold data after clear");
 
   a_cleanup_read :
