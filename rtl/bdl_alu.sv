@@ -9,7 +9,7 @@ module bdl_alu
     localparam int unsigned DigitW = 4,
     localparam int unsigned BankIdxW = $clog2(BANK_DEPTH),
     localparam int unsigned FlagIdxW = $clog2(NUM_FLAGS),
-    localparam int unsigned ImmW = 10
+    localparam int unsigned ImmW = IMM_W
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
@@ -21,7 +21,9 @@ module bdl_alu
     input logic order_i,
     input logic [BankIdxW-1:0] dst_i,
     input logic [FlagIdxW-1:0] flag_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the address mode of memory ops
     input logic [ImmW-1:0] imm_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input curve_e curve_i,
     input fe_t a_i,
     input fe_t b_i,
@@ -110,7 +112,7 @@ module bdl_alu
       stage_d.mod_sel = mod_sel(order_i, curve_i);
       stage_d.dst     = dst_i;
       stage_d.flag    = flag_i;
-      stage_d.imm     = imm_i;
+      stage_d.imm     = imm_i[9:0];
       stage_d.a       = takes_a(op_i) ? a_i : '0;
       stage_d.b       = takes_b(op_i) ? b_i : '0;
       unique case (op_i)

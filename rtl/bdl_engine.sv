@@ -16,7 +16,7 @@ module bdl_engine
     input  logic                              start_i,
     input  mode_e                             mode_i,
     input  curve_e                            curve_i,
-    input  logic         [          3:0]      num_bases_i,
+    input  base_idx_t                         num_bases_i,
     input  logic         [MAX_BASES-1:0][2:0] slots_i,
     input  logic         [          2:0]      build_slot_i,
     input  fe_t          [MAX_BASES-1:0]      opl_i,
@@ -34,6 +34,8 @@ module bdl_engine
     output logic                              busy_o,
     output logic                              done_o,
     output logic                              invalid_o,
+    output logic                              mismatch_o,
+    output base_idx_t                         first_index_o,
     output logic                              fault_o,
     output fe_t                               result_o,
     output logic                              result_we_o,
@@ -67,7 +69,8 @@ module bdl_engine
   localparam int unsigned GroupIdxW = $clog2(SPREAD_GROUPS);
   localparam int unsigned GroupLenW = 3;
   localparam int unsigned TbIdxW = 5;
-  localparam int unsigned ScratchOffW = 7;
+  localparam int unsigned ParamW = 9;
+  localparam int unsigned WindowW = 6;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
 
   // k and l windows per group of the spread, per curve
@@ -91,6 +94,7 @@ module bdl_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic seq_fault;
   logic [PcW-1:0] entry;
+  base_idx_t batch_base;
 
   assign entry = bdl_ucode_pkg::entry(mode_i, curve_i);
 
@@ -110,6 +114,7 @@ module bdl_engine
       .alu_o        (alu),
       .sb_o         (sb),
       .loop_cnt_o   (loop_cnt),
+      .base_o       (batch_base),
       .busy_o       (busy_o),
       .done_o       (done_o),
       .fault_o      (seq_fault)
@@ -133,6 +138,8 @@ module bdl_engine
   logic mem_write;
   logic [NUM_FLAGS-1:0] flags;
   logic flag;
+  verd_kind_e verd_kind;
+  base_idx_t batch_index;
 
   assign column      = loop_cnt[0];
   assign base        = loop_cnt[1][ScalarIdxW-1:0];
@@ -146,6 +153,8 @@ module bdl_engine
   assign issue_mem   = issue_i && ((alu.op == M_RD) || mem_write);
   assign flag        = flags[alu.flag];
   assign amode       = amode_e'(alu.imm[IMM_W-1:IMM_W-3]);
+  assign verd_kind   = verd_kind_e'(alu.imm[1:0]);
+  assign batch_index = batch_base + base_idx_t'(alu.imm[8:7]);
 
   // --------------------------------------------------------------------------
   // Register bank and ALU
@@ -328,9 +337,11 @@ module bdl_engine
       .req_i     (issue_mem),
       .write_i   (mem_write),
       .amode_i   (amode),
-      .param_i   (alu.imm[ScratchOffW-1:0]),
+      .param_i   (alu.imm[ParamW-1:0]),
       .slots_i   (slots_i),
       .base_i    (comb_base),
+      .batch_base_i(batch_base),
+      .window_i  (column[WindowW-1:0]),
       .comb_idx_i(comb_pos),
       .digit_i   (digit0),
       .tb_row_i  (tb_row),
@@ -354,25 +365,48 @@ module bdl_engine
   fe_t result_q;
   fe_t result_d;
   logic verdict_q;
+  logic mismatch_q;
+  base_idx_t first_index_q;
   logic [31:0] cycles_q;
+  logic verd_invalid;
+  logic verd_mismatch;
+  logic verd_base;
 
-  assign result_d = {flag, alu_a[FE_W-2:0]};
+  assign result_d      = {flag, alu_a[FE_W-2:0]};
+  assign verd_invalid  = issue_verd && flag && (verd_kind inside {VERD_POINT, VERD_BASE});
+  assign verd_mismatch = issue_verd && flag && (verd_kind == VERD_MISMATCH);
+  assign verd_base     = issue_verd && flag && (verd_kind == VERD_BASE);
 
+  // No rejected base reads as index 127
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_q  <= '0;
-      verdict_q <= 1'b0;
+      result_q      <= '0;
+      verdict_q     <= 1'b0;
+      mismatch_q    <= 1'b0;
+      first_index_q <= '1;
     end else if (clear_i) begin
-      result_q  <= '0;
-      verdict_q <= 1'b0;
+      result_q      <= '0;
+      verdict_q     <= 1'b0;
+      mismatch_q    <= 1'b0;
+      first_index_q <= '1;
     end else begin
       if (issue_res) begin
         result_q <= result_d;
       end
       if (start_i) begin
-        verdict_q <= 1'b0;
-      end else if (issue_verd && flag) begin
-        verdict_q <= 1'b1;
+        verdict_q     <= 1'b0;
+        mismatch_q    <= 1'b0;
+        first_index_q <= '1;
+      end else begin
+        if (verd_invalid) begin
+          verdict_q <= 1'b1;
+        end
+        if (verd_mismatch) begin
+          mismatch_q <= 1'b1;
+        end
+        if (verd_base && batch_index < first_index_q) begin
+          first_index_q <= batch_index;
+        end
       end
     end
   end
@@ -392,6 +426,8 @@ module bdl_engine
   assign result_o    = issue_res ? result_d : result_q;
   assign result_we_o = issue_res;
   assign invalid_o   = verdict_q;
+  assign mismatch_o  = mismatch_q;
+  assign first_index_o = first_index_q;
   assign fault_o     = seq_fault || tb_fault || mem_fault;
   assign cycles_o    = cycles_q;
 
@@ -400,7 +436,8 @@ module bdl_engine
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_zeroized :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> result_q == '0 && !verdict_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |=> result_q == '0 && !verdict_q && !mismatch_q && first_index_q == '1)
   else $error("result or verdict survives clear");
 
   // The job's end is decided from the verdict, so every S_VERD of a routine
@@ -459,6 +496,42 @@ module bdl_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_dig && dig_kind == DIG_L |-> 32'(dig_idx) < L_WINDOWS)
   else $error("window index of l out of range");
+
+  // Batch records, windows and verdicts
+  logic batch_use;
+
+  assign batch_use = (issue_mem && amode inside {AM_BAT, AM_BDIG}) ||
+      (issue_verd && verd_kind == VERD_BASE);
+
+  a_verd_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_verd |-> verd_kind inside {VERD_POINT, VERD_MISMATCH, VERD_BASE})
+  else $error("undefined verdict kind");
+
+  a_batch_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      batch_use || (issue_verd && verd_kind == VERD_MISMATCH) |-> mode_i == MODE_BATCH)
+  else $error("batch operation outside a BATCH job");
+
+  a_batch_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      batch_use |-> 32'(batch_base) + 32'(alu.imm[8:7]) < 32'(batch_padded(num_bases_i)))
+  else $error("batch base index beyond the padded base count");
+
+  a_bdig_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_mem && amode == AM_BDIG |-> !mem_write)
+  else $error("M_WR with AM_BDIG");
+
+  a_bdig_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_mem && amode == AM_BDIG |-> 32'(column) < BATCH_MAX)
+  else $error("Booth window beyond 63");
+
+  a_first_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_index_q != '1 |-> verdict_q && 32'(first_index_q) < BATCH_MAX)
+  else $error("first rejected index without an invalid verdict");
 
 `endif
 
