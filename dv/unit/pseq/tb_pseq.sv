@@ -10,7 +10,7 @@ module tb_pseq;
   // --------------------------------------------------------------------------
   localparam int unsigned RomDepth = 200;
   localparam int unsigned ImageDepth = 4096;
-  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned Watchdog = 3000000;
   localparam int unsigned NumCounters = 3;
 
   localparam int unsigned ProgMain = 0;
@@ -24,6 +24,10 @@ module tb_pseq;
   localparam int unsigned ProgZeroCount = 160;
   localparam int unsigned ProgEndlMismatch = 165;
   localparam int unsigned ProgRetLoop = 170;
+  localparam int unsigned ProgBatch = 175;
+  localparam int unsigned ProgBatchShift = 182;
+  localparam int unsigned ProgMaskBatch = 185;
+  localparam int unsigned ProgWindows = 193;
 
   // --------------------------------------------------------------------------
   // DUT
@@ -31,11 +35,11 @@ module tb_pseq;
   logic clk_i = 1'b0;
   logic rst_ni = 1'b1;
   logic start_i = 1'b0;
-  logic [11:0] entry_i = '0;
-  logic [3:0] num_bases_i = 4'd3;
+  logic [12:0] entry_i = '0;
+  base_idx_t num_bases_i = 7'd3;
   logic abort_i = 1'b0;
   logic issue_i;
-  logic [11:0] rom_addr_o;
+  logic [12:0] rom_addr_o;
   uop_t rom_word_i;
   bdl_sb_req_t rom_sb_i;
   logic rom_illegal_i;
@@ -43,6 +47,7 @@ module tb_pseq;
   uop_alu_t alu_o;
   bdl_sb_req_t sb_o;
   logic [NumCounters-1:0][7:0] loop_cnt_o;
+  base_idx_t base_o;
   logic busy_o;
   logic done_o;
   logic fault_o;
@@ -63,6 +68,7 @@ module tb_pseq;
       .alu_o        (alu_o),
       .sb_o         (sb_o),
       .loop_cnt_o   (loop_cnt_o),
+      .base_o       (base_o),
       .busy_o       (busy_o),
       .done_o       (done_o),
       .fault_o      (fault_o)
@@ -106,7 +112,7 @@ module tb_pseq;
     word.ctl.cnt    = 2'(cnt);
     word.ctl.nbase  = nbase;
     word.ctl.rep    = 5'(rep);
-    word.ctl.target = 12'(target);
+    word.ctl.target = 13'(target);
     image[addr]     = word;
   endtask
 
@@ -128,7 +134,7 @@ module tb_pseq;
     alu.b    = 7'(b);
     alu.dst  = 4'(dst);
     alu.flag = 3'(flag);
-    alu.imm  = 10'(imm);
+    alu.imm  = 12'(imm);
     return alu;
   endfunction
 
@@ -204,8 +210,8 @@ module tb_pseq;
     place_mask(104, '0, alu_word(S_DIG, 0, 0, 0, 4, 1), mask('0, bits(20, 24), 0, 0));
     place_mask(105, '0, alu_word(A_ROOT16, 10, 0, 0, 0, 5), mask(bits(10), bits(16, 29), 0, 0));
     place_mask(106, '0, alu_word(A_LUT, 5, 0, 14, 0, 'h023), mask(bits(27), bits(14), 0, 0));
-    place_mask(107, '0, alu_word(M_RD, 0, 0, 0, 0, 'h203), mask(bits(24), '0, 0, 1));
-    place_mask(108, '0, alu_word(M_WR, 1, 0, 0, 0, 'h105), mask(bits(1), '0, 0, 1));
+    place_mask(107, '0, alu_word(M_RD, 0, 0, 0, 0, 'h403), mask(bits(24), '0, 0, 1));
+    place_mask(108, '0, alu_word(M_WR, 1, 0, 0, 0, 'h205), mask(bits(1), '0, 0, 1));
     place_mask(109, '0, alu_word(S_TB, 0, 0, 0, 6, 0), mask('0, bits(22), 0, 0));
     place_mask(110, '0, alu_word(S_TB, 0, 0, 0, 6, 2), mask(bits(22), '0, 0, 0));
     place_mask(111, '0, '0, mask('0, '0, 0, 0));
@@ -216,6 +222,28 @@ module tb_pseq;
     place_mask(115, '0, alu_word(S_SCL, 15, 3, 0, 0, 0), mask(bits(15), '0, 0, 0));
     place_mask(116, '0, alu_word(S_VERD, 0, 0, 0, 5, 0), mask(bits(21), '0, 0, 0));
     place(117, C_END);
+
+    // Batch address modes read no digit, verdicts of every kind read their flag
+    place_mask(ProgMaskBatch + 0, '0, alu_word(M_RD, 0, 0, 0, 3, 'hbff), mask('0, '0, 0, 1));
+    place_mask(ProgMaskBatch + 1, '0, alu_word(M_RD, 0, 0, 0, 3, 'h980), mask('0, '0, 0, 1));
+    place_mask(ProgMaskBatch + 2, '0, alu_word(M_WR, 6, 0, 0, 0, 'h819), mask(bits(6), '0, 0, 1));
+    place_mask(ProgMaskBatch + 3, '0, alu_word(M_RD, 0, 0, 0, 0, 'h5ff), mask(bits(24), '0, 0, 1));
+    place_mask(ProgMaskBatch + 4, '0, alu_word(S_VERD, 0, 0, 0, 2, 'h181), mask(bits(18), '0, 0, 0));
+    place_mask(ProgMaskBatch + 5, '0, alu_word(S_VERD, 0, 0, 0, 6, 'h182), mask(bits(22), '0, 0, 0));
+    place_mask(ProgMaskBatch + 6, '0, alu_word(S_VERD, 0, 0, 0, 0, 'h000), mask(bits(16), '0, 0, 0));
+    place(ProgMaskBatch + 7, C_END);
+
+    // Existing window loops of 96 around a batch loop on counter 1
+    place(ProgWindows + 0, C_LOOP, 0, 0, 0, 96);
+    place(ProgWindows + 1, C_LOOP, 1, 1, 0, 'h0e);
+    place(ProgWindows + 2, C_ENDL, 1);
+    place(ProgWindows + 3, C_ENDL, 0);
+    place(ProgWindows + 4, C_END);
+
+    // A batch loop with s = 3, and one with no bases
+    place(ProgBatchShift, C_LOOP, 1, 1, 0, 'h0b);
+    place(ProgBatchShift + 1, C_ENDL, 1);
+    place(ProgBatchShift + 2, C_END);
 
     // Faulting programs
     for (int unsigned i = 0; i < 5; i++) begin
@@ -239,6 +267,19 @@ module tb_pseq;
     place(ProgRetLoop + 3, C_RET);
   endtask
 
+  // Batch program: a batch loop on counter 1 (s, direction) around a batch
+  // loop on counter 2, and a base-count or fixed loop on counter 0 inside both
+  task automatic place_batch(input int unsigned shift, input bit up, input int unsigned inner,
+                             input bit plain);
+    place(ProgBatch + 0, C_LOOP, 1, 1, 0, 'h8 | (up ? 'h4 : 0) | shift);
+    place(ProgBatch + 1, C_LOOP, 2, 1, 0, 'h8 | inner);
+    place(ProgBatch + 2, C_LOOP, 0, plain, 0, plain ? 0 : 2);
+    place(ProgBatch + 3, C_ENDL, 0);
+    place(ProgBatch + 4, C_ENDL, 2);
+    place(ProgBatch + 5, C_ENDL, 1, 0, 1);
+    place(ProgBatch + 6, C_END);
+  endtask
+
   // --------------------------------------------------------------------------
   // Reference model
   // --------------------------------------------------------------------------
@@ -249,6 +290,12 @@ module tb_pseq;
   logic [7:0] m_count[NumCounters];
   int unsigned m_loop_counter[3];
   int unsigned m_loop_body[3];
+  bit m_loop_batch[3];
+  int unsigned m_loop_total[3];
+  int unsigned m_loop_shift[3];
+  bit m_loop_up[3];
+  int unsigned batch_loops;
+  int unsigned base_checks;
   int unsigned m_loop_level;
   int unsigned m_call_ret[4];
   int unsigned m_call_loops[4];
@@ -282,6 +329,23 @@ module tb_pseq;
       m_rep = 32'(image[pc].ctl.rep);
     end
   endtask
+
+  // Bases a batch computes on, n rounded up to groups of four
+  function automatic int unsigned padded(input int unsigned n);
+    return ((n + 3) / 4) * 4;
+  endfunction
+
+  // Base of the open batch loop on counter 1, zero without one
+  function automatic int unsigned m_base();
+    int unsigned index;
+    for (int unsigned level = 0; level < m_loop_level; level++) begin
+      if (m_loop_batch[level]) begin
+        index = m_loop_up[level] ? m_loop_total[level] - 1 - 32'(m_count[1]) : 32'(m_count[1]);
+        return index << m_loop_shift[level];
+      end
+    end
+    return 0;
+  endfunction
 
   task automatic m_fail();
     m_fault       = 1'b1;
@@ -322,6 +386,10 @@ module tb_pseq;
               ));
       end
     end
+    if (32'(base_o) !== m_base()) begin
+      error($sformatf("pc %0d batch base %0d, expected %0d", m_pc, base_o, m_base()));
+    end
+    base_checks++;
     m_issues++;
 
     if (m_rep != 0) begin
@@ -333,12 +401,20 @@ module tb_pseq;
     unique case (ctl.op)
       C_NEXT:  m_load(m_pc + 1);
       C_LOOP: begin
-        count = ctl.nbase ? 32'(num_bases_i) : 32'(ctl.target[7:0]);
-        if (m_loop_level == 3 || ctl.cnt == 3 || count == 0) begin
+        if (!ctl.nbase) count = 32'(ctl.target[7:0]);
+        else if (!ctl.target[3]) count = 32'(num_bases_i);
+        else count = padded(32'(num_bases_i)) >> ctl.target[1:0];
+        if (m_loop_level == 3 || ctl.cnt == 3 || count == 0 ||
+            (ctl.nbase && ctl.target[3] && ctl.target[1:0] == 2'd3)) begin
           m_fail();
         end else begin
           m_loop_counter[m_loop_level] = 32'(ctl.cnt);
           m_loop_body[m_loop_level]    = m_pc + 1;
+          m_loop_batch[m_loop_level]   = ctl.nbase && ctl.target[3] && ctl.cnt == 1;
+          m_loop_total[m_loop_level]   = count;
+          m_loop_shift[m_loop_level]   = 32'(ctl.target[1:0]);
+          m_loop_up[m_loop_level]      = ctl.target[2];
+          if (m_loop_batch[m_loop_level]) batch_loops++;
           m_loop_level++;
           m_count[ctl.cnt] = 8'(count - 1);
           m_load(m_pc + 1);
@@ -434,7 +510,7 @@ module tb_pseq;
     faults_before = faults;
     always_go     = back_to_back;
     @(negedge clk_i);
-    entry_i = 12'(entry);
+    entry_i = 13'(entry);
     start_i = 1'b1;
     m_start(entry);
     @(negedge clk_i);
@@ -461,6 +537,7 @@ module tb_pseq;
       end
     end
     if (busy_o) error("sequencer still busy");
+    if (base_o != '0) error("batch base left set after the routine");
   endtask
 
   task automatic run_abort(input int unsigned entry, input int unsigned after);
@@ -468,7 +545,7 @@ module tb_pseq;
     dones_before = dones;
     always_go    = 1'b0;
     @(negedge clk_i);
-    entry_i = 12'(entry);
+    entry_i = 13'(entry);
     start_i = 1'b1;
     m_start(entry);
     @(negedge clk_i);
@@ -479,6 +556,7 @@ module tb_pseq;
     abort_i   = 1'b0;
     m_running = 1'b0;
     if (busy_o || sb_o.valid) error("abort did not stop the sequencer");
+    if (base_o != '0) error("batch base survives the abort");
     repeat (L_MUL + 4) @(negedge clk_i);
     if (dones != dones_before) error("done after abort");
   endtask
@@ -495,14 +573,36 @@ module tb_pseq;
     rst_ni = 1'b1;
 
     run(ProgMain, 1'b1, 1'b0);
-    num_bases_i = 4'd5;
+    num_bases_i = 7'd5;
     run(ProgMain, 1'b1, 1'b0);
     for (int i = 0; i < 20; i++) begin
-      num_bases_i = 4'(1 + $urandom_range(7));
+      num_bases_i = 7'(1 + $urandom_range(7));
       run(ProgMain, 1'b0, 1'b0);
     end
     run(ProgMask, 1'b1, 1'b0);
     run(ProgMask, 1'b0, 1'b0);
+    run(ProgMaskBatch, 1'b1, 1'b0);
+
+    // Batch loops for every n, s and direction
+    for (int unsigned n = 1; n <= BATCH_MAX; n++) begin
+      num_bases_i = 7'(n);
+      for (int unsigned shift = 0; shift < 3; shift++) begin
+        for (int unsigned up = 0; up < 2; up++) begin
+          place_batch(shift, 1'(up), (n > 16) ? 2 : $urandom_range(2), n <= 12);
+          run(ProgBatch, (n % 5) != 0, 1'b0);
+        end
+      end
+    end
+    if (batch_loops < 6 * BATCH_MAX) error("batch loops not opened");
+    num_bases_i = 7'd64;
+    run(ProgWindows, 1'b1, 1'b0);
+    num_bases_i = 7'd9;
+    run_abort(ProgWindows, 200);
+    run(ProgBatchShift, 1'b1, 1'b1);
+    num_bases_i = 7'd0;
+    place_batch(0, 1'b0, 0, 1'b0);
+    run(ProgBatch, 1'b1, 1'b1);
+    num_bases_i = 7'd5;
 
     run(ProgCallOver, 1'b1, 1'b1);
     run(ProgLoopOver, 1'b0, 1'b1);
@@ -520,7 +620,8 @@ module tb_pseq;
     run(ProgMain, 1'b1, 1'b0);
 
     if (errors == 0) begin
-      $display("cycles %0d dones %0d faults %0d issues %0d", cycle, dones, faults, m_issues);
+      $display("cycles %0d dones %0d faults %0d issues %0d batch loops %0d base checks %0d", cycle,
+               dones, faults, m_issues, batch_loops, base_checks);
       $display("PASS tb_pseq");
       $finish;
     end else begin
