@@ -13,6 +13,8 @@ module tb_memop;
   localparam int unsigned NumAccesses = 3000;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned ScratchBase = Cfg.num_slots * SLOT_ROWS + (CtxId ? SCRATCH_ROWS : 0);
+  localparam int unsigned BatchFirst = Cfg.num_slots * SLOT_ROWS + 2 * SCRATCH_ROWS;
+  localparam int unsigned RecordRows = 26;
 
   typedef struct {
     bit          write;
@@ -22,6 +24,9 @@ module tb_memop;
     bit          half;
     int unsigned coord;
     bit          zero_after;
+    fe_t         after_data;
+    bit          scalar;
+    int unsigned gap;
   } ram_expect_t;
 
   typedef struct {
@@ -41,9 +46,11 @@ module tb_memop;
   logic req_i = 1'b0;
   logic write_i = 1'b0;
   amode_e amode_i = AM_COMB;
-  logic [6:0] param_i = '0;
+  logic [8:0] param_i = '0;
   logic [MAX_BASES-1:0][2:0] slots_i = '0;
   logic [2:0] base_i = '0;
+  base_idx_t batch_base_i = '0;
+  logic [5:0] window_i = '0;
   logic [4:0] comb_idx_i = '0;
   logic [3:0] digit_i = '0;
   row_t tb_row_i;
@@ -88,6 +95,8 @@ module tb_memop;
       .param_i   (param_i),
       .slots_i   (slots_i),
       .base_i    (base_i),
+      .batch_base_i(batch_base_i),
+      .window_i  (window_i),
       .comb_idx_i(comb_idx_i),
       .digit_i   (digit_i),
       .tb_row_i  (tb_row_i),
@@ -154,6 +163,11 @@ module tb_memop;
   int unsigned zero_writes = 0;
   int unsigned cleanup_reads = 0;
   int unsigned tb_faults = 0;
+  int unsigned digit_seen[int];
+  int unsigned bdig_reads = 0;
+  int unsigned bat_reads = 0;
+  int unsigned bat_writes = 0;
+  int unsigned sign_writes = 0;
 
   function automatic void error(input string msg);
     errors++;
@@ -212,6 +226,38 @@ module tb_memop;
     if (write) first += 32'(tb_coord_i);
   endfunction
 
+  // Radix-16 Booth digit of window w, with s[-1] = 0
+  function automatic int booth_digit(input fe_t scalar, input int unsigned w);
+    int value;
+    value = -8 * int'(scalar[4*w+3]) + 4 * int'(scalar[4*w+2]) + 2 * int'(scalar[4*w+1]) +
+        int'(scalar[4*w]);
+    if (w != 0) value += int'(scalar[4*w-1]);
+    return value;
+  endfunction
+
+  function automatic int unsigned record_first(input int unsigned base);
+    return BatchFirst + RecordRows * base;
+  endfunction
+
+  // AM_BDIG: the scalar row, then the three rows of entry |d| or of the identity
+  function automatic void expect_bdig(input bit half);
+    int unsigned record;
+    int unsigned first;
+    int digit;
+    ram_expect_t entry;
+    record = record_first(32'(batch_base_i) + 32'(param_i[8:7]));
+    digit  = booth_digit(ram_value(record + 1), 32'(window_i));
+    digit_seen[digit] = digit_seen.exists(digit) ? digit_seen[digit] + 1 : 1;
+    first = (digit == 0) ? ScratchBase + 120 : record + 2 + 3 * ((digit < 0 ? -digit : digit) - 1);
+    entry = '{1'b0, 1'b0, record + 1, '0, half, 0, 1'b0, '0, 1'b1, 2};
+    req_q.push_back(entry);
+    for (int unsigned i = 0; i < 3; i++) begin
+      entry = '{1'b0, 1'b0, first + i, '0, half, i, i == 2, fe_t'(digit < 0), 1'b0, (i == 0) ? 4 : 2};
+      req_q.push_back(entry);
+    end
+    bdig_reads++;
+  endfunction
+
   // Issue of one access: expected requests in order
   function automatic void expect_access(input bit write, input amode_e amode, input fe_t wdata,
                                         input bit half);
@@ -220,6 +266,13 @@ module tb_memop;
     ram_expect_t entry;
     first = 0;
     rows  = 4;
+    if (req_q.size() == 0) begin
+      next_req_cycle = own(cycle + 1) ? cycle + 1 : cycle + 2;
+    end
+    if (amode == AM_BDIG) begin
+      expect_bdig(half);
+      return;
+    end
     unique case (amode)
       AM_COMB: begin
         first = slots_i[base_i] * SLOT_ROWS + (32 * param_i[1:0] + 32'(comb_idx_i)) * ENTRY_ROWS;
@@ -230,12 +283,15 @@ module tb_memop;
       AM_TB: begin
         tb_model(write, first, rows);
       end
+      AM_BAT: begin
+        first = record_first(32'(batch_base_i) + 32'(param_i[8:7])) + 32'(param_i[4:0]);
+        rows  = 32'(param_i[6:5]) + 1;
+        if (write) bat_writes++;
+        else bat_reads++;
+      end
       default: ;
     endcase
     if (write) rows = 1;
-    if (req_q.size() == 0) begin
-      next_req_cycle = own(cycle + 1) ? cycle + 1 : cycle + 2;
-    end
     for (int unsigned i = 0; i < rows; i++) begin
       entry.write      = write;
       entry.cleanup    = 1'b0;
@@ -244,6 +300,9 @@ module tb_memop;
       entry.half       = half;
       entry.coord      = i;
       entry.zero_after = !write && amode == AM_COMB && i == rows - 1;
+      entry.after_data = '0;
+      entry.scalar     = 1'b0;
+      entry.gap        = 2;
       req_q.push_back(entry);
     end
   endfunction
@@ -308,16 +367,18 @@ module tb_memop;
             ram[req_q[0].row] = req_q[0].wdata;
             row_writes++;
           end else begin
-            eb_q.push_back('{cycle + RAM_RD_LAT, req_q[0].half, req_q[0].coord,
-                           ram_value(req_q[0].row)});
+            if (!req_q[0].scalar) begin
+              eb_q.push_back('{cycle + RAM_RD_LAT, req_q[0].half, req_q[0].coord,
+                             ram_value(req_q[0].row)});
+            end
             if (bad_parity.exists(req_q[0].row)) fault_at[cycle+RAM_RD_LAT+1] = 1'b1;
             if (req_q[0].zero_after) begin
-              eb_q.push_back('{cycle + RAM_RD_LAT + 1, req_q[0].half, 3, '0});
+              eb_q.push_back('{cycle + RAM_RD_LAT + 1, req_q[0].half, 3, req_q[0].after_data});
             end
             row_reads++;
           end
           void'(req_q.pop_front());
-          next_req_cycle = cycle + 2;
+          next_req_cycle = cycle + ((req_q.size() != 0) ? req_q[0].gap : 2);
         end
         if (!ram_req_o.we) begin
           rsp_at[cycle+RAM_RD_LAT] = '{
@@ -348,6 +409,7 @@ module tb_memop;
                   ));
           end
           if (eb_q[0].coord == 3 && eb_q[0].data == '0) zero_writes++;
+          if (eb_q[0].coord == 3 && eb_q[0].data == fe_t'(1)) sign_writes++;
           void'(eb_q.pop_front());
         end
       end else if (eb_q.size() != 0 && eb_q[0].cycle == cycle) begin
@@ -367,7 +429,7 @@ module tb_memop;
       if (clear_i) begin
         req_q.delete();
         eb_q.delete();
-        req_q.push_back('{1'b0, 1'b1, ScratchBase, '0, 1'b0, 0, 1'b0});
+        req_q.push_back('{1'b0, 1'b1, ScratchBase, '0, 1'b0, 0, 1'b0, '0, 1'b0, 2});
       end else if (req_i) begin
         if (ram_busy_o) error("test issued while busy");
         expect_access(write_i, amode_i, wdata_i, !eb_cur_i);
@@ -406,9 +468,11 @@ module tb_memop;
 
   task automatic scramble_inputs();
     write_i      = 1'($urandom());
-    amode_i      = amode_e'($urandom_range(3));
-    param_i      = 7'($urandom());
+    amode_i      = amode_e'($urandom_range(5));
+    param_i      = 9'($urandom());
     base_i       = 3'($urandom());
+    batch_base_i = 7'($urandom());
+    window_i     = 6'($urandom());
     comb_idx_i   = 5'($urandom());
     digit_i      = 4'($urandom_range(8));
     tb_kind_i    = random_kind();
@@ -420,16 +484,31 @@ module tb_memop;
     for (int unsigned i = 0; i < MAX_BASES; i++) slots_i[i] = 3'($urandom_range(Cfg.num_slots - 1));
   endtask
 
-  task automatic issue(input bit write, input amode_e amode);
+  // Record b = batch base + param[8:7] below 64, rows within the record
+  task automatic batch_operands(input bit write);
+    int unsigned record;
+    int unsigned step;
+    int unsigned rows;
+    record       = $urandom_range(BATCH_MAX - 1);
+    step         = $urandom_range(record < 3 ? record : 3);
+    batch_base_i = 7'(record - step);
+    rows         = write ? 1 : $urandom_range(1, 4);
+    param_i      = {2'(step), 2'(rows - 1), 5'($urandom_range(RecordRows - rows))};
+  endtask
+
+  task automatic issue(input bit write, input amode_e amode, input bit keep = 1'b0);
     while (ram_busy_o) begin
       if (!req_i && $urandom_range(99) < 20) eb_cur_i = !eb_cur_i;
       @(negedge clk_i);
     end
-    scramble_inputs();
+    if (!keep) begin
+      scramble_inputs();
+      if (amode inside {AM_BAT, AM_BDIG}) batch_operands(write);
+    end
     write_i = write;
     amode_i = amode;
-    if (amode == AM_SDIG) param_i = 7'($urandom_range(SCRATCH_ROWS - 4 - 32));
-    if (amode == AM_SCR) param_i = 7'($urandom_range(SCRATCH_ROWS - 4));
+    if (amode == AM_SDIG) param_i = 9'($urandom_range(SCRATCH_ROWS - 4 - 32));
+    if (amode == AM_SCR) param_i = 9'($urandom_range(SCRATCH_ROWS - 4));
     req_i = 1'b1;
     @(negedge clk_i);
     req_i = 1'b0;
@@ -550,6 +629,56 @@ module tb_memop;
     if (tb_fault_o) tb_faults++;
   end
 
+  // Scalar row of base b with the five bits of window w set to pattern
+  function automatic void set_window(input int unsigned base, input int unsigned w,
+                                     input int unsigned pattern);
+    fe_t value;
+    value = random_fe();
+    for (int unsigned i = 0; i < 5; i++) begin
+      if (4 * w + i >= 1) value[4*w+i-1] = pattern[i];
+    end
+    ram[record_first(base)+1] = value;
+  endfunction
+
+  // Directed AM_BDIG read of base b (as batch base + step) at window w
+  task automatic issue_bdig(input int unsigned base, input int unsigned w);
+    int unsigned step;
+    while (ram_busy_o) @(negedge clk_i);
+    scramble_inputs();
+    step         = $urandom_range(base < 3 ? base : 3);
+    batch_base_i = 7'(base - step);
+    param_i      = {2'(step), 7'($urandom())};
+    window_i     = 6'(w);
+    issue(1'b0, AM_BDIG, 1'b1);
+  endtask
+
+  // Entry rows of every base hold values that name base, entry and coordinate
+  task automatic fill_batch();
+    for (int unsigned b = 0; b < BATCH_MAX; b++) begin
+      for (int unsigned r = 0; r < RecordRows; r++) begin
+        ram[record_first(b)+r] = {random_fe()} ^ fe_t'((b << 8) | r);
+      end
+    end
+    for (int unsigned r = 120; r < 123; r++) ram[ScratchBase+r] = random_fe();
+  endtask
+
+  // Digits -8 to 8 at windows 0, 63 and between
+  task automatic check_digits();
+    for (int unsigned pattern = 0; pattern < 32; pattern++) begin
+      set_window(pattern, 0, pattern);
+      issue_bdig(pattern, 0);
+      set_window(63 - pattern, 63, pattern);
+      issue_bdig(63 - pattern, 63);
+      set_window(pattern + 16, 1 + pattern, pattern);
+      issue_bdig(pattern + 16, 1 + pattern);
+      if ($urandom_range(1) != 0) idle($urandom_range(3));
+    end
+    for (int d = -8; d <= 8; d++) begin
+      if (!digit_seen.exists(d)) error($sformatf("digit %0d never read", d));
+    end
+    drain();
+  endtask
+
   int unsigned seed = 1;
   amode_e mode;
   bit write;
@@ -573,11 +702,30 @@ module tb_memop;
     issue(1'b0, AM_SCR);
     drain();
 
+    // Batch modes: reads and writes of records, then every Booth digit
+    fill_batch();
+    issue(1'b0, AM_BAT);
+    issue(1'b1, AM_BAT);
+    issue(1'b0, AM_BDIG);
+    issue(1'b0, AM_BDIG);
+    issue(1'b0, AM_SCR);
+    issue(1'b0, AM_BDIG);
+    issue(1'b1, AM_BAT);
+    issue(1'b0, AM_COMB);
+    drain();
+    check_digits();
+
     // Random mix with random gaps and swaps
     for (int unsigned i = 0; i < NumAccesses; i++) begin
       write = ($urandom_range(99) < 30);
-      mode  = amode_e'($urandom_range(3));
-      if (write) mode = ($urandom_range(1) != 0) ? AM_SCR : AM_TB;
+      mode  = amode_e'($urandom_range(5));
+      if (write) begin
+        unique case ($urandom_range(2))
+          0:       mode = AM_SCR;
+          1:       mode = AM_TB;
+          default: mode = AM_BAT;
+        endcase
+      end
       issue(write, mode);
       if ($urandom_range(99) < 40) idle($urandom_range(6));
     end
@@ -592,6 +740,44 @@ module tb_memop;
     bad_parity.delete();
     if (faults == 0) error("no parity fault seen");
 
+    // Parity errors on the scalar row and on one entry row of AM_BDIG
+    set_window(5, 7, 5'b00110);
+    bad_parity[record_first(5)+1] = 1'b1;
+    faults = 0;
+    issue_bdig(5, 7);
+    drain();
+    if (faults != 1) error("parity error on the scalar row not reported once");
+    bad_parity.delete();
+    set_window(9, 30, 5'b11010);
+    bad_parity[record_first(9)+2+3*2+1] = 1'b1;
+    faults = 0;
+    issue_bdig(9, 30);
+    drain();
+    if (faults != 1) error("parity error on the entry row not reported once");
+    bad_parity.delete();
+    set_window(11, 12, 5'b00000);
+    bad_parity[ScratchBase+122] = 1'b1;
+    faults = 0;
+    issue_bdig(11, 12);
+    drain();
+    if (faults != 1) error("parity error on an identity row not reported once");
+    bad_parity.delete();
+
+    // Clear at each step of an AM_BDIG read, the digit register included
+    for (int unsigned wait_cycles = 0; wait_cycles < 12; wait_cycles++) begin
+      set_window(20, 40, 5'b10001);
+      issue_bdig(20, 40);
+      idle(wait_cycles);
+      clear();
+      if (dut.booth_q != '0 || dut.window_q != '0 || dut.row_q != '0) begin
+        error("AM_BDIG latches survive clear");
+      end
+      drain();
+    end
+    issue(1'b0, AM_BDIG);
+    drain();
+    if (dut.booth_q != '0 || dut.window_q != '0) error("digit left after the last row");
+
     // Clear in the middle of a read, then the clean-up read with bad parity
     issue(1'b0, AM_SCR);
     clear();
@@ -603,7 +789,7 @@ module tb_memop;
     issue(1'b1, AM_SCR);
     clear();
     drain();
-    if (cleanup_reads != 3) error("clean-up reads missing");
+    if (cleanup_reads != 15) error("clean-up reads missing");
 
     issue(1'b0, AM_SDIG);
     drain();
@@ -617,6 +803,10 @@ module tb_memop;
 
     $display("%0d row reads, %0d row writes, %0d zero writes, %0d clean-up reads, %0d faults",
              row_reads, row_writes, zero_writes, cleanup_reads, faults);
+    $display("%0d AM_BAT reads, %0d AM_BAT writes, %0d AM_BDIG reads, %0d sign writes", bat_reads,
+             bat_writes, bdig_reads, sign_writes);
+    foreach (digit_seen[d]) $display("digit %0d read %0d times", d, digit_seen[d]);
+    if (sign_writes == 0) error("no negative digit seen");
     if (errors == 0) begin
       $display("PASS tb_memop");
       $finish;
