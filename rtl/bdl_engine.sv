@@ -330,33 +330,33 @@ module bdl_engine
       .Cfg  (Cfg),
       .CtxId(CtxId)
   ) u_memop (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .phase_i   (phase_i),
-      .req_i     (issue_mem),
-      .write_i   (mem_write),
-      .amode_i   (amode),
-      .param_i   (alu.imm[ParamW-1:0]),
-      .slots_i   (slots_i),
-      .base_i    (comb_base),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .phase_i     (phase_i),
+      .req_i       (issue_mem),
+      .write_i     (mem_write),
+      .amode_i     (amode),
+      .param_i     (alu.imm[ParamW-1:0]),
+      .slots_i     (slots_i),
+      .base_i      (comb_base),
       .batch_base_i(batch_base),
-      .window_i  (column[WindowW-1:0]),
-      .comb_idx_i(comb_pos),
-      .digit_i   (digit0),
-      .tb_row_i  (tb_row),
-      .tb_quad_i (tb_quad),
-      .wdata_i   (alu_a),
-      .eb_cur_i  (eb_cur),
-      .ram_req_o (ram_req_o),
-      .ram_rsp_i (ram_rsp_i),
-      .eb_we_o   (eb_we),
-      .eb_half_o (eb_half),
-      .eb_coord_o(eb_coord),
-      .eb_data_o (eb_data),
-      .ram_busy_o(ram_busy_o),
-      .eb_busy_o (eb_busy_o),
-      .fault_o   (mem_fault)
+      .window_i    (column[WindowW-1:0]),
+      .comb_idx_i  (comb_pos),
+      .digit_i     (digit0),
+      .tb_row_i    (tb_row),
+      .tb_quad_i   (tb_quad),
+      .wdata_i     (alu_a),
+      .eb_cur_i    (eb_cur),
+      .ram_req_o   (ram_req_o),
+      .ram_rsp_i   (ram_rsp_i),
+      .eb_we_o     (eb_we),
+      .eb_half_o   (eb_half),
+      .eb_coord_o  (eb_coord),
+      .eb_data_o   (eb_data),
+      .ram_busy_o  (ram_busy_o),
+      .eb_busy_o   (eb_busy_o),
+      .fault_o     (mem_fault)
   );
 
   // --------------------------------------------------------------------------
@@ -423,13 +423,13 @@ module bdl_engine
 
   // The value written shows in the cycle of its S_RES, so a buffer that
   // samples on result_we_o takes the new value.
-  assign result_o    = issue_res ? result_d : result_q;
-  assign result_we_o = issue_res;
-  assign invalid_o   = verdict_q;
-  assign mismatch_o  = mismatch_q;
+  assign result_o      = issue_res ? result_d : result_q;
+  assign result_we_o   = issue_res;
+  assign invalid_o     = verdict_q;
+  assign mismatch_o    = mismatch_q;
   assign first_index_o = first_index_q;
-  assign fault_o     = seq_fault || tb_fault || mem_fault;
-  assign cycles_o    = cycles_q;
+  assign fault_o       = seq_fault || tb_fault || mem_fault;
+  assign cycles_o      = cycles_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -515,7 +515,9 @@ module bdl_engine
 
   a_batch_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      batch_use |-> 32'(batch_base) + 32'(alu.imm[8:7]) < 32'(batch_padded(num_bases_i)))
+      batch_use |-> 32'(batch_base) + 32'(alu.imm[8:7]) < 32'(batch_padded(
+      num_bases_i
+  )))
   else $error("batch base index beyond the padded base count");
 
   a_bdig_read :

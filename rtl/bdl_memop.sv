@@ -15,36 +15,36 @@ module bdl_memop
     localparam int unsigned WindowW = 6
 ) (
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                clear_i,
+    input  logic                               clear_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the port alternates on phase bit 0
-    input  phase_t                              phase_i,
+    input  phase_t                             phase_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                req_i,
-    input  logic                                write_i,
-    input  amode_e                              amode_i,
-    input  logic         [     ParamW-1:0]      param_i,
-    input  logic         [  MAX_BASES-1:0][2:0] slots_i,
-    input  logic         [ ScalarIdxW-1:0]      base_i,
-    input  base_idx_t                           batch_base_i,
-    input  logic         [    WindowW-1:0]      window_i,
-    input  logic         [   CombIdxW-1:0]      comb_idx_i,
-    input  logic         [     DigitW-1:0]      digit_i,
-    input  row_t                                tb_row_i,
-    input  logic                                tb_quad_i,
-    input  fe_t                                 wdata_i,
-    input  logic                                eb_cur_i,
-    output bdl_ram_req_t                        ram_req_o,
-    input  bdl_ram_rsp_t                        ram_rsp_i,
-    output logic                                eb_we_o,
-    output logic                                eb_half_o,
-    output logic         [  CoordIdxW-1:0]      eb_coord_o,
-    output fe_t                                 eb_data_o,
-    output logic                                ram_busy_o,
-    output logic                                eb_busy_o,
-    output logic                                fault_o
+    input  logic                               req_i,
+    input  logic                               write_i,
+    input  amode_e                             amode_i,
+    input  logic         [    ParamW-1:0]      param_i,
+    input  logic         [ MAX_BASES-1:0][2:0] slots_i,
+    input  logic         [ScalarIdxW-1:0]      base_i,
+    input  base_idx_t                          batch_base_i,
+    input  logic         [   WindowW-1:0]      window_i,
+    input  logic         [  CombIdxW-1:0]      comb_idx_i,
+    input  logic         [    DigitW-1:0]      digit_i,
+    input  row_t                               tb_row_i,
+    input  logic                               tb_quad_i,
+    input  fe_t                                wdata_i,
+    input  logic                               eb_cur_i,
+    output bdl_ram_req_t                       ram_req_o,
+    input  bdl_ram_rsp_t                       ram_rsp_i,
+    output logic                               eb_we_o,
+    output logic                               eb_half_o,
+    output logic         [ CoordIdxW-1:0]      eb_coord_o,
+    output fe_t                                eb_data_o,
+    output logic                               ram_busy_o,
+    output logic                               eb_busy_o,
+    output logic                               fault_o
 );
 
   // --------------------------------------------------------------------------
@@ -77,17 +77,17 @@ module bdl_memop
   // --------------------------------------------------------------------------
   // Address at issue
   // --------------------------------------------------------------------------
-  row_t             issue_row;
-  logic [RowsW-1:0] issue_rows;
-  row_t             comb_index;
-  base_idx_t        record;
-  row_t             record_row;
-  logic [4:0]       record_offset;
+  row_t                  issue_row;
+  logic      [RowsW-1:0] issue_rows;
+  row_t                  comb_index;
+  base_idx_t             record;
+  row_t                  record_row;
+  logic      [      4:0] record_offset;
 
   assign comb_index = row_t'({param_i[1:0], comb_idx_i});
 
   // Batch record row, 26 b = 16 b + 8 b + 2 b
-  assign record        = batch_base_i + base_idx_t'(param_i[8:7]);
+  assign record = batch_base_i + base_idx_t'(param_i[8:7]);
   assign record_offset = (amode_i == AM_BDIG) ? 5'(BATCH_SCALAR) : param_i[4:0];
   assign record_row    = BatchBase + row_t'({record, 4'b0000}) + row_t'({record, 3'b000}) +
       row_t'({record, 1'b0}) + row_t'(record_offset);
@@ -253,18 +253,17 @@ module bdl_memop
   flight_t arrive;
   logic zero_wr_q;
   logic zero_half_q;
-
   logic zero_neg_q;
 
   always_comb begin
     flight_d = '0;
     if (job_go && !write_q) begin
-      flight_d.valid      = 1'b1;
-      flight_d.scalar     = (bdig_q == BDIG_SCALAR);
-      flight_d.half       = half_q;
-      flight_d.coord      = coord_q;
-      flight_d.zero_next  = zero_q && (left_q == RowsW'(1));
-      flight_d.neg = zero_q && (left_q == RowsW'(1)) && booth_neg;
+      flight_d.valid     = 1'b1;
+      flight_d.scalar    = (bdig_q == BDIG_SCALAR);
+      flight_d.half      = half_q;
+      flight_d.coord     = coord_q;
+      flight_d.zero_next = zero_q && (left_q == RowsW'(1));
+      flight_d.neg       = zero_q && (left_q == RowsW'(1)) && booth_neg;
     end
   end
 
@@ -272,20 +271,20 @@ module bdl_memop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flight_q     <= '0;
-      zero_wr_q    <= 1'b0;
-      zero_half_q  <= 1'b0;
-      zero_neg_q <= 1'b0;
+      flight_q    <= '0;
+      zero_wr_q   <= 1'b0;
+      zero_half_q <= 1'b0;
+      zero_neg_q  <= 1'b0;
     end else if (clear_i) begin
-      flight_q     <= '0;
-      zero_wr_q    <= 1'b0;
-      zero_half_q  <= 1'b0;
-      zero_neg_q <= 1'b0;
+      flight_q    <= '0;
+      zero_wr_q   <= 1'b0;
+      zero_half_q <= 1'b0;
+      zero_neg_q  <= 1'b0;
     end else begin
-      flight_q     <= {flight_q[RAM_RD_LAT-2:0], flight_d};
-      zero_wr_q    <= arrive.valid && arrive.zero_next;
-      zero_half_q  <= arrive.valid && arrive.half;
-      zero_neg_q <= arrive.valid && arrive.neg;
+      flight_q    <= {flight_q[RAM_RD_LAT-2:0], flight_d};
+      zero_wr_q   <= arrive.valid && arrive.zero_next;
+      zero_half_q <= arrive.valid && arrive.half;
+      zero_neg_q  <= arrive.valid && arrive.neg;
     end
   end
 

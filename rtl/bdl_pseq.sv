@@ -508,7 +508,9 @@ module bdl_pseq
 
   a_base_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      base_on_q |-> 32'(base_q) < 32'(batch_padded(num_bases_i)))
+      base_on_q |-> 32'(base_q) < 32'(batch_padded(
+      num_bases_i
+  )))
   else $error("batch base beyond the padded base count");
 
   a_base_idle :

@@ -85,33 +85,33 @@ module tb_memop;
       .Cfg  (Cfg),
       .CtxId(CtxId)
   ) dut (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .phase_i   (phase_i),
-      .req_i     (req_i),
-      .write_i   (write_i),
-      .amode_i   (amode_i),
-      .param_i   (param_i),
-      .slots_i   (slots_i),
-      .base_i    (base_i),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .phase_i     (phase_i),
+      .req_i       (req_i),
+      .write_i     (write_i),
+      .amode_i     (amode_i),
+      .param_i     (param_i),
+      .slots_i     (slots_i),
+      .base_i      (base_i),
       .batch_base_i(batch_base_i),
-      .window_i  (window_i),
-      .comb_idx_i(comb_idx_i),
-      .digit_i   (digit_i),
-      .tb_row_i  (tb_row_i),
-      .tb_quad_i (tb_quad_i),
-      .wdata_i   (wdata_i),
-      .eb_cur_i  (eb_cur_i),
-      .ram_req_o (ram_req_o),
-      .ram_rsp_i (ram_rsp_i),
-      .eb_we_o   (eb_we_o),
-      .eb_half_o (eb_half_o),
-      .eb_coord_o(eb_coord_o),
-      .eb_data_o (eb_data_o),
-      .ram_busy_o(ram_busy_o),
-      .eb_busy_o (eb_busy_o),
-      .fault_o   (fault_o)
+      .window_i    (window_i),
+      .comb_idx_i  (comb_idx_i),
+      .digit_i     (digit_i),
+      .tb_row_i    (tb_row_i),
+      .tb_quad_i   (tb_quad_i),
+      .wdata_i     (wdata_i),
+      .eb_cur_i    (eb_cur_i),
+      .ram_req_o   (ram_req_o),
+      .ram_rsp_i   (ram_rsp_i),
+      .eb_we_o     (eb_we_o),
+      .eb_half_o   (eb_half_o),
+      .eb_coord_o  (eb_coord_o),
+      .eb_data_o   (eb_data_o),
+      .ram_busy_o  (ram_busy_o),
+      .eb_busy_o   (eb_busy_o),
+      .fault_o     (fault_o)
   );
 
   bdl_tbuild #(
@@ -246,13 +246,24 @@ module tb_memop;
     int digit;
     ram_expect_t entry;
     record = record_first(32'(batch_base_i) + 32'(param_i[8:7]));
-    digit  = booth_digit(ram_value(record + 1), 32'(window_i));
+    digit = booth_digit(ram_value(record + 1), 32'(window_i));
     digit_seen[digit] = digit_seen.exists(digit) ? digit_seen[digit] + 1 : 1;
     first = (digit == 0) ? ScratchBase + 120 : record + 2 + 3 * ((digit < 0 ? -digit : digit) - 1);
     entry = '{1'b0, 1'b0, record + 1, '0, half, 0, 1'b0, '0, 1'b1, 2};
     req_q.push_back(entry);
     for (int unsigned i = 0; i < 3; i++) begin
-      entry = '{1'b0, 1'b0, first + i, '0, half, i, i == 2, fe_t'(digit < 0), 1'b0, (i == 0) ? 4 : 2};
+      entry = '{
+          1'b0,
+          1'b0,
+          first + i,
+          '0,
+          half,
+          i,
+          i == 2,
+          fe_t'(digit < 0),
+          1'b0,
+          (i == 0) ? 4 : 2
+      };
       req_q.push_back(entry);
     end
     bdig_reads++;
@@ -720,7 +731,9 @@ module tb_memop;
       write = ($urandom_range(99) < 30);
       mode  = amode_e'($urandom_range(5));
       if (write) begin
-        unique case ($urandom_range(2))
+        unique case ($urandom_range(
+            2
+        ))
           0:       mode = AM_SCR;
           1:       mode = AM_TB;
           default: mode = AM_BAT;

@@ -228,9 +228,12 @@ module tb_pseq;
     place_mask(ProgMaskBatch + 1, '0, alu_word(M_RD, 0, 0, 0, 3, 'h980), mask('0, '0, 0, 1));
     place_mask(ProgMaskBatch + 2, '0, alu_word(M_WR, 6, 0, 0, 0, 'h819), mask(bits(6), '0, 0, 1));
     place_mask(ProgMaskBatch + 3, '0, alu_word(M_RD, 0, 0, 0, 0, 'h5ff), mask(bits(24), '0, 0, 1));
-    place_mask(ProgMaskBatch + 4, '0, alu_word(S_VERD, 0, 0, 0, 2, 'h181), mask(bits(18), '0, 0, 0));
-    place_mask(ProgMaskBatch + 5, '0, alu_word(S_VERD, 0, 0, 0, 6, 'h182), mask(bits(22), '0, 0, 0));
-    place_mask(ProgMaskBatch + 6, '0, alu_word(S_VERD, 0, 0, 0, 0, 'h000), mask(bits(16), '0, 0, 0));
+    place_mask(ProgMaskBatch + 4, '0, alu_word(S_VERD, 0, 0, 0, 2, 'h181), mask(bits(18), '0, 0, 0
+               ));
+    place_mask(ProgMaskBatch + 5, '0, alu_word(S_VERD, 0, 0, 0, 6, 'h182), mask(bits(22), '0, 0, 0
+               ));
+    place_mask(ProgMaskBatch + 6, '0, alu_word(S_VERD, 0, 0, 0, 0, 'h000), mask(bits(16), '0, 0, 0
+               ));
     place(ProgMaskBatch + 7, C_END);
 
     // Existing window loops of 96 around a batch loop on counter 1
