@@ -190,8 +190,8 @@ module bdl_ctx
       .busy_o       (eng_busy),
       .done_o       (eng_done),
       .invalid_o    (eng_invalid),
-      // .mismatch_o   (eng_mismatch),
-      // .first_index_o(eng_first_index),
+      .mismatch_o   (eng_mismatch),
+      .first_index_o(eng_first_index),
       .fault_o      (eng_fault),
       .result_o     (eng_result),
       .result_we_o  (eng_result_we),
@@ -213,11 +213,6 @@ module bdl_ctx
       .rom_sb_i     (rom_sb_i),
       .rom_illegal_i(rom_illegal_i)
   );
-
-  // The engine ports of the batch verdicts are held at their idle values
-  // until both sides of the instance carry them
-  assign eng_mismatch    = 1'b0;
-  assign eng_first_index = '0;
 
   // --------------------------------------------------------------------------
   // Mode decode

@@ -215,12 +215,6 @@ module tb_ctx;
     end
   end
 
-  // The engine model's verdicts reach the context through its tie-offs
-  initial begin
-    force dut.eng_mismatch = dut.u_engine.mismatch_o;
-    force dut.eng_first_index = dut.u_engine.first_index_o;
-  end
-
   // --------------------------------------------------------------------------
   // Monitors
   // --------------------------------------------------------------------------
