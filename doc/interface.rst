@@ -523,7 +523,9 @@ Bit    Cause           Outcome
 6      table RAM       illegal state of a table slot: the slot becomes EMPTY,
                        and a job that holds it keeps its claim and ends
                        normally on the unchanged table, so a BUILD of the
-                       slot ends with BUSY until that job ends
+                       slot ends with BUSY until that job ends. An illegal
+                       state of the batch-area owner frees the area, and a
+                       BATCH job that held it ends with FAULT (cause 4 or 5)
 7      other           a descriptor reached a context with a mode or base
                        count that the ring refuses: the job ends at its start
                        with FAULT, and nothing is claimed, read or written

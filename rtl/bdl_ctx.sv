@@ -361,6 +361,7 @@ module bdl_ctx
   logic build_bad;
   logic job_fault;
   logic batch;
+  logic batch_lost;
   logic claim_go;
   logic rows_in;
   logic opnd_ready;
@@ -372,12 +373,18 @@ module bdl_ctx
   assign mask_wipe = zero_last | illegal_state;
   assign opnd_fail = opnd_done_i & opnd_err_i;
   assign build_bad = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
-  assign job_fault = eng_fault | eng_mask_fault;
+  assign job_fault = eng_fault | eng_mask_fault | batch_lost;
   assign run_fault = job_fault | (eng_done & build_bad);
 
   // A batch claims the batch area before its records are read, and its
   // operands count as in once every row is written
   assign batch        = (job_q.mode == MODE_BATCH);
+
+  // The grant only falls under a requesting owner when the table unit's
+  // owner register took an illegal code. The job must not go on in an area
+  // that the other context may be given next.
+  assign batch_lost   = batch & ~batch_grant_i &
+      ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
   assign claim_go     = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
   assign records_done = opnd_done_i & ~opnd_err_i;
   assign opnd_ready   = batch ? rows_in : opnd_in_q;
@@ -558,7 +565,8 @@ module bdl_ctx
       cycles_q     <= cycles_d;
       has_result_q <= has_result_d;
       fetch_q      <= (start_ok & ~batch) | claim_go;
-      fault_q      <= eng_fault | illegal_state | ((state_q == CTX_RUN) & eng_done & build_bad);
+      fault_q      <= eng_fault | batch_lost | illegal_state |
+          ((state_q == CTX_RUN) & eng_done & build_bad);
       mask_fault_q <= eng_mask_fault & ~mask_seen_q;
       mask_seen_q  <= eng_mask_fault;
     end
