@@ -320,6 +320,19 @@ class Asm:
     def swap(self):
         self.alu("M_SWAP", writes=["EB"])
 
+    # batch records of base batch base + j
+    def mrd_bat(self, j, offset, rows=1):
+        assert 0 <= j < 4 and 1 <= rows <= 4 and 0 <= offset < sim.BATCH_REC_ROWS
+        self.mrd("AM_BAT", (j << 7) | ((rows - 1) << 5) | offset)
+
+    def mwr_bat(self, j, offset, src):
+        assert 0 <= j < 4 and 0 <= offset < sim.BATCH_REC_ROWS
+        self.mwr("AM_BAT", (j << 7) | offset, src)
+
+    def mrd_bdig(self, j):
+        assert 0 <= j < 4
+        self.mrd("AM_BDIG", j << 7)
+
     def scl(self, reg, src, by_counter=False):
         self.alu("S_SCL", a=src, imm=8 if by_counter else reg, writes=["SCLW"])
 
@@ -348,8 +361,8 @@ class Asm:
     def res(self, src, flag):
         self.alu("S_RES", a=src, flag=flag, writes=["RES"])
 
-    def verd(self, flag):
-        self.alu("S_VERD", flag=flag, writes=["VERD"])
+    def verd(self, flag, kind="VERD_POINT", j=0):
+        self.alu("S_VERD", flag=flag, imm=(j << 7) | sim.VERD[kind], writes=["VERD"])
 
     def tb(self, action, flag):
         self.alu("S_TB", flag=flag, imm=action, writes=["TB"])
@@ -401,8 +414,14 @@ class Asm:
         last["ctl"].update(op=CTL[op], **fields)
         return len(self.words) - 1
 
-    def loop(self, cnt, count=None, nbase=False):
-        self._control("C_LOOP", cnt=cnt, nbase=int(nbase), target=0 if nbase else count)
+    def loop(self, cnt, count=None, nbase=False, batch_shift=None, ascending=False):
+        """Counted loop; nbase counts n, batch_shift padded(n) >> shift with the batch base."""
+        if batch_shift is not None:
+            assert 0 <= batch_shift <= 2 and count is None
+            nbase, target = True, 8 | (4 if ascending else 0) | batch_shift
+        else:
+            target = 0 if nbase else count
+        self._control("C_LOOP", cnt=cnt, nbase=int(nbase), target=target)
         self.barrier = len(self.words)
         self.loop_starts.append(cnt)
 
@@ -1706,7 +1725,8 @@ def write_rom(program, path):
         for name in names.get(index, []):
             lines.append("      // %s" % name)
         text = comment(program.words[index])
-        lines.append("      12'd%-4d: word = 80'h%020x;  // %s" % (index, value, text))
+        lines.append("      %d'd%-4d: word = %d'h%0*x;  // %s" % (
+            ADDR_W, index, sim.UOP_W, (sim.UOP_W + 3) // 4, value, text))
     lines += ["      default: word = '0;",
               "    endcase",
               "    return word;",
@@ -1725,7 +1745,7 @@ def write_rom(program, path):
         value = sb_mask(word)
         if value:
             lines.append("      %-9s sb = %d'h%0*x;  // %s" % (
-                "12'd%d:" % index, SB_W, digits, value, comment(word)))
+                "%d'd%d:" % (ADDR_W, index), SB_W, digits, value, comment(word)))
     lines += ["      default:  sb = '0;",
               "    endcase",
               "    return sb;",

@@ -126,7 +126,12 @@ TABLE_ENTRIES = PK.consts["TABLE_ENTRIES"]
 SPREAD_GROUPS = PK.consts["SPREAD_GROUPS"]
 L_WINDOWS = PK.consts["L_WINDOWS"]
 VAR_ENTRIES = PK.consts["VAR_ENTRIES"]
+NUM_CTX = PK.consts["NUM_CTX"]
+BATCH_MAX = PK.consts["BATCH_MAX"]
+BATCH_REC_ROWS = PK.consts["BATCH_REC_ROWS"]
+BATCH_IDENT = PK.consts["BATCH_IDENT"]
 DIG = PK.enums["dig_kind_e"]
+VERD = PK.enums["verd_kind_e"]
 OP_NAME = {v: k for k, v in ALU.items()}
 CTL_NAME = {v: k for k, v in CTL.items()}
 
@@ -140,6 +145,7 @@ SRC_Z = PK.src["SRC_Z"]
 SRC_OPLI = PK.src["SRC_OPLI"]
 SRC_OPHI = PK.src["SRC_OPHI"]
 
+BATCH_COUNTS = (1, 2, 3, 4, 5, 8)
 FLAG_RES = 16
 DIGIT_RES = 24
 
@@ -266,6 +272,8 @@ def rd_rows(alu):
     mode = alu["imm"] >> AM_SHIFT
     if mode == AM["AM_COMB"]:
         return 3
+    if mode == AM["AM_BAT"]:
+        return ((alu["imm"] >> 5) & 3) + 1
     if mode == AM["AM_TB"] and tb_kind((alu["imm"] >> 2) & 0x3F)[0] not in TB_QUAD:
         return 3
     return 4
@@ -318,8 +326,11 @@ class Timing:
             self.cur ^= 1
         elif name == "M_RD":
             first = self._first_port(t)
-            last = first + 2 * (rd_rows(alu) - 1)
-            zero_write = int(alu["imm"] >> AM_SHIFT == AM["AM_COMB"])
+            mode = alu["imm"] >> AM_SHIFT
+            # A Booth read takes the scalar row, two idle port cycles and
+            # the three entry rows.
+            last = first + (8 if mode == AM["AM_BDIG"] else 2 * (rd_rows(alu) - 1))
+            zero_write = int(mode in (AM["AM_COMB"], AM["AM_BDIG"]))
             self.half_ready[self.cur ^ 1] = last + RAM_RD_LAT + 1 + zero_write
             self.ram_free = last
         elif name == "M_WR":
@@ -422,6 +433,20 @@ class Curve:
             return None
         return pt
 
+    def batch_decode(self, enc):
+        """Affine point of a batch base, or None when rejected (small order included)."""
+        y, sign = enc & ((1 << 255) - 1), enc >> 255
+        if y >= self.p:
+            return None
+        x = self.x_of(y)
+        if x is None or (x == 0 and sign):
+            return None
+        if x & 1 != sign:
+            x = self.p - x
+        if self.mul(8, (x, y)) == (0, 1):
+            return None
+        return (x, y)
+
     def random_point(self, rng):
         while True:
             y = rng.randrange(self.p)
@@ -505,6 +530,16 @@ def recode(k):
     return digits
 
 
+def booth_digit(s, w):
+    """Radix-16 Booth digit of window w, formed from five bits of s."""
+    bit = lambda i: (s >> i) & 1 if i >= 0 else 0
+    return -8 * bit(4 * w + 3) + 4 * bit(4 * w + 2) + 2 * bit(4 * w + 1) + bit(4 * w) + bit(4 * w - 1)
+
+
+def padded(n):
+    return 4 * ((n + 3) // 4)
+
+
 # =============================================================================
 # Machine
 # =============================================================================
@@ -554,6 +589,10 @@ class Machine:
         self.calls = []
         self.result = None
         self.verdict = 0
+        self.mismatch = 0
+        self.first_index = 127
+        self.batch_base = None
+        self.batch_loop = None
         self.build_failed = 0
         self.fault = 0
         self.timing = Timing(job.ctx)
@@ -623,6 +662,30 @@ class Machine:
         assert 0 <= t < 4 and 0 <= e < 32
         return self.slot_row(self.job.build_slot) + (32 * t + e) * 3
 
+    def set_batch_base(self):
+        if self.batch_loop is None:
+            self.batch_base = None
+            return
+        count, shift, ascending = self.batch_loop
+        counter = self.counters[1]
+        self.batch_base = (count - 1 - counter if ascending else counter) << shift
+
+    def batch_row(self):
+        return self.job.num_slots * SLOT_ROWS + NUM_CTX * SCRATCH_ROWS
+
+    def batch_base_of(self, param):
+        if self.batch_base is None:
+            raise SimError("batch base used outside a batch loop")
+        base = self.batch_base + ((param >> 7) & 3)
+        if not base < padded(self.job.num_bases):
+            raise SimError("batch base %d beyond the padded count" % base)
+        return base
+
+    def record_row(self, base, offset):
+        if not offset < BATCH_REC_ROWS:
+            raise SimError("batch record offset %d" % offset)
+        return self.batch_row() + BATCH_REC_ROWS * base + offset
+
     def blinded_scalar(self, reg, t):
         if t < self.blind_until:
             raise SimError("scalar unit read while a blinding runs")
@@ -662,6 +725,12 @@ class Machine:
             return self.slot_row(self.job.slots[base]) + (32 * t + pos) * 3, 3
         if mode == AM["AM_SCR"]:
             return self.scratch(param & 0x7F), 1 if write else 4
+        if mode == AM["AM_BAT"]:
+            row = self.record_row(self.batch_base_of(param), param & 0x1F)
+            rows = 1 if write else ((param >> 5) & 3) + 1
+            if not row + rows <= self.record_row(self.batch_base_of(param), 0) + BATCH_REC_ROWS:
+                raise SimError("batch read beyond its record")
+            return row, rows
         if mode == AM["AM_SDIG"]:
             if write:
                 raise SimError("AM_SDIG write")
@@ -779,16 +848,19 @@ class Machine:
             fl[f] = int(bool(match))
         elif name == "A_LUT":
             bank_write(self.ts_lut[(imm >> 4) & 15][self.digits[imm & 7]])
+        elif name == "M_RD" and imm >> AM_SHIFT == AM["AM_BDIG"]:
+            self.booth_read(imm & ((1 << AM_SHIFT) - 1))
         elif name == "M_RD":
             row, rows = self.address(alu, False, t)
             self.rows.append((row, rows, 0))
             half = self.eb[self.cur ^ 1]
+            batch = imm >> AM_SHIFT == AM["AM_BAT"]
             for c in range(4):
                 if c < rows:
                     if row + c not in self.ram:
                         raise SimError("read of unwritten row %d" % (row + c))
                     half[c] = self.ram[row + c]
-                else:
+                elif not batch:
                     half[c] = 0
         elif name == "M_WR":
             row, _ = self.address(alu, True, t)
@@ -838,7 +910,18 @@ class Machine:
         elif name == "S_RES":
             self.result = (a & ((1 << 255) - 1)) | (fl[f] << 255)
         elif name == "S_VERD":
-            self.verdict |= fl[f]
+            kind = imm & 3
+            if kind == VERD["VERD_POINT"]:
+                self.verdict |= fl[f]
+            elif kind == VERD["VERD_MISMATCH"]:
+                self.mismatch |= fl[f]
+            elif kind == VERD["VERD_BASE"]:
+                base = self.batch_base_of(imm)
+                self.verdict |= fl[f]
+                if fl[f]:
+                    self.first_index = min(self.first_index, base)
+            else:
+                raise SimError("undefined S_VERD kind")
         elif name == "S_TB":
             action = imm & 3
             source, index = (imm >> 2) & 7, (imm >> 5) & 7
@@ -871,7 +954,30 @@ class Machine:
         if mul["en"]:
             self.bank[mul["dst"]] = product
 
-    def run(self, entry, limit=400000):
+    def booth_read(self, param):
+        """Scalar row of the base, then entry |d| of window [loop 0] or the identity rows."""
+        base = self.batch_base_of(param)
+        w = self.counters[0]
+        if not 0 <= w < 64:
+            raise SimError("Booth window out of range")
+        srow = self.record_row(base, 1)
+        if srow not in self.ram:
+            raise SimError("read of unwritten row %d" % srow)
+        d = booth_digit(self.ram[srow], w)
+        if d:
+            row = self.record_row(base, 2 + 3 * (abs(d) - 1))
+        else:
+            row = self.scratch(BATCH_IDENT)
+        self.rows.append((srow, 1, 0))
+        self.rows.append((row, 3, 0))
+        half = self.eb[self.cur ^ 1]
+        for c in range(3):
+            if row + c not in self.ram:
+                raise SimError("read of unwritten row %d" % (row + c))
+            half[c] = self.ram[row + c]
+        half[3] = int(d < 0)
+
+    def run(self, entry, limit=3000000):
         pc = entry
         while True:
             if not 0 <= pc < len(self.rom):
@@ -888,13 +994,24 @@ class Machine:
             if op == "C_NEXT":
                 pc += 1
             elif op == "C_LOOP":
-                count = self.job.num_bases if ctl["nbase"] else ctl["target"] & 0xFF
+                target = ctl["target"]
+                batch = ctl["nbase"] and target & 8
+                if batch:
+                    shift = target & 3
+                    if shift > 2:
+                        raise SimError("batch shift above 2")
+                    count = padded(self.job.num_bases) >> shift
+                else:
+                    count = self.job.num_bases if ctl["nbase"] else target & 0xFF
                 if not 1 <= count <= 255 or ctl["cnt"] > 2:
                     raise SimError("bad loop count")
                 if len(self.loops) >= 3 or any(c == ctl["cnt"] for c, _, _ in self.loops):
                     raise SimError("loop stack")
                 self.loops.append((ctl["cnt"], pc + 1, len(self.calls)))
                 self.counters[ctl["cnt"]] = count - 1
+                if ctl["cnt"] == 1:
+                    self.batch_loop = (count, shift, bool(target & 4)) if batch else None
+                    self.set_batch_base()
                 pc += 1
             elif op == "C_ENDL":
                 if not self.loops or self.loops[-1][0] != ctl["cnt"]:
@@ -904,9 +1021,14 @@ class Machine:
                     raise SimError("loop crosses a call")
                 if self.counters[cnt] == 0:
                     self.loops.pop()
+                    if cnt == 1:
+                        self.batch_loop = None
+                        self.set_batch_base()
                     pc += 1
                 else:
                     self.counters[cnt] -= 1
+                    if cnt == 1:
+                        self.set_batch_base()
                     pc = start
             elif op == "C_CALL":
                 if len(self.calls) >= 4:
@@ -1099,10 +1221,133 @@ class Checker:
                         self.fail(mode, "%s entry %d differs" % (curve.name, n))
                         break
 
+    def batch_ram(self, curve, encodings, scalars, num_slots):
+        """Batch area as the intake leaves it, padding records included."""
+        n = len(encodings)
+        first = num_slots * SLOT_ROWS + NUM_CTX * SCRATCH_ROWS
+        ram = {}
+        for i in range(padded(n)):
+            enc, c = (encodings[i], scalars[i]) if i < n else (curve.encode(curve.g), 0)
+            ram[first + BATCH_REC_ROWS * i] = enc
+            ram[first + BATCH_REC_ROWS * i + 1] = c
+        return ram
+
+    def check_batch(self, curve, encodings, scalars, label):
+        """One BATCH job against the Python sum; returns the machine."""
+        rng = self.rng
+        n = len(encodings)
+        num_slots = rng.choice((2, 8))
+        ram = self.batch_ram(curve, encodings, scalars, num_slots)
+        job = Job(MODES["MODE_BATCH"], curve.index, num_bases=n, z=rng.getrandbits(256),
+                  num_slots=num_slots)
+        name = "MODE_BATCH_%d" % n
+        machine = self.run(name, job, ram)
+        if not machine:
+            return None
+        points = [curve.batch_decode(enc) for enc in encodings]
+        rejected = [i for i, pt in enumerate(points) if pt is None]
+        what = "%s %s n=%d" % (curve.name, label, n)
+        if machine.verdict != bool(rejected):
+            self.fail(name, "%s verdict %d" % (what, machine.verdict))
+            return machine
+        if rejected:
+            if machine.first_index != rejected[0]:
+                self.fail(name, "%s first index %d expected %d" % (what, machine.first_index, rejected[0]))
+            return machine
+        if machine.first_index != 127:
+            self.fail(name, "%s first index %d without a rejected base" % (what, machine.first_index))
+        total = (0, 1)
+        for pt, c in zip(points, scalars):
+            total = curve.add(total, curve.mul(c % curve.l, pt))
+        mismatch = curve.mul(8, total) != (0, 1)
+        if machine.mismatch != mismatch:
+            self.fail(name, "%s mismatch %d expected %d" % (what, machine.mismatch, mismatch))
+        if machine.result != curve.encode(total):
+            self.fail(name, "%s result %s expected %x" % (what, machine.result, curve.encode(total)))
+        for i in range(n):
+            row = machine.batch_row() + BATCH_REC_ROWS * i + 1
+            if ram.get(row) != scalars[i] % curve.l:
+                self.fail(name, "%s scalar %d not reduced in place" % (what, i))
+                break
+        return machine
+
+    def batch_cases(self, curve, counts, big):
+        """(label, encodings, scalars) of the BATCH checks."""
+        rng = self.rng
+        l = curve.l
+        special = [0, l - 1, l, (1 << 256) - 1, 6]
+        cases = []
+
+        def valid(count):
+            return [curve.mul(rng.randrange(1, l), curve.g) for _ in range(count)]
+
+        def related(count):
+            # scalars summing the bases to the identity
+            r = [rng.randrange(1, l) for _ in range(count)]
+            c = [rng.getrandbits(256) for _ in range(count)]
+            if count > 1:
+                rest = sum(ci * ri for ci, ri in zip(c[:-1], r[:-1])) % l
+                c[-1] = (-rest * pow(r[-1], -1, l)) % l + l * rng.randrange(2)
+            else:
+                c[0] = l * rng.randrange(2)
+            return [curve.mul(ri, curve.g) for ri in r], c
+
+        for n in counts:
+            pts, c = related(n)
+            cases.append(("related", [curve.encode(pt) for pt in pts], c))
+            pts = valid(n)
+            c = [rng.getrandbits(256) for _ in range(n)]
+            for i in range(min(n, len(special))):
+                c[(i * 7) % n] = special[i]
+            cases.append(("random", [curve.encode(pt) for pt in pts], c))
+
+        # a torsion component, scalar l + 1, and a related sum with torsion
+        n = 4
+        pts, c = related(n)
+        torsion = curve.torsion(rng)
+        pts[1] = curve.add(pts[1], torsion)
+        cases.append(("torsion", [curve.encode(pt) for pt in pts], c))
+        pts = valid(3)
+        pts[2] = curve.add(pts[2], torsion)
+        cases.append(("torsion l+1", [curve.encode(pt) for pt in pts], [rng.getrandbits(256), l + 1, l + 1]))
+
+        # rejected bases at the first, a middle and the last index
+        y = curve.p + rng.randrange(min(19, (1 << 255) - curve.p))
+        while True:
+            square = rng.randrange(curve.p)
+            if curve.x_of(square) is None:
+                break
+        bad = [("y>=p", y | (rng.getrandbits(1) << 255)), ("non-square", square),
+               ("x=0 sign", 1 | (1 << 255)), ("small order", curve.encode(curve.torsion(rng)))]
+        for k, (why, enc) in enumerate(bad):
+            for n in (1, 5, 8):
+                for index in sorted({0, n // 2, n - 1}):
+                    encs = [curve.encode(pt) for pt in valid(n)]
+                    encs[index] = enc
+                    if k == 3 and index < n - 1 and n > 4:
+                        encs[n - 1] = bad[(index + 1) % 3][1]
+                    cases.append(("reject %s at %d" % (why, index), encs,
+                                  [rng.getrandbits(256) for _ in range(n)]))
+        if big:
+            pts, c = related(64)
+            c[63] = c[63] % l
+            encs = [curve.encode(pt) for pt in pts]
+            cases.append(("related", encs, c))
+        return cases
+
+    def check_batches(self, curve, big):
+        digits = set()
+        for label, encodings, scalars in self.batch_cases(curve, BATCH_COUNTS, big):
+            for c in scalars:
+                digits.update(booth_digit(c % curve.l, w) for w in range(64))
+            self.check_batch(curve, encodings, scalars, label)
+        if digits != set(range(-8, 9)):
+            self.fail("MODE_BATCH", "%s digits %s not covered" % (curve.name, sorted(digits)))
+
     def check_all(self, only=None):
         for curve in CURVES:
             for mode in ["MODE_REDUCE", "MODE_COMMIT2", "MODE_COMMITN", "MODE_VALIDATE",
-                         "MODE_VARMUL", "MODE_BUILD"]:
+                         "MODE_VARMUL", "MODE_BUILD", "MODE_BATCH"]:
                 if only and mode not in only:
                     continue
                 if not self.program.has(MODES[mode], curve.index):
@@ -1117,6 +1362,8 @@ class Checker:
                     elif mode == "MODE_COMMITN":
                         for count in (1, 2, 8):
                             self.check_commit(curve, count, mode)
+                    elif mode == "MODE_BATCH":
+                        self.check_batches(curve, big=run == 0)
                     else:
                         self.check_varmul(curve, mode)
         return self.errors
