@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 4017;
+  localparam int unsigned UCODE_DEPTH = 5563;
   localparam int unsigned UCODE_AW = 13;
 
   // l windows per group of the VARMUL spread
@@ -26,6 +26,8 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 13'd67;
   localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 13'd34;
   localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 13'd72;
+  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 13'd4017;
+  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 13'd4029;
 
   function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,
                                                 input bdl_pkg::curve_e curve);
@@ -38,6 +40,7 @@ package bdl_ucode_pkg;
       bdl_pkg::MODE_BUILD: return jubjub ? ENTRY_BUILD_JUBJUB : ENTRY_BUILD_ED25519;
       bdl_pkg::MODE_REDUCE: return jubjub ? ENTRY_REDUCE_JUBJUB : ENTRY_REDUCE_ED25519;
       bdl_pkg::MODE_VALIDATE: return jubjub ? ENTRY_VALIDATE_JUBJUB : ENTRY_VALIDATE_ED25519;
+      bdl_pkg::MODE_BATCH: return jubjub ? ENTRY_BATCH_JUBJUB : ENTRY_BATCH_ED25519;
       default: return ENTRY_NONE;
     endcase
   endfunction

@@ -12,6 +12,11 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import gen_tsqrt  # noqa: E402
 import ucode_sim as sim  # noqa: E402
 
+try:
+    from ucode_batch_decomp import batch_decompress  # noqa: E402
+except ImportError:
+    batch_decompress = None
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 ADDR_W = 13
 REP_MAX = 32
@@ -1421,9 +1426,329 @@ def build_back(a):
 
 
 # =============================================================================
+# Batch
+# =============================================================================
+# Record rows of a base: encoding, scalar, then entries 1P to 8P
+def entry_row(e, coord=0):
+    return 2 + 3 * (e - 1) + coord
+
+
+# On-curve check of every normalized entry in the backward pass
+BATCH_ENTRY_CHECK = True
+
+
+def batch_reduce(a):
+    """Identity rows, then every scalar row c -> c mod l, plain."""
+    a.label("batch_reduce")
+    a.fset(FONE, 1)
+    for coord, src in enumerate((MONE, MONE, ZERO)):
+        a.mwr("AM_SCR", sim.BATCH_IDENT + coord, src)
+    a.loop(1, batch_shift=2)
+    for j in range(4):
+        a.mrd_bat(j, 1)
+        a.swap()
+        a.mul(j, EB(0), K("K_R2"), order=1)
+    for j in range(4):
+        a.mul(j, j, ONE, order=1)
+        a.mwr_bat(j, 1, j)
+    a.endl(1)
+    a.ret()
+
+
+def batch_decomp_simple(a, curve):
+    """One base per iteration: decompression, verdict and entry 1."""
+    a.label("bdec_simple_" + CURVE_TAGS[curve.index])
+    a.loop(1, batch_shift=0)
+    a.mrd_bat(0, 0)
+    a.swap()
+    a.bit(6, EB(0), 255)
+    a.alu("A_CLR255", 1, EB(0))
+    a.ltm(5, 1)
+    a.mul(1, 1, K("K_R2"))
+    a.csel(1, 1, K("K_GY"), 5)
+    a.mul(2, 1, 1)
+    a.sub(3, 2, MONE)
+    a.mul(4, 2, K("K_D"))
+    a.add(4, 4, MONE)
+    sqrt_ratio(a, curve)
+
+    a.eq(3, 0, ZERO)
+    a.flop(3, "FN_AND", 3, 6)
+    a.mul(2, 0, ONE)
+    a.bit(2, 2, 0)
+    a.flop(2, "FN_XOR", 2, 6)
+    a.cneg(0, 0, 2)
+
+    a.flop(5, "FN_AND", 5, 4)
+    a.flop(5, "FN_ANDN", 5, 3)
+    negate_flag(a, 5)
+    a.verd(5, "VERD_BASE", 0)
+    a.csel(0, K("K_GX"), 0, 5)
+    a.csel(1, K("K_GY"), 1, 5)
+
+    # entry 1, affine Niels
+    a.add(2, 1, 0)
+    a.sub(3, 1, 0)
+    a.mul(4, 0, 1)
+    a.mul(4, 4, K("K_D2"))
+    for coord, src in enumerate((2, 3, 4)):
+        a.mwr_bat(0, entry_row(1, coord), src)
+    a.endl(1)
+    a.ret()
+
+
+def dbl_from(a, pt, src, need_t=True):
+    """Doubling of (X, Y, Z) read from src into pt."""
+    x, y, z, t, u = pt
+    sx, sy, sz = src
+    a.add(u, sx, sy)
+    a.mul(x, sx, sx)
+    a.mul(y, sy, sy)
+    a.mul(z, sz, sz)
+    a.mul(u, u, u)
+    a.add(t, x, y)
+    a.sub(y, y, x)
+    a.sub(u, u, t)
+    a.add(z, z, z)
+    a.sub(z, z, y)
+    a.mul(x, u, z)
+    a.mul(z, z, y)
+    a.mul(y, y, t)
+    if need_t:
+        a.mul(t, u, t)
+
+
+def table_steps(a, j, regs, flag):
+    """Steps of the table chain of base j: 2P, 3P, 6P, 7P, 4P, 5P, 8P."""
+    pt, niels = regs[:5], regs[5:]
+    x, y, z = pt[:3]
+
+    def store(e):
+        for coord in range(3):
+            a.mwr_bat(j, entry_row(e, coord), pt[coord])
+
+    def start():
+        a.mrd_bat(j, entry_row(1), 3)
+        a.swap()
+        for coord in range(3):
+            a.mov(niels[coord], EB(coord))
+        a.sub(x, EB(0), EB(1))
+        a.add(y, EB(0), EB(1))
+        a.add(z, MONE, MONE)
+
+    def double(e, need_t=True):
+        dbl(a, pt, need_t=need_t)
+        store(e)
+
+    def add(e):
+        madd(a, pt, niels, need_t=False)
+        store(e)
+
+    def reload(src, e, need_t):
+        a.mrd_bat(j, entry_row(src), 3)
+        a.swap()
+        dbl_from(a, pt, (EB(0), EB(1), EB(2)), need_t=need_t)
+        store(e)
+
+    def small_order():
+        a.eq(flag, x, ZERO)
+        a.verd(flag, "VERD_BASE", j)
+
+    return [start, lambda: double(2), lambda: add(3), lambda: double(6), lambda: add(7),
+            lambda: reload(2, 4, True), lambda: add(5), lambda: reload(4, 8, False), small_order]
+
+
+def batch_tables(a):
+    """Entries 2P to 8P of every base, projective, two bases side by side."""
+    a.label("batch_tables")
+    a.loop(1, batch_shift=2)
+    for pair in ((0, 1), (2, 3)):
+        chains = [table_steps(a, j, tuple(range(8 * k, 8 * k + 8)), 2 + k) for k, j in enumerate(pair)]
+        for steps in zip(*chains):
+            for step in steps:
+                step()
+    a.endl(1)
+    a.ret()
+
+
+def lagged(a, items, lag):
+    """Emit (read, write) pairs with each write after the read lag items later.
+
+    Memory operations keep their program order, so a write placed right
+    after its read would hold every later read until its product is done.
+    """
+    pending = []
+    for read, write in items:
+        read()
+        pending.append(write)
+        if len(pending) > lag:
+            pending.pop(0)()
+    for write in pending:
+        write()
+
+
+FWD_LAG = 2
+BWD_LAG = 2
+
+
+def batch_forward(a):
+    """Forward pass of Montgomery's trick, one chain per base of a group.
+
+    Chain j keeps its running product c_j in entry j. The four products are
+    saved to scratch rows 0 to 3, and the inversion gets their product in
+    entry 2 with c_0 c_1 in entry 0 and c_2 c_3 in entry 1.
+    """
+    a.label("batch_fwd")
+    for j in range(4):
+        a.mov(j, MONE)
+    a.loop(1, batch_shift=2)
+    pool = list(range(4, 16))
+    items = []
+    for k, (e, j) in enumerate((e, j) for e in range(2, 9) for j in range(4)):
+        tx, ty = pool[(2 * k) % len(pool)], pool[(2 * k + 1) % len(pool)]
+        row = entry_row(e)
+
+        def read(j=j, row=row, tx=tx, ty=ty):
+            a.mrd_bat(j, row, 3)
+            a.swap()
+            a.mul(tx, EB(0), j)
+            a.mul(ty, EB(1), j)
+            a.mul(j, j, EB(2))
+
+        def write(j=j, row=row, tx=tx, ty=ty):
+            a.mwr_bat(j, row, tx)
+            a.mwr_bat(j, row + 1, ty)
+        items.append((read, write))
+    lagged(a, items, FWD_LAG)
+    a.endl(1)
+    for j in range(4):
+        a.mwr("AM_SCR", j, j)
+    a.mul(0, 0, 1)
+    a.mul(1, 2, 3)
+    a.mul(2, 0, 1)
+    a.ret()
+
+
+def batch_backward(a):
+    """Backward pass from the inverse in entry 4: affine Niels entries, checked."""
+    a.label("batch_bwd")
+    a.fset(FONE, 1)
+    a.mul(5, 4, 1)
+    a.mul(6, 4, 0)
+    a.mrd("AM_SCR", 0)
+    a.swap()
+    a.mul(0, 5, EB(1))
+    a.mul(1, 5, EB(0))
+    a.mul(2, 6, EB(3))
+    a.mul(3, 6, EB(2))
+    a.loop(1, batch_shift=2, ascending=True)
+    sets = [tuple(range(4 + 4 * i, 8 + 4 * i)) for i in range(3)]
+    items = []
+    for k, (e, j) in enumerate((e, j) for e in range(8, 1, -1) for j in range(3, -1, -1)):
+        x, y, p, m = sets[k % len(sets)]
+        row = entry_row(e)
+        flag = k % 4
+
+        def read(j=j, row=row, x=x, y=y, p=p, m=m):
+            a.mrd_bat(j, row, 3)
+            a.swap()
+            a.mul(x, EB(0), j)
+            a.mul(y, EB(1), j)
+            a.mul(j, j, EB(2))
+            a.add(p, y, x)
+            a.sub(m, y, x)
+            a.mul(y, x, y)
+            a.mul(x, y, K("K_D2"))
+
+        def write(j=j, row=row, x=x, y=y, p=p, m=m, flag=flag):
+            a.mwr_bat(j, row, p)
+            a.mwr_bat(j, row + 1, m)
+            a.mwr_bat(j, row + 2, x)
+            if BATCH_ENTRY_CHECK:
+                # 2 (y+x)(y-x) = 2 + 2dxy xy
+                a.mul(p, p, m)
+                a.mul(y, x, y)
+                a.add(p, p, p)
+                a.sub(p, p, y)
+                a.sub(p, p, MONE)
+                a.eq(flag, p, MONE)
+                negate_flag(a, flag)
+                a.tb(2, flag)
+        items.append((read, write))
+    lagged(a, items, BWD_LAG)
+    a.endl(1)
+    a.ret()
+
+
+def batch_lookup(a, j, flag, temps):
+    """Booth entry of base j at window [loop 0], negated for a negative digit."""
+    a.mrd_bdig(j)
+    a.swap()
+    a.bit(flag, EB(3), 0)
+    return comb_entry(a, flag, temps)
+
+
+MAIN_SLACK = 0
+
+
+def batch_main(a):
+    """64 windows: four doublings of A and B, then one addition per base."""
+    a.label("batch_main")
+    a.fset(FONE, 1)
+    a.mul(ZM, ENTROPY, K("K_R2"))
+    identity(a, A_PT, ZM)
+    identity(a, B_PT, ZM)
+    temps = ((10, 11, 12), (13, 14, 15))
+    a.slack = MAIN_SLACK
+    a.loop(0, 64)
+    for n in range(4):
+        dbl(a, A_PT, need_t=n == 3)
+        dbl(a, B_PT, need_t=n == 3)
+    a.loop(1, batch_shift=2)
+    for j in range(4):
+        pt = (A_PT, B_PT)[j & 1]
+        madd(a, pt, batch_lookup(a, j, j & 1, temps[j & 1]))
+    a.endl(1)
+    a.endl(0)
+    a.slack = SLACK
+    a.ret()
+
+
+def batch_join(a):
+    """S = A + B in entries 0 to 3, and the verdict of 8 S."""
+    a.label("batch_join")
+    x, y, z, t, u = B_PT
+    a.add(u, y, x)
+    a.sub(y, y, x)
+    a.add(z, z, z)
+    a.mul(t, t, K("K_D2"))
+    add_cached(a, A_PT, (u, y, z, t))
+    for k in range(3):
+        a.mov(B_PT[k], A_PT[k])
+    for _ in range(3):
+        dbl(a, B_PT, need_t=False)
+    a.eq(2, x, ZERO)
+    a.eq(3, y, z)
+    a.flop(2, "FN_AND", 2, 3)
+    negate_flag(a, 2)
+    a.verd(2, "VERD_MISMATCH")
+    a.ret()
+
+
+def batch_subroutines(a):
+    batch_reduce(a)
+    batch_tables(a)
+    batch_forward(a)
+    batch_backward(a)
+    batch_main(a)
+    batch_join(a)
+
+
+# =============================================================================
 # Program
 # =============================================================================
-MODE_ORDER = ["MODE_COMMIT2", "MODE_COMMITN", "MODE_VARMUL", "MODE_BUILD", "MODE_REDUCE", "MODE_VALIDATE"]
+MODE_ORDER = ["MODE_COMMIT2", "MODE_COMMITN", "MODE_VARMUL", "MODE_BUILD", "MODE_REDUCE", "MODE_VALIDATE",
+              "MODE_BATCH"]
 
 
 class Program:
@@ -1439,7 +1764,7 @@ class Program:
         # job routines, one per mode and curve
         for curve in sim.CURVES:
             tag = CURVE_TAGS[curve.index]
-            for mode in MODE_ORDER:
+            for mode in MODE_ORDER[:-1]:
                 a.label("%s_%s" % (mode, tag))
                 self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
                 getattr(self, "_" + mode.lower())(a, tag)
@@ -1460,6 +1785,21 @@ class Program:
         for curve in sim.CURVES:
             inversion(a, curve)
             decompress(a, curve)
+
+        # BATCH after every other routine, so their schedules stay as they were
+        for curve in sim.CURVES:
+            tag = CURVE_TAGS[curve.index]
+            a.label("MODE_BATCH_" + tag)
+            self.entries[(sim.MODES["MODE_BATCH"], curve.index)] = "MODE_BATCH_" + tag
+            self._mode_batch(a, tag)
+        batch_subroutines(a)
+        for curve in sim.CURVES:
+            if batch_decompress is None:
+                batch_decomp_simple(a, curve)
+            else:
+                a.label("batch_decomp_" + CURVE_TAGS[curve.index])
+                batch_decompress(a, curve)
+                a.ret()
         a.resolve()
         self.words = a.words
         self.labels = a.labels
@@ -1510,6 +1850,21 @@ class Program:
         a.call("build_walk_" + tag)
         a.call("inv_" + tag)
         a.call("build_back")
+        a.end()
+
+    @staticmethod
+    def _mode_batch(a, tag):
+        a.call("batch_reduce")
+        a.call(("bdec_simple_" if batch_decompress is None else "batch_decomp_") + tag)
+        a.call("batch_tables")
+        a.call("batch_fwd")
+        a.call("inv_" + tag)
+        a.call("batch_bwd")
+        a.call("batch_main")
+        a.call("batch_join")
+        a.call("release")
+        a.call("inv_" + tag)
+        a.call("encode")
         a.end()
 
     @staticmethod

@@ -146,6 +146,10 @@ SRC_OPLI = PK.src["SRC_OPLI"]
 SRC_OPHI = PK.src["SRC_OPHI"]
 
 BATCH_COUNTS = (1, 2, 3, 4, 5, 8)
+BATCH_TIMED = (1, 2, 8, 16, 32, 64)
+BATCH_PHASES = {"batch_reduce": "reduction", "bdec_simple": "decompression",
+                "batch_decomp": "decompression", "batch_tables": "tables", "batch_fwd": "normalization",
+                "batch_main": "main loop", "batch_join": "finish"}
 FLAG_RES = 16
 DIGIT_RES = 24
 
@@ -1035,7 +1039,7 @@ class Machine:
                     raise SimError("call stack overflow")
                 self.calls.append(pc + 1)
                 pc = ctl["target"]
-                self.profile.append([pc, self.timing.last, None])
+                self.profile.append([pc, self.timing.last, None, len(self.calls)])
             elif op == "C_RET":
                 if not self.calls:
                     raise SimError("call stack underflow")
@@ -1073,6 +1077,7 @@ class Checker:
         self.errors = 0
         self.cycles = {}
         self.calls = {}
+        self.batch_phases = {}
         self.ctx = 0
 
     def fail(self, what, detail):
@@ -1093,7 +1098,7 @@ class Checker:
             self.fail(name, "cycle count varies with the data")
         self.cycles[key] = (cycles, machine.mul_issues, machine.issues)
         names = {index: label for label, index in self.program.labels.items()}
-        for target, start, stop in machine.profile:
+        for target, start, stop, _ in machine.profile:
             label = names[target]
             if label == "commitn":
                 label = "commitn_%d" % job.num_bases
@@ -1244,6 +1249,7 @@ class Checker:
         machine = self.run(name, job, ram)
         if not machine:
             return None
+        self.batch_phases[(curve.name, n)] = self.phases(machine)
         points = [curve.batch_decode(enc) for enc in encodings]
         rejected = [i for i, pt in enumerate(points) if pt is None]
         what = "%s %s n=%d" % (curve.name, label, n)
@@ -1270,6 +1276,19 @@ class Checker:
                 self.fail(name, "%s scalar %d not reduced in place" % (what, i))
                 break
         return machine
+
+    def phases(self, machine):
+        """Cycles of each BATCH phase, from the start of one top-level call to the next."""
+        names = {index: label for label, index in self.program.labels.items()}
+        starts = {}
+        for target, start, _, depth in machine.profile:
+            phase = BATCH_PHASES.get(names[target].rsplit("_", 1)[0] if names[target].startswith(
+                ("bdec_simple", "batch_decomp")) else names[target])
+            if depth == 1 and phase and phase not in starts:
+                starts[phase] = start
+        order = sorted(starts, key=starts.get)
+        ends = [starts[phase] for phase in order[1:]] + [machine.timing.last + L_MUL]
+        return {phase: end - starts[phase] for phase, end in zip(order, ends)}
 
     def batch_cases(self, curve, counts, big):
         """(label, encodings, scalars) of the BATCH checks."""
@@ -1328,6 +1347,9 @@ class Checker:
                         encs[n - 1] = bad[(index + 1) % 3][1]
                     cases.append(("reject %s at %d" % (why, index), encs,
                                   [rng.getrandbits(256) for _ in range(n)]))
+        for n in (16, 32):
+            pts, c = related(n)
+            cases.append(("related", [curve.encode(pt) for pt in pts], c))
         if big:
             pts, c = related(64)
             c[63] = c[63] % l
@@ -1383,6 +1405,14 @@ class Checker:
         table("routine", self.cycles, " %6s %7s" % ("mults", "issues"))
         print()
         table("subroutine", self.calls, "")
+        if self.batch_phases:
+            print()
+            names = ["reduction", "decompression", "tables", "normalization", "main loop", "finish"]
+            print("%-8s %4s %8s %s" % ("batch", "n", "total", " ".join("%13s" % name for name in names)))
+            for (curve, n), phases in sorted(self.batch_phases.items()):
+                if n in BATCH_TIMED:
+                    print("%-8s %4d %8d %s" % (curve, n, sum(phases.values()),
+                                              " ".join("%13d" % phases.get(name, 0) for name in names)))
 
 
 def main():
