@@ -1572,23 +1572,28 @@ def batch_tables(a):
 
 
 def lagged(a, items, lag):
-    """Emit (read, write) pairs with each write after the read lag items later.
+    """Emit reads with each write lag items after its own read.
 
-    Memory operations keep their program order, so a write placed right
-    after its read would hold every later read until its product is done.
+    An item is a read and a list of (lag, write), or a read and one write
+    taking lag. Memory operations keep their program order, so a write
+    placed right after its read would hold every later read until its
+    product is done.
     """
     pending = []
-    for read, write in items:
+    for index, (read, writes) in enumerate(items):
         read()
-        pending.append(write)
-        if len(pending) > lag:
-            pending.pop(0)()
-    for write in pending:
+        if callable(writes):
+            writes = [(lag, writes)]
+        pending += [(index + delay, order, write) for order, (delay, write) in enumerate(writes)]
+        pending.sort(key=lambda item: item[:2])
+        while pending and pending[0][0] <= index:
+            pending.pop(0)[2]()
+    for _, _, write in pending:
         write()
 
 
-FWD_LAG = 2
-BWD_LAG = 2
+FWD_LAG = 3
+BWD_LAG = (1, 2)
 
 
 def batch_forward(a):
@@ -1660,9 +1665,11 @@ def batch_backward(a):
             a.mul(y, x, y)
             a.mul(x, y, K("K_D2"))
 
-        def write(j=j, row=row, x=x, y=y, p=p, m=m, flag=flag):
+        def write_sums(j=j, row=row, p=p, m=m):
             a.mwr_bat(j, row, p)
             a.mwr_bat(j, row + 1, m)
+
+        def write_product(j=j, row=row, x=x, y=y, p=p, m=m, flag=flag):
             a.mwr_bat(j, row + 2, x)
             if BATCH_ENTRY_CHECK:
                 # 2 (y+x)(y-x) = 2 + 2dxy xy
@@ -1674,7 +1681,7 @@ def batch_backward(a):
                 a.eq(flag, p, MONE)
                 negate_flag(a, flag)
                 a.tb(2, flag)
-        items.append((read, write))
+        items.append((read, [(BWD_LAG[0], write_sums), (BWD_LAG[1], write_product)]))
     lagged(a, items, BWD_LAG)
     a.endl(1)
     a.ret()
@@ -1688,9 +1695,6 @@ def batch_lookup(a, j, flag, temps):
     return comb_entry(a, flag, temps)
 
 
-MAIN_SLACK = 0
-
-
 def batch_main(a):
     """64 windows: four doublings of A and B, then one addition per base."""
     a.label("batch_main")
@@ -1699,15 +1703,16 @@ def batch_main(a):
     identity(a, A_PT, ZM)
     identity(a, B_PT, ZM)
     temps = ((10, 11, 12), (13, 14, 15))
-    a.slack = MAIN_SLACK
+    # ALU fields do not wait for a multiply here, since both chains are
+    # close to their latency
+    a.slack = 0
     a.loop(0, 64)
     for n in range(4):
         dbl(a, A_PT, need_t=n == 3)
         dbl(a, B_PT, need_t=n == 3)
     a.loop(1, batch_shift=2)
     for j in range(4):
-        pt = (A_PT, B_PT)[j & 1]
-        madd(a, pt, batch_lookup(a, j, j & 1, temps[j & 1]))
+        madd(a, (A_PT, B_PT)[j & 1], batch_lookup(a, j, j & 1, temps[j & 1]))
     a.endl(1)
     a.endl(0)
     a.slack = SLACK
