@@ -181,6 +181,12 @@ def square_loop(a, regs, count):
     a.endl(SQUARE_COUNTER)
 
 
+def jump(a, name):
+    index = a._control("C_JUMP")
+    a.fixups.append((index, name))
+    a.barrier = len(a.words)
+
+
 def lane_regs(lane):
     base = 4 * lane
     return {"A": base, "B": base + 1, "C": base + 2, "D": base + 3, "F": lane}
@@ -313,7 +319,7 @@ def group_ed(s):
 # =============================================================================
 # Jubjub
 # =============================================================================
-def group_jj(s, curve, windows):
+def group_jj(s, plan):
     a = s.a
     decode_y(s)
     s.spill("C", ROW_U_JJ)
@@ -332,24 +338,22 @@ def group_jj(s, curve, windows):
     s.mul("D", "D", "B")
     s.mul("D", "C", "D")
     s.spill("A", ROW_TV2)
-    s.spill("D", ROW_ODD)
+    spill_odd(s, "D", 1)
     s.mul("C", "D", "D")
     for value in range(3, 16, 2):
         s.mul("D", "D", "C")
-        s.spill("D", ROW_ODD + value // 2)
+        spill_odd(s, "D", value)
 
-    # w^((t-1)/2) in A by windows of four bits, each odd power loaded into
-    # B or C in turn while the squarings before its product run
-    odd = (curve.p - 1) >> 32
-    runs, tail = windows((odd - 1) // 2, 4)
-    assert tail == 0
-    s.load(ROW_ODD + runs[0][1] // 2, 1, lambda lane, r: a.mov(r("A"), EB(0)))
+    # w^((t-1)/2) in A by windows of four bits
+    a.mrd_bat(*odd_rows(plan[0][1]), rows=LANES)
+    a.swap()
+    for lane in s.lanes:
+        a.mov(s.reg(lane, "A"), EB(lane))
     s.sync("A")
-    for n, (squares, value) in enumerate(runs[1:]):
-        power = "BC"[n % 2]
-        s.load(ROW_ODD + value // 2, 1, lambda lane, r, power=power: a.mov(r(power), EB(0)))
-        s.sqr("A", "A", squares)
-        s.mul("A", "A", power)
+    for squares, value in plan[1:]:
+        a.mrd_bat(*odd_rows(value), rows=LANES)
+        a.swap()
+        a.call(square_name(squares))
 
     # x0 = tv5 u and b = x0 tv5 v
     def reload(lane, r):
@@ -432,6 +436,48 @@ def digits_pair(a, pair):
 
 
 # =============================================================================
+# Window subroutines
+# =============================================================================
+# The odd power v of lane j is kept in row ROW_ODD + 4 (k mod 2) + j of the
+# record of base k / 2, k = v / 2, so one read brings the power of every lane.
+# A window is that read and one call of the squarings and products, which
+# read the entry buffer. The lanes idle about 14 cycles after the product of
+# a window, which hides the read and the words that carry the loop, call and
+# return. Four reads of one row each would space the lanes four cycles apart
+# and stretch every squaring round to 20 cycles.
+def window_plan(curve, windows):
+    odd = (curve.p - 1) >> 32
+    runs, tail = windows((odd - 1) // 2, 4)
+    assert tail == 0
+    return runs
+
+
+def square_name(count):
+    return "bdec_jj_square%d" % count
+
+
+def odd_rows(value):
+    k = value // 2
+    return k // 2, ROW_ODD + 4 * (k % 2)
+
+
+def spill_odd(s, src, value):
+    record, row = odd_rows(value)
+    for lane in s.lanes:
+        s.a.mwr_bat(record, row + lane, s.reg(lane, src))
+
+
+def window_subroutines(s, plan):
+    a = s.a
+    for count in sorted({squares for squares, _ in plan[1:]}):
+        a.label(square_name(count))
+        square_loop(a, [s.reg(lane, "A") for lane in s.lanes], count)
+        for lane in s.lanes:
+            a.mul(s.reg(lane, "A"), s.reg(lane, "A"), EB(lane))
+        a.ret()
+
+
+# =============================================================================
 # Entry
 # =============================================================================
 def batch_decompress(a, curve):
@@ -439,9 +485,16 @@ def batch_decompress(a, curve):
     # The helpers of the assembler's own module, which may run as __main__
     asm = sys.modules[type(a).__module__]
     s = Lanes(a, [lane_regs(lane) for lane in range(LANES)])
+    if curve.index:
+        plan = window_plan(curve, asm.windows)
+        if square_name(plan[1][0]) not in a.labels:
+            start = "bdec_jj_%d" % len(a.words)
+            jump(a, start)
+            window_subroutines(s, plan)
+            a.label(start)
     a.loop(1, batch_shift=BATCH_SHIFT)
     if curve.index == 0:
         group_ed(s)
     else:
-        group_jj(s, curve, asm.windows)
+        group_jj(s, plan)
     a.endl(1)
