@@ -220,8 +220,7 @@ def finish(s):
     # y not below p
     s.load(ROW_ENC, 1, lambda lane, r: a.alu("A_CLR255", r("A"), EB(0)))
     s.ltm("A")
-    s.invert()
-    s.csel("C", ONE, "C")
+    s.csel("C", "C", ONE)
 
     # parity, then sign
     s.bit("D", 0)
