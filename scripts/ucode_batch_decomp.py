@@ -5,8 +5,9 @@
 """Decompression of every base of a BATCH job, four square-root chains in step.
 
 The bases run in groups of four on loop counter 1, and base j of a group is
-lane j. Lane j keeps its values in bank entries 4j to 4j+3 and in the entry
-rows of its own record, which serve as spill rows until entry 1 is written.
+lane j. Lane j keeps its values in bank entries 4j to 4j+3 and spills them
+to the entry rows of its own record until entry 1 is written. The Jubjub odd
+powers are the exception, placed across the four records of the group.
 """
 import sys
 
