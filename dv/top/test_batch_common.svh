@@ -179,6 +179,7 @@
     longint unsigned last_accept = desc_accept[k];
     j = job_batch(k, curve, 4);
     batch_fill_random(j);
+    batch_close(j);
     submit(j);
     wait_accept(k, last_accept);
     if (first_record_read(k, last_accept) != 0) fail("a batch read records while the area was held");

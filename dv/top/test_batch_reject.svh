@@ -92,6 +92,10 @@
     // misaligned operand and result addresses
     key_write(1, rand_wide());
     clear_queues();
+
+    // The refused jobs reuse operand addresses that the batches above read
+    ar_log.delete();
+    aw_log.delete();
     for (int q = 0; q < 7; q++) begin
       j = job_batch(q % 2, curve_e'(q % 2), 4);
       batch_fill_random(j);
