@@ -15,3 +15,5 @@ dv/formal/bdl_zero_eng_chk.sv
 dv/formal/bdl_zero_eng_bind.sv
 dv/formal/bdl_zero_mgr_chk.sv
 dv/formal/bdl_zero_mgr_bind.sv
+dv/formal/bdl_batch_own_chk.sv
+dv/formal/bdl_batch_own_bind.sv
