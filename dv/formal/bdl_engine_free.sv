@@ -13,14 +13,14 @@ module bdl_engine
 #(
     parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
     parameter logic CtxId = 1'b0,
-    localparam int unsigned PcW = 12
+    localparam int unsigned PcW = UCODE_AW
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              start_i,
     input  mode_e                             mode_i,
     input  curve_e                            curve_i,
-    input  logic         [          3:0]      num_bases_i,
+    input  base_idx_t                         num_bases_i,
     input  logic         [MAX_BASES-1:0][2:0] slots_i,
     input  logic         [          2:0]      build_slot_i,
     input  fe_t          [MAX_BASES-1:0]      opl_i,
@@ -36,6 +36,8 @@ module bdl_engine
     output logic                              busy_o,
     output logic                              done_o,
     output logic                              invalid_o,
+    output logic                              mismatch_o,
+    output base_idx_t                         first_index_o,
     output logic                              fault_o,
     output fe_t                               result_o,
     output logic                              result_we_o,
@@ -61,6 +63,8 @@ module bdl_engine
   assign busy_o       = bdl_zero_ctx_env.eng_busy_i;
   assign done_o       = bdl_zero_ctx_env.eng_done_i;
   assign invalid_o    = bdl_zero_ctx_env.eng_invalid_i;
+  assign mismatch_o   = bdl_zero_ctx_env.eng_mismatch_i;
+  assign first_index_o = bdl_zero_ctx_env.eng_first_index_i;
   assign fault_o      = bdl_zero_ctx_env.eng_fault_i;
   assign result_o     = bdl_zero_ctx_env.eng_result_i;
   assign result_we_o  = bdl_zero_ctx_env.eng_result_we_i;

@@ -22,6 +22,7 @@ module bdl_zero_ctx_env
     input key_t           [          1:0] key_data_i,
     input logic           [          1:0] key_valid_i,
     input claim_e                         claim_i,
+    input logic                           batch_grant_i,
     input table_mask_t    [MAX_SLOTS-1:0] slot_masks_i,
     input logic                           entropy_valid_i,
     input logic           [         31:0] entropy_i,
@@ -37,6 +38,8 @@ module bdl_zero_ctx_env
     input logic                         eng_busy_i,
     input logic                         eng_done_i,
     input logic                         eng_invalid_i,
+    input logic                         eng_mismatch_i,
+    input base_idx_t                    eng_first_index_i,
     input logic                         eng_fault_i,
     input fe_t                          eng_result_i,
     input logic                         eng_result_we_i,
@@ -49,7 +52,7 @@ module bdl_zero_ctx_env
     input bdl_mul_req_t                 eng_mul_i,
     input bdl_ram_req_t                 eng_ram_req_i,
     input logic         [         31:0] eng_cycles_i,
-    input logic         [         11:0] eng_rom_addr_i,
+    input logic         [UCODE_AW-1:0] eng_rom_addr_i,
 
     // Trigger watched by the proof
     input logic pick_i
@@ -77,6 +80,8 @@ module bdl_zero_ctx_env
       .key_valid_i    (key_valid_i),
       .claim_o        (),
       .claim_i        (claim_i),
+      .batch_req_o    (),
+      .batch_grant_i  (batch_grant_i),
       .release_o      (),
       .slot_masks_i   (slot_masks_i),
       .drop_o         (),
