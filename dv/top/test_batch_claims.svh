@@ -68,6 +68,7 @@
       last_accept = desc_accept[1-k];
       submit(waiting);
       wait_accept(1 - k, last_accept);
+      last_accept = desc_accept[1-k];
       repeat ($urandom_range(20, 400)) @(posedge clk);
       abort_checked(waiting, $sformatf("batch_waiting_ctx%0d", 1 - k));
       batch_finish(j);

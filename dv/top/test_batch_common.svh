@@ -182,7 +182,7 @@
     batch_close(j);
     submit(j);
     wait_accept(k, last_accept);
-    if (first_record_read(k, last_accept) != 0) fail("a batch read records while the area was held");
+    if (first_record_read(k, desc_accept[k]) != 0) fail("a batch read records while the area was held");
   endtask
 
   // Contexts of the runs of record reads, one run per intake
