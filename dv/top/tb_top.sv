@@ -212,7 +212,16 @@ module tb_top;
     return x;
   endfunction
 
+  bit              ctrl_aw_seen;
+  bit              ctrl_aw_ctrl;
+  int              ctrl_aw_ctx;
+  longint unsigned ctrl_aw_cycle;
+  bit              ctrl_w_seen;
+  bit              ctrl_w_abort;
+
   task automatic monitor_reset();
+    ctrl_aw_seen = 1'b0;
+    ctrl_w_seen  = 1'b0;
     for (int id = 0; id < 16; id++) begin
       rd_tags[id].delete();
       wr_tags[id].delete();
@@ -299,10 +308,24 @@ module tb_top;
         end
       end
 
-      // Abort writes taken at the register port
-      if (axil_req.awvalid && axil_rsp.awready && axil_req.awaddr[11:0] inside
-          {REG_CTX_BASE + CTX_CTRL, REG_CTX_BASE + REG_CTX_STRIDE + CTX_CTRL}) begin
-        abort_cycle[axil_req.awaddr[6]] = cycle;
+      // Abort writes taken at the register port, timed by their AW cycle.
+      // The host sends AW and W with their own delays, one write at a time,
+      // so a CTRL write counts once both are taken and its data sets bit 1.
+      if (axil_req.awvalid && axil_rsp.awready) begin
+        ctrl_aw_seen  = 1'b1;
+        ctrl_aw_ctrl  = axil_req.awaddr[11:0] inside
+            {REG_CTX_BASE + CTX_CTRL, REG_CTX_BASE + REG_CTX_STRIDE + CTX_CTRL};
+        ctrl_aw_ctx   = int'(axil_req.awaddr[6]);
+        ctrl_aw_cycle = cycle;
+      end
+      if (axil_req.wvalid && axil_rsp.wready) begin
+        ctrl_w_seen  = 1'b1;
+        ctrl_w_abort = axil_req.wdata[1];
+      end
+      if (ctrl_aw_seen && ctrl_w_seen) begin
+        if (ctrl_aw_ctrl && ctrl_w_abort) abort_cycle[ctrl_aw_ctx] = ctrl_aw_cycle;
+        ctrl_aw_seen = 1'b0;
+        ctrl_w_seen  = 1'b0;
       end
     end
   end
