@@ -362,6 +362,7 @@ module bdl_ctx
   logic job_fault;
   logic batch;
   logic batch_lost;
+  logic batch_lost_q;
   logic claim_go;
   logic rows_in;
   logic opnd_ready;
@@ -382,9 +383,9 @@ module bdl_ctx
 
   // The grant only falls under a requesting owner when the table unit's
   // owner register took an illegal code. The job must not go on in an area
-  // that the other context may be given next.
-  assign batch_lost   = batch & ~batch_grant_i &
-      ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
+  // that the other context may be given next. The loss is registered, so
+  // that the grant input reaches no output of the context.
+  assign batch_lost   = batch_lost_q;
   assign claim_go     = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
   assign records_done = opnd_done_i & ~opnd_err_i;
   assign opnd_ready   = batch ? rows_in : opnd_in_q;
@@ -553,6 +554,7 @@ module bdl_ctx
       fault_q      <= 1'b0;
       mask_fault_q <= 1'b0;
       mask_seen_q  <= 1'b0;
+      batch_lost_q <= 1'b0;
     end else begin
       state_q      <= state_d;
       live_q       <= 1'b1;
@@ -569,6 +571,8 @@ module bdl_ctx
           ((state_q == CTX_RUN) & eng_done & build_bad);
       mask_fault_q <= eng_mask_fault & ~mask_seen_q;
       mask_seen_q  <= eng_mask_fault;
+      batch_lost_q <= batch & ~batch_grant_i &
+          ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
     end
   end
 
