@@ -110,4 +110,5 @@
       ram_log_on = 1'b0;
     end
     expect_alarm(1'b0);
+    fail_missed_targets();
   endtask

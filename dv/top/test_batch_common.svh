@@ -109,9 +109,10 @@
         fail($sformatf("%s result %h is not on the curve", cycle_key(j), j.result));
       end
     end
+    // Every check of the test runs before a count above the limit ends it
     if (j.sw.code inside {ST_OK, ST_MISMATCH, ST_INVALID} && j.sw.cycles > BatchCycleLimit) begin
-      fail($sformatf("%s took %0d compute cycles, more than %0d", cycle_key(j), j.sw.cycles,
-                     BatchCycleLimit));
+      target_missed($sformatf("%s took %0d compute cycles, more than %0d", cycle_key(j),
+                              j.sw.cycles, BatchCycleLimit));
     end
   endtask
 

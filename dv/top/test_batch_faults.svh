@@ -119,4 +119,5 @@
     u_mem.set_stalls(0, 0, 0, 0, 0);
     clear_queues();
     expect_alarm(1'b0);
+    fail_missed_targets();
   endtask

@@ -150,4 +150,5 @@
       if (sizes[s] == 64) check_batch_rows(j);
     end
     expect_alarm(1'b0);
+    fail_missed_targets();
   endtask

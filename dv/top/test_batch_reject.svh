@@ -136,4 +136,5 @@
     end
     check_keys_intact(key_valid);
     expect_alarm(1'b0);
+    fail_missed_targets();
   endtask

@@ -119,4 +119,5 @@
     batch_measure(ok_first);
     batch_measure(ok_second);
     expect_alarm(1'b0);
+    fail_missed_targets();
   endtask
