@@ -47,7 +47,6 @@ module bdl_scalar
   localparam int unsigned ScalarWords = SCALAR_W / WORD_W;
   localparam int unsigned KeyWords = FE_W / WORD_W;
   localparam int unsigned WordIdxW = $clog2(ScalarWords);
-  localparam int unsigned KeyWordIdxW = $clog2(KeyWords);
   localparam int unsigned RhoDigitW = 4;
   localparam int unsigned RhoRadix = 2 ** RhoDigitW;
   localparam int unsigned RhoDigits = BLIND_MAX / RhoDigitW;
@@ -264,16 +263,16 @@ module bdl_scalar
       (shifted_carry & addend);
   assign step_carry = step_majority << 1;
 
-  // Resolve step: k enters here, one word per step
-  logic [KeyWords-1:0][WORD_W-1:0] key_words;
+  // Resolve step: k enters here, one word per step. The words of k are
+  // copied at the rho step and shifted out, so the select of the blinded
+  // register is not on the path into the word adder.
+  logic [KeyWords-1:0][WORD_W-1:0] key_q;
   word_t key_word;
   word_t part_sum;
   word_t part_carry;
   logic [WORD_W:0] word_total;
 
-  assign key_words = scalar_q[blind_idx_q][KeyWords-1:0];
-  assign key_word = (resolve_word < WordIdxW'(KeyWords)) ?
-      key_words[resolve_word[KeyWordIdxW-1:0]] : '0;
+  assign key_word = key_q[0];
   assign part_sum = sum_q[WORD_W-1:0] ^ carry_q[WORD_W-1:0] ^ key_word;
   assign part_carry = (sum_q[WORD_W-1:0] & carry_q[WORD_W-1:0]) |
       (sum_q[WORD_W-1:0] & key_word) | (carry_q[WORD_W-1:0] & key_word);
@@ -285,21 +284,25 @@ module bdl_scalar
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rho_q        <= '0;
+      key_q        <= '0;
       sum_q        <= '0;
       carry_q      <= '0;
       word_carry_q <= '0;
     end else if (clear_i) begin
       rho_q        <= '0;
+      key_q        <= '0;
       sum_q        <= '0;
       carry_q      <= '0;
       word_carry_q <= '0;
     end else if (rho_step) begin
       rho_q <= rho_start;
+      key_q <= scalar_q[blind_idx_q][KeyWords-1:0];
     end else if (digit_step) begin
       rho_q   <= rho_q << RhoDigitW;
       sum_q   <= step_sum;
       carry_q <= step_carry;
     end else if (resolve_step) begin
+      key_q        <= key_q >> WORD_W;
       sum_q        <= sum_q >> WORD_W;
       carry_q      <= carry_q >> WORD_W;
       word_carry_q <= last_step ? 2'b00 : {part_carry[WORD_W-1], word_total[WORD_W]};
@@ -438,14 +441,15 @@ module bdl_scalar
 `ifndef SYNTHESIS
   a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clear_i |=> (scalar_q == '0) && (rho_q == '0) && (sum_q == '0) && (carry_q == '0) &&
+      clear_i |=> (scalar_q == '0) && (rho_q == '0) && (key_q == '0) && (sum_q == '0) &&
+      (carry_q == '0) &&
       (word_carry_q == '0) && (step_q == '0) && (masks_q == '0) && (var_mask_q == '0) &&
       !var_parity_q && (mask_bad_q == '0) && !var_mask_bad_q)
   else $error("scalar unit holds data after clear");
 
   a_idle_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !blind_busy_o |-> (rho_q == '0) && (sum_q == '0) && (carry_q == '0) &&
+      !blind_busy_o |-> (rho_q == '0) && (key_q == '0) && (sum_q == '0) && (carry_q == '0) &&
       (word_carry_q == '0))
   else $error("blinding state left after the last step");
 

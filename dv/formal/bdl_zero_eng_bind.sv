@@ -13,7 +13,7 @@ bind bdl_engine bdl_zero_eng_chk u_zero_eng_chk (
     .eb_zero_i((u_frf.eb_q == '0) && !u_frf.eb_cur_q),
     .alu_zero_i   ((u_frf.u_alu.stage_q == '0) && (u_frf.u_alu.flags_q == '0) &&
                    (u_frf.u_alu.digits_q == '0)),
-    .scalar_zero_i((u_scalar.scalar_q == '0) && (u_scalar.rho_q == '0) &&
+    .scalar_zero_i((u_scalar.scalar_q == '0) && (u_scalar.rho_q == '0) && (u_scalar.key_q == '0) &&
                    (u_scalar.sum_q == '0) && (u_scalar.carry_q == '0) &&
                    (u_scalar.word_carry_q == '0) && (u_scalar.step_q == '0) &&
                    (u_scalar.blind_idx_q == '0)),
