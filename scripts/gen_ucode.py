@@ -4,6 +4,7 @@
 # =============================================================================
 """Assemble the engine microcode and write the ROM package and module."""
 import argparse
+import copy
 import pathlib
 import sys
 
@@ -23,6 +24,8 @@ REP_MAX = 32
 SLACK = 6
 HALVES = True
 SPREAD_SLACK = (0, 1)
+STEADY_ROUNDS = 6
+STEADY_RUNS = 3
 
 # l windows of each curve (Ed25519, Jubjub) that run under the final
 # inversion. The others are spread over the k chain in SPREAD_GROUPS groups
@@ -230,6 +233,20 @@ class Scheduler:
 # =============================================================================
 # Assembler
 # =============================================================================
+def replay(words, timing):
+    """Issue words in order on timing, as the engine would."""
+    for word in words:
+        for _ in range(word["ctl"]["rep"] + 1):
+            timing.commit(word, timing.earliest(word))
+
+
+class LatePortTiming(sim.Timing):
+    """Issue rules with every first port cycle as late as it can be."""
+
+    def _first_port(self, t):
+        return t + 2
+
+
 class Asm:
     def __init__(self):
         self.words = []
@@ -401,6 +418,58 @@ class Asm:
             self.words.extend(Scheduler(self.block, self.timing, self.slack).run())
             self.block = []
 
+    def flush_steady(self, rounds=STEADY_ROUNDS):
+        """Schedule a loop body for the state its own last iteration leaves.
+
+        The block is rescheduled from the state that the previous schedule
+        reaches after a few iterations, and the schedule with the shortest
+        iteration is kept. The cycle modulo four at the loop and the current
+        half of the entry buffer depend on the phases before it, so every
+        schedule is measured in each of them.
+        """
+        if not self.block:
+            return
+
+        def run(words, state):
+            timing = copy.deepcopy(state)
+            for _ in range(STEADY_RUNS):
+                start = timing.last
+                replay(words, timing)
+            return timing.last - start, timing
+
+        def variant(state, flip):
+            state = copy.deepcopy(state)
+            shift = flip & 3
+            state.last += shift
+            state.ready = {res: t + shift for res, t in state.ready.items()}
+            state.slot_last = [state.slot_last[(slot - shift) % 4] + shift for slot in range(4)]
+            state.ram_free += shift
+            state.half_ready = [t + shift for t in state.half_ready]
+            if flip & 4:
+                state.cur ^= 1
+                state.half_ready.reverse()
+            return state
+
+        def late(state):
+            state = copy.deepcopy(state)
+            state.__class__ = LatePortTiming
+            return state
+
+        best = None
+        for flip in range(16):
+            state = variant(self.timing, flip & 7)
+            for _ in range(rounds):
+                words = Scheduler(self.block, late(state) if flip & 8 else copy.deepcopy(state),
+                                  self.slack).run()
+                periods = [run(words, variant(state, other))[0] for other in range(8)]
+                key = (max(periods), sum(periods))
+                if best is None or key < best[0]:
+                    best = (key, words)
+                state = run(words, state)[1]
+        self.words.extend(best[1])
+        replay(best[1], self.timing)
+        self.block = []
+
     def label(self, name):
         self.flush()
         assert name not in self.labels, name
@@ -430,8 +499,10 @@ class Asm:
         self.barrier = len(self.words)
         self.loop_starts.append(cnt)
 
-    def endl(self, cnt):
+    def endl(self, cnt, steady=False):
         assert self.loop_starts.pop() == cnt
+        if steady:
+            self.flush_steady()
         self._control("C_ENDL", cnt=cnt)
         self.barrier = len(self.words)
 
@@ -1695,26 +1766,88 @@ def batch_lookup(a, j, flag, temps):
     return comb_entry(a, flag, temps)
 
 
+# A point left open holds E, F, G and H of its last operation in u, x, y
+# and t, so the four products that close it can start the next block
+def close_point(a, pt, need_t=True):
+    x, y, z, t, u = pt
+    a.mul(z, x, y)
+    a.mul(x, u, x)
+    a.mul(y, y, t)
+    if need_t:
+        a.mul(t, u, t)
+
+
+def open_identity(a, pt, zm):
+    x, y, z, t, u = pt
+    a.mov(u, ZERO)
+    a.mov(x, MONE)
+    a.mov(y, zm)
+    a.mov(t, MONE)
+
+
+def dbl_open(a, pt):
+    x, y, z, t, u = pt
+    a.add(u, x, y)
+    a.mul(x, x, x)
+    a.mul(y, y, y)
+    a.mul(z, z, z)
+    a.mul(u, u, u)
+    a.add(t, x, y)
+    a.sub(y, y, x)
+    a.sub(u, u, t)
+    a.add(z, z, z)
+    a.sub(x, z, y)
+
+
+def madd_open(a, pt, entry):
+    x, y, z, t, u = pt
+    yp, ym, t2d = entry
+    a.sub(u, y, x)
+    a.add(y, y, x)
+    a.add(x, z, z)
+    a.mul(u, u, ym)
+    a.mul(y, y, yp)
+    a.mul(z, t, t2d)
+    a.add(t, y, u)
+    a.sub(u, y, u)
+    a.add(y, x, z)
+    a.sub(x, x, z)
+
+
 def batch_main(a):
     """64 windows: four doublings of A and B, then one addition per base."""
     a.label("batch_main")
     a.fset(FONE, 1)
     a.mul(ZM, ENTROPY, K("K_R2"))
     identity(a, A_PT, ZM)
-    identity(a, B_PT, ZM)
+    open_identity(a, B_PT, ZM)
     temps = ((10, 11, 12), (13, 14, 15))
     # ALU fields do not wait for a multiply here, since both chains are
     # close to their latency
     a.slack = 0
     a.loop(0, 64)
-    for n in range(4):
-        dbl(a, A_PT, need_t=n == 3)
-        dbl(a, B_PT, need_t=n == 3)
+    close_point(a, B_PT, need_t=False)
+    for n in range(3):
+        dbl(a, A_PT, need_t=False)
+        dbl(a, B_PT, need_t=False)
+    dbl(a, A_PT)
+    dbl_open(a, B_PT)
+
+    # B is left open at the end of a group, so its products fill the
+    # multiplier while the next lookups are read
     a.loop(1, batch_shift=2)
+    close_point(a, B_PT)
     for j in range(4):
-        madd(a, (A_PT, B_PT)[j & 1], batch_lookup(a, j, j & 1, temps[j & 1]))
-    a.endl(1)
+        entry = batch_lookup(a, j, j & 1, temps[j & 1])
+        if j & 1:
+            madd_open(a, B_PT, entry)
+            if j == 1:
+                close_point(a, B_PT)
+        else:
+            madd(a, A_PT, entry)
+    a.endl(1, steady=True)
     a.endl(0)
+    close_point(a, B_PT)
     a.slack = SLACK
     a.ret()
 
