@@ -260,6 +260,7 @@ class Asm:
         self.half = 0
         self.barrier = 0
         self.loop_starts = []
+        self.row_order = False
 
     # fields
     def _op(self, kind, fields, extra_reads=(), extra_writes=()):
@@ -326,9 +327,12 @@ class Asm:
     def lut(self, dst, row, digit):
         self.alu("A_LUT", dst, imm=(row << 4) | digit)
 
-    def mrd(self, mode, param):
+    def mrd(self, mode, param, rows=None):
         reads = ["SCL"] if mode in ("AM_COMB",) else []
-        self.alu("M_RD", imm=(AM[mode] << AM_SHIFT) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
+        if rows is None:
+            self.alu("M_RD", imm=(AM[mode] << AM_SHIFT) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
+        else:
+            self.alu("M_RD", imm=(AM[mode] << AM_SHIFT) | param, reads=reads + ["EB"] + rows, writes=["EB"])
 
     def mrd_tb(self, kind, index=0):
         self.mrd("AM_TB", (TB[kind] + index) << 2)
@@ -336,20 +340,24 @@ class Asm:
     def mwr_tb(self, kind, coord, src, index=0):
         self.mwr("AM_TB", ((TB[kind] + index) << 2) + coord, src)
 
-    def mwr(self, mode, param, src):
-        self.alu("M_WR", a=src, imm=(AM[mode] << AM_SHIFT) | param, writes=["MEM"])
+    def mwr(self, mode, param, src, rows=None):
+        self.alu("M_WR", a=src, imm=(AM[mode] << AM_SHIFT) | param, writes=rows or ["MEM"])
 
     def swap(self):
         self.alu("M_SWAP", writes=["EB"])
 
-    # batch records of base batch base + j
+    # batch records of base batch base + j. With row_order set, record
+    # reads and writes are ordered only against those of the same row.
+    def _bat_rows(self, j, offset, rows):
+        return [("ROW", j, offset + k) for k in range(rows)] if self.row_order else None
+
     def mrd_bat(self, j, offset, rows=1):
         assert 0 <= j < 4 and 1 <= rows <= 4 and 0 <= offset < sim.BATCH_REC_ROWS
-        self.mrd("AM_BAT", (j << 7) | ((rows - 1) << 5) | offset)
+        self.mrd("AM_BAT", (j << 7) | ((rows - 1) << 5) | offset, self._bat_rows(j, offset, rows))
 
     def mwr_bat(self, j, offset, src):
         assert 0 <= j < 4 and 0 <= offset < sim.BATCH_REC_ROWS
-        self.mwr("AM_BAT", (j << 7) | offset, src)
+        self.mwr("AM_BAT", (j << 7) | offset, src, self._bat_rows(j, offset, 1))
 
     def mrd_bdig(self, j):
         assert 0 <= j < 4
@@ -1630,15 +1638,19 @@ def table_steps(a, j, regs, flag):
 
 
 def batch_tables(a):
-    """Entries 2P to 8P of every base, projective, two bases side by side."""
+    """Entries 2P to 8P of every base, projective, two chains of two bases."""
     a.label("batch_tables")
+    a.row_order = True
     a.loop(1, batch_shift=2)
-    for pair in ((0, 1), (2, 3)):
-        chains = [table_steps(a, j, tuple(range(8 * k, 8 * k + 8)), 2 + k) for k, j in enumerate(pair)]
-        for steps in zip(*chains):
-            for step in steps:
-                step()
-    a.endl(1)
+    chains = []
+    for k in range(2):
+        regs = tuple(range(8 * k, 8 * k + 8))
+        chains.append(table_steps(a, k, regs, 2 + k) + table_steps(a, k + 2, regs, 2 + k))
+    for steps in zip(*chains):
+        for step in steps:
+            step()
+    a.endl(1, steady=True)
+    a.row_order = False
     a.ret()
 
 
@@ -1675,6 +1687,7 @@ def batch_forward(a):
     entry 2 with c_0 c_1 in entry 0 and c_2 c_3 in entry 1.
     """
     a.label("batch_fwd")
+    a.row_order = True
     for j in range(4):
         a.mov(j, MONE)
     a.loop(1, batch_shift=2)
@@ -1696,7 +1709,8 @@ def batch_forward(a):
             a.mwr_bat(j, row + 1, ty)
         items.append((read, write))
     lagged(a, items, FWD_LAG)
-    a.endl(1)
+    a.endl(1, steady=True)
+    a.row_order = False
     for j in range(4):
         a.mwr("AM_SCR", j, j)
     a.mul(0, 0, 1)
@@ -1717,6 +1731,7 @@ def batch_backward(a):
     a.mul(1, 5, EB(0))
     a.mul(2, 6, EB(3))
     a.mul(3, 6, EB(2))
+    a.row_order = True
     a.loop(1, batch_shift=2, ascending=True)
     sets = [tuple(range(4 + 4 * i, 8 + 4 * i)) for i in range(3)]
     items = []
@@ -1754,7 +1769,8 @@ def batch_backward(a):
                 a.tb(2, flag)
         items.append((read, [(BWD_LAG[0], write_sums), (BWD_LAG[1], write_product)]))
     lagged(a, items, BWD_LAG)
-    a.endl(1)
+    a.endl(1, steady=True)
+    a.row_order = False
     a.ret()
 
 
