@@ -4,6 +4,7 @@
 # =============================================================================
 """Assemble the engine microcode and write the ROM package and module."""
 import argparse
+import copy
 import pathlib
 import sys
 
@@ -23,6 +24,8 @@ REP_MAX = 32
 SLACK = 6
 HALVES = True
 SPREAD_SLACK = (0, 1)
+STEADY_ROUNDS = 6
+STEADY_RUNS = 3
 
 # l windows of each curve (Ed25519, Jubjub) that run under the final
 # inversion. The others are spread over the k chain in SPREAD_GROUPS groups
@@ -230,6 +233,20 @@ class Scheduler:
 # =============================================================================
 # Assembler
 # =============================================================================
+def replay(words, timing):
+    """Issue words in order on timing, as the engine would."""
+    for word in words:
+        for _ in range(word["ctl"]["rep"] + 1):
+            timing.commit(word, timing.earliest(word))
+
+
+class LatePortTiming(sim.Timing):
+    """Issue rules with every first port cycle as late as it can be."""
+
+    def _first_port(self, t):
+        return t + 2
+
+
 class Asm:
     def __init__(self):
         self.words = []
@@ -243,6 +260,7 @@ class Asm:
         self.half = 0
         self.barrier = 0
         self.loop_starts = []
+        self.row_order = False
 
     # fields
     def _op(self, kind, fields, extra_reads=(), extra_writes=()):
@@ -309,9 +327,12 @@ class Asm:
     def lut(self, dst, row, digit):
         self.alu("A_LUT", dst, imm=(row << 4) | digit)
 
-    def mrd(self, mode, param):
+    def mrd(self, mode, param, rows=None):
         reads = ["SCL"] if mode in ("AM_COMB",) else []
-        self.alu("M_RD", imm=(AM[mode] << AM_SHIFT) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
+        if rows is None:
+            self.alu("M_RD", imm=(AM[mode] << AM_SHIFT) | param, reads=reads + ["EB"], writes=["EB", "MEM"])
+        else:
+            self.alu("M_RD", imm=(AM[mode] << AM_SHIFT) | param, reads=reads + ["EB"] + rows, writes=["EB"])
 
     def mrd_tb(self, kind, index=0):
         self.mrd("AM_TB", (TB[kind] + index) << 2)
@@ -319,20 +340,24 @@ class Asm:
     def mwr_tb(self, kind, coord, src, index=0):
         self.mwr("AM_TB", ((TB[kind] + index) << 2) + coord, src)
 
-    def mwr(self, mode, param, src):
-        self.alu("M_WR", a=src, imm=(AM[mode] << AM_SHIFT) | param, writes=["MEM"])
+    def mwr(self, mode, param, src, rows=None):
+        self.alu("M_WR", a=src, imm=(AM[mode] << AM_SHIFT) | param, writes=rows or ["MEM"])
 
     def swap(self):
         self.alu("M_SWAP", writes=["EB"])
 
-    # batch records of base batch base + j
+    # batch records of base batch base + j. With row_order set, record
+    # reads and writes are ordered only against those of the same row.
+    def _bat_rows(self, j, offset, rows):
+        return [("ROW", j, offset + k) for k in range(rows)] if self.row_order else None
+
     def mrd_bat(self, j, offset, rows=1):
         assert 0 <= j < 4 and 1 <= rows <= 4 and 0 <= offset < sim.BATCH_REC_ROWS
-        self.mrd("AM_BAT", (j << 7) | ((rows - 1) << 5) | offset)
+        self.mrd("AM_BAT", (j << 7) | ((rows - 1) << 5) | offset, self._bat_rows(j, offset, rows))
 
     def mwr_bat(self, j, offset, src):
         assert 0 <= j < 4 and 0 <= offset < sim.BATCH_REC_ROWS
-        self.mwr("AM_BAT", (j << 7) | offset, src)
+        self.mwr("AM_BAT", (j << 7) | offset, src, self._bat_rows(j, offset, 1))
 
     def mrd_bdig(self, j):
         assert 0 <= j < 4
@@ -401,6 +426,58 @@ class Asm:
             self.words.extend(Scheduler(self.block, self.timing, self.slack).run())
             self.block = []
 
+    def flush_steady(self, rounds=STEADY_ROUNDS):
+        """Schedule a loop body for the state its own last iteration leaves.
+
+        The block is rescheduled from the state that the previous schedule
+        reaches after a few iterations, and the schedule with the shortest
+        iteration is kept. The cycle modulo four at the loop and the current
+        half of the entry buffer depend on the phases before it, so every
+        schedule is measured in each of them.
+        """
+        if not self.block:
+            return
+
+        def run(words, state):
+            timing = copy.deepcopy(state)
+            for _ in range(STEADY_RUNS):
+                start = timing.last
+                replay(words, timing)
+            return timing.last - start, timing
+
+        def variant(state, flip):
+            state = copy.deepcopy(state)
+            shift = flip & 3
+            state.last += shift
+            state.ready = {res: t + shift for res, t in state.ready.items()}
+            state.slot_last = [state.slot_last[(slot - shift) % 4] + shift for slot in range(4)]
+            state.ram_free += shift
+            state.half_ready = [t + shift for t in state.half_ready]
+            if flip & 4:
+                state.cur ^= 1
+                state.half_ready.reverse()
+            return state
+
+        def late(state):
+            state = copy.deepcopy(state)
+            state.__class__ = LatePortTiming
+            return state
+
+        best = None
+        for flip in range(16):
+            state = variant(self.timing, flip & 7)
+            for _ in range(rounds):
+                words = Scheduler(self.block, late(state) if flip & 8 else copy.deepcopy(state),
+                                  self.slack).run()
+                periods = [run(words, variant(state, other))[0] for other in range(8)]
+                key = (max(periods), sum(periods))
+                if best is None or key < best[0]:
+                    best = (key, words)
+                state = run(words, state)[1]
+        self.words.extend(best[1])
+        replay(best[1], self.timing)
+        self.block = []
+
     def label(self, name):
         self.flush()
         assert name not in self.labels, name
@@ -430,8 +507,10 @@ class Asm:
         self.barrier = len(self.words)
         self.loop_starts.append(cnt)
 
-    def endl(self, cnt):
+    def endl(self, cnt, steady=False):
         assert self.loop_starts.pop() == cnt
+        if steady:
+            self.flush_steady()
         self._control("C_ENDL", cnt=cnt)
         self.barrier = len(self.words)
 
@@ -1559,15 +1638,19 @@ def table_steps(a, j, regs, flag):
 
 
 def batch_tables(a):
-    """Entries 2P to 8P of every base, projective, two bases side by side."""
+    """Entries 2P to 8P of every base, projective, two chains of two bases."""
     a.label("batch_tables")
+    a.row_order = True
     a.loop(1, batch_shift=2)
-    for pair in ((0, 1), (2, 3)):
-        chains = [table_steps(a, j, tuple(range(8 * k, 8 * k + 8)), 2 + k) for k, j in enumerate(pair)]
-        for steps in zip(*chains):
-            for step in steps:
-                step()
-    a.endl(1)
+    chains = []
+    for k in range(2):
+        regs = tuple(range(8 * k, 8 * k + 8))
+        chains.append(table_steps(a, k, regs, 2 + k) + table_steps(a, k + 2, regs, 2 + k))
+    for steps in zip(*chains):
+        for step in steps:
+            step()
+    a.endl(1, steady=True)
+    a.row_order = False
     a.ret()
 
 
@@ -1604,6 +1687,7 @@ def batch_forward(a):
     entry 2 with c_0 c_1 in entry 0 and c_2 c_3 in entry 1.
     """
     a.label("batch_fwd")
+    a.row_order = True
     for j in range(4):
         a.mov(j, MONE)
     a.loop(1, batch_shift=2)
@@ -1625,7 +1709,8 @@ def batch_forward(a):
             a.mwr_bat(j, row + 1, ty)
         items.append((read, write))
     lagged(a, items, FWD_LAG)
-    a.endl(1)
+    a.endl(1, steady=True)
+    a.row_order = False
     for j in range(4):
         a.mwr("AM_SCR", j, j)
     a.mul(0, 0, 1)
@@ -1646,6 +1731,7 @@ def batch_backward(a):
     a.mul(1, 5, EB(0))
     a.mul(2, 6, EB(3))
     a.mul(3, 6, EB(2))
+    a.row_order = True
     a.loop(1, batch_shift=2, ascending=True)
     sets = [tuple(range(4 + 4 * i, 8 + 4 * i)) for i in range(3)]
     items = []
@@ -1683,7 +1769,8 @@ def batch_backward(a):
                 a.tb(2, flag)
         items.append((read, [(BWD_LAG[0], write_sums), (BWD_LAG[1], write_product)]))
     lagged(a, items, BWD_LAG)
-    a.endl(1)
+    a.endl(1, steady=True)
+    a.row_order = False
     a.ret()
 
 
@@ -1695,26 +1782,88 @@ def batch_lookup(a, j, flag, temps):
     return comb_entry(a, flag, temps)
 
 
+# A point left open holds E, F, G and H of its last operation in u, x, y
+# and t, so the four products that close it can start the next block
+def close_point(a, pt, need_t=True):
+    x, y, z, t, u = pt
+    a.mul(z, x, y)
+    a.mul(x, u, x)
+    a.mul(y, y, t)
+    if need_t:
+        a.mul(t, u, t)
+
+
+def open_identity(a, pt, zm):
+    x, y, z, t, u = pt
+    a.mov(u, ZERO)
+    a.mov(x, MONE)
+    a.mov(y, zm)
+    a.mov(t, MONE)
+
+
+def dbl_open(a, pt):
+    x, y, z, t, u = pt
+    a.add(u, x, y)
+    a.mul(x, x, x)
+    a.mul(y, y, y)
+    a.mul(z, z, z)
+    a.mul(u, u, u)
+    a.add(t, x, y)
+    a.sub(y, y, x)
+    a.sub(u, u, t)
+    a.add(z, z, z)
+    a.sub(x, z, y)
+
+
+def madd_open(a, pt, entry):
+    x, y, z, t, u = pt
+    yp, ym, t2d = entry
+    a.sub(u, y, x)
+    a.add(y, y, x)
+    a.add(x, z, z)
+    a.mul(u, u, ym)
+    a.mul(y, y, yp)
+    a.mul(z, t, t2d)
+    a.add(t, y, u)
+    a.sub(u, y, u)
+    a.add(y, x, z)
+    a.sub(x, x, z)
+
+
 def batch_main(a):
     """64 windows: four doublings of A and B, then one addition per base."""
     a.label("batch_main")
     a.fset(FONE, 1)
     a.mul(ZM, ENTROPY, K("K_R2"))
     identity(a, A_PT, ZM)
-    identity(a, B_PT, ZM)
+    open_identity(a, B_PT, ZM)
     temps = ((10, 11, 12), (13, 14, 15))
     # ALU fields do not wait for a multiply here, since both chains are
     # close to their latency
     a.slack = 0
     a.loop(0, 64)
-    for n in range(4):
-        dbl(a, A_PT, need_t=n == 3)
-        dbl(a, B_PT, need_t=n == 3)
+    close_point(a, B_PT, need_t=False)
+    for n in range(3):
+        dbl(a, A_PT, need_t=False)
+        dbl(a, B_PT, need_t=False)
+    dbl(a, A_PT)
+    dbl_open(a, B_PT)
+
+    # B is left open at the end of a group, so its products fill the
+    # multiplier while the next lookups are read
     a.loop(1, batch_shift=2)
+    close_point(a, B_PT)
     for j in range(4):
-        madd(a, (A_PT, B_PT)[j & 1], batch_lookup(a, j, j & 1, temps[j & 1]))
-    a.endl(1)
+        entry = batch_lookup(a, j, j & 1, temps[j & 1])
+        if j & 1:
+            madd_open(a, B_PT, entry)
+            if j == 1:
+                close_point(a, B_PT)
+        else:
+            madd(a, A_PT, entry)
+    a.endl(1, steady=True)
     a.endl(0)
+    close_point(a, B_PT)
     a.slack = SLACK
     a.ret()
 
