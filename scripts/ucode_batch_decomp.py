@@ -196,9 +196,23 @@ def lane_regs(lane):
 # =============================================================================
 # Common steps
 # =============================================================================
-def decode_y(s):
-    """y in A (the generator's y when not below p), u in C, v in B, spilled."""
-    s.load(ROW_ENC, 1, lambda lane, r: s.a.alu("A_CLR255", r("A"), EB(0)))
+def decode_y(s, early=False):
+    """y spilled (the generator's y when not below p), u in C, v in B.
+
+    With early set, A ends as u' = u plus one when y is not below p or when
+    u = 0 (so x = 0) with the sign set, else u. The root and the final check
+    x^2 v = u' then use u', which fails the check in both cases: u = 0 gives
+    x = 0, and the generator's y gives one fixed value.
+    """
+    a = s.a
+
+    def load(lane, r):
+        a.alu("A_CLR255", r("A"), EB(0))
+        if early:
+            a.bit(r("F"), EB(0), 255)
+            a.csel(r("D"), ONE, ZERO, r("F"))
+
+    s.load(ROW_ENC, 1, load)
     s.ltm("A")
     s.mul("A", "A", K("K_R2"))
     s.csel("A", "A", K("K_GY"))
@@ -208,20 +222,29 @@ def decode_y(s):
     s.mul("B", "B", K("K_D"))
     s.add("B", "B", MONE)
 
+    # early rejects
+    if early:
+        s.csel("A", ZERO, ONE)
+        s.eq("C", ZERO)
+        s.csel("A", "D", "A")
+        s.add("A", "C", "A")
 
-def finish(s):
+
+def finish(s, early=False):
     """Verdict and entry 1 from the root x in B and the reject value in C.
 
     C is zero when the root exists and is made nonzero by every other
-    reject, so one flag per lane is enough.
+    reject, so one flag per lane is enough. With early set, the range and
+    x = 0 rejects are already part of C.
     """
     a = s.a
     s.mul("D", "B", ONE)
 
     # y not below p
-    s.load(ROW_ENC, 1, lambda lane, r: a.alu("A_CLR255", r("A"), EB(0)))
-    s.ltm("A")
-    s.csel("C", "C", ONE)
+    if not early:
+        s.load(ROW_ENC, 1, lambda lane, r: a.alu("A_CLR255", r("A"), EB(0)))
+        s.ltm("A")
+        s.csel("C", "C", ONE)
 
     # parity, then sign
     s.bit("D", 0)
@@ -231,9 +254,10 @@ def finish(s):
     s.cneg("B", "B")
 
     # x = 0 with the sign set
-    s.csel("A", "B", ONE)
-    s.eq("A", ZERO)
-    s.csel("C", ONE, "C")
+    if not early:
+        s.csel("A", "B", ONE)
+        s.eq("A", ZERO)
+        s.csel("C", ONE, "C")
 
     s.eq("C", ZERO)
     s.invert()
@@ -321,8 +345,8 @@ def group_ed(s):
 # =============================================================================
 def group_jj(s, plan):
     a = s.a
-    decode_y(s)
-    s.spill("C", ROW_U_JJ)
+    decode_y(s, early=True)
+    s.spill("A", ROW_U_JJ)
     s.spill("B", ROW_V_JJ)
 
     # tv2 = v^(2^32 - 1)
@@ -388,7 +412,7 @@ def group_jj(s, plan):
 
     s.load(ROW_U_JJ, 2, check)
     s.sub("C", "C", "D")
-    finish(s)
+    finish(s, early=True)
 
 
 def digits_pair(a, pair):
