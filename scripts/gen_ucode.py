@@ -13,10 +13,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import gen_tsqrt  # noqa: E402
 import ucode_sim as sim  # noqa: E402
 
-try:
-    from ucode_batch_decomp import batch_decompress  # noqa: E402
-except ImportError:
-    batch_decompress = None
+from ucode_batch_decomp import batch_decompress  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 ADDR_W = 13
@@ -1534,48 +1531,6 @@ def batch_reduce(a):
     a.ret()
 
 
-def batch_decomp_simple(a, curve):
-    """One base per iteration: decompression, verdict and entry 1."""
-    a.label("bdec_simple_" + CURVE_TAGS[curve.index])
-    a.loop(1, batch_shift=0)
-    a.mrd_bat(0, 0)
-    a.swap()
-    a.bit(6, EB(0), 255)
-    a.alu("A_CLR255", 1, EB(0))
-    a.ltm(5, 1)
-    a.mul(1, 1, K("K_R2"))
-    a.csel(1, 1, K("K_GY"), 5)
-    a.mul(2, 1, 1)
-    a.sub(3, 2, MONE)
-    a.mul(4, 2, K("K_D"))
-    a.add(4, 4, MONE)
-    sqrt_ratio(a, curve)
-
-    a.eq(3, 0, ZERO)
-    a.flop(3, "FN_AND", 3, 6)
-    a.mul(2, 0, ONE)
-    a.bit(2, 2, 0)
-    a.flop(2, "FN_XOR", 2, 6)
-    a.cneg(0, 0, 2)
-
-    a.flop(5, "FN_AND", 5, 4)
-    a.flop(5, "FN_ANDN", 5, 3)
-    negate_flag(a, 5)
-    a.verd(5, "VERD_BASE", 0)
-    a.csel(0, K("K_GX"), 0, 5)
-    a.csel(1, K("K_GY"), 1, 5)
-
-    # entry 1, affine Niels
-    a.add(2, 1, 0)
-    a.sub(3, 1, 0)
-    a.mul(4, 0, 1)
-    a.mul(4, 4, K("K_D2"))
-    for coord, src in enumerate((2, 3, 4)):
-        a.mwr_bat(0, entry_row(1, coord), src)
-    a.endl(1)
-    a.ret()
-
-
 def dbl_from(a, pt, src, need_t=True):
     """Doubling of (X, Y, Z) read from src into pt."""
     x, y, z, t, u = pt
@@ -1948,12 +1903,9 @@ class Program:
             self._mode_batch(a, tag)
         batch_subroutines(a)
         for curve in sim.CURVES:
-            if batch_decompress is None:
-                batch_decomp_simple(a, curve)
-            else:
-                a.label("batch_decomp_" + CURVE_TAGS[curve.index])
-                batch_decompress(a, curve)
-                a.ret()
+            a.label("batch_decomp_" + CURVE_TAGS[curve.index])
+            batch_decompress(a, curve)
+            a.ret()
         a.resolve()
         self.words = a.words
         self.labels = a.labels
@@ -2009,7 +1961,7 @@ class Program:
     @staticmethod
     def _mode_batch(a, tag):
         a.call("batch_reduce")
-        a.call(("bdec_simple_" if batch_decompress is None else "batch_decomp_") + tag)
+        a.call("batch_decomp_" + tag)
         a.call("batch_tables")
         a.call("batch_fwd")
         a.call("inv_" + tag)

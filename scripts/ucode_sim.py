@@ -147,8 +147,7 @@ SRC_OPHI = PK.src["SRC_OPHI"]
 
 BATCH_COUNTS = (1, 2, 3, 4, 5, 8)
 BATCH_TIMED = (1, 2, 8, 16, 32, 64)
-BATCH_PHASES = {"batch_reduce": "reduction", "bdec_simple": "decompression",
-                "batch_decomp": "decompression", "batch_tables": "tables", "batch_fwd": "normalization",
+BATCH_PHASES = {"batch_reduce": "reduction", "batch_decomp": "decompression", "batch_tables": "tables", "batch_fwd": "normalization",
                 "batch_main": "main loop", "batch_join": "finish"}
 FLAG_RES = 16
 DIGIT_RES = 24
@@ -1283,7 +1282,7 @@ class Checker:
         starts = {}
         for target, start, _, depth in machine.profile:
             phase = BATCH_PHASES.get(names[target].rsplit("_", 1)[0] if names[target].startswith(
-                ("bdec_simple", "batch_decomp")) else names[target])
+                "batch_decomp") else names[target])
             if depth == 1 and phase and phase not in starts:
                 starts[phase] = start
         order = sorted(starts, key=starts.get)
