@@ -20,6 +20,8 @@
     int fd;
     logic [255:0] a_bytes;
     logic [255:0] r_bytes;
+    logic [255:0] s_value;
+    logic [255:0] k_value;
     signature_t sig;
 
     void'($value$plusargs("signatures=%s", path));
@@ -28,9 +30,13 @@
     signatures.delete();
     while ($fgets(line, fd) != 0) begin
       if (line.len() < 2 || line[0] == "#") continue;
-      if ($sscanf(line, "%h %h %h %h", a_bytes, r_bytes, sig.s, sig.k) != 4) begin
+      // Scanned into plain variables first, since a struct member as a
+      // scan target is not written under the Verilator build
+      if ($sscanf(line, "%h %h %h %h", a_bytes, r_bytes, s_value, k_value) != 4) begin
         fail($sformatf("bad signature line: %s", line));
       end
+      sig.s = s_value;
+      sig.k = k_value;
       sig.a = le_bytes(a_bytes);
       sig.r = le_bytes(r_bytes);
       signatures.push_back(sig);

@@ -1674,6 +1674,7 @@ module tb_bus;
     exp_t e;
     int unsigned wait_now, wait_max, passed, passed_max, grants[NUM_CTX];
     bit in_batch;
+    string lens_text;
     make_job(0, MODE_BATCH, raw, e);
     raw = set_byte(raw, 2, 8'(BATCH_MAX));
     e.opnd_addr = alloc(MaxOpndBeats * 8 + 64, 64) + (aligned ? 64'd0 : 64'(8 * $urandom_range(7, 1)));
@@ -1719,7 +1720,9 @@ module tb_bus;
     u_mem.set_stalls(20, 40, 40, 20, 40);
     $display("tb_bus: batch reads: %0d and %0d grants, read peaks %0d and %0d, longest wait of ctx1 %0d",
              grants[0], grants[1], ctx_reads_peak[0], ctx_reads_peak[1], wait_max);
-    $display("tb_bus: burst lengths 1..8: %p", burst_lens[1:8]);
+    lens_text = "";
+    for (int len = 1; len <= 8; len++) lens_text = {lens_text, $sformatf(" %0d", burst_lens[len])};
+    $display("tb_bus: burst lengths 1..8:%s", lens_text);
     if (ctx_reads_peak[0] != CtxReads) fail($sformatf("batch: ctx0 read peak %0d", ctx_reads_peak[0]));
     if (grants[1] == 0) fail("batch: ctx1 got no read while ctx0 fetched");
     if (passed_max > 1) fail($sformatf("batch: %0d grants to ctx0 past a waiting ctx1 read", passed_max));
