@@ -20,10 +20,17 @@
   endtask
 
   // Aborts job j, then requires that the batch waiting in the other context
-  // reads its first record within the abort bound
-  static task automatic abort_handover(inout job_t j, input string name,
-                                       output longint unsigned handover);
+  // reads its first record within the abort bound. The cycle of that read is
+  // left in handover_at, the job is passed by value and the caller names the
+  // run in a variable, because the Verilator build crashed in a free after
+  // this task, when it took a concatenated name, the job by reference and an
+  // output argument.
+  static longint unsigned handover_at;
+
+  static task automatic abort_handover(input job_t victim, input string name);
+    job_t j = victim;
     int k = j.ctx;
+    longint unsigned handover;
     abort_checked(j, name);
     wait_record_read(1 - k, abort_cycle[k], handover);
     measured({name, "_handover"}, longint'(handover - abort_cycle[k]));
@@ -31,6 +38,7 @@
       fail($sformatf("%s: the waiting batch read its first record %0d cycles after the abort",
                      name, handover - abort_cycle[k]));
     end
+    handover_at = handover;
   endtask
 
   // --------------------------------------------------------------------------
@@ -48,6 +56,7 @@
     longint unsigned run_start;
     longint unsigned offset[3];
     string phase_name[3] = '{"decompression", "main_loop", "finish"};
+    string what;
 
     u_mem.set_stalls(0, 0, 0, 0, 0);
     for (int ci = 0; ci < 2; ci++) begin
@@ -84,7 +93,9 @@
       wait_record_read(0, start, at);
       batch_queue_waiting(next, 1, curve);
       u_mem.set_stalls(0, 0, 0, 0, 0);
-      abort_handover(victim, {"batch_", name, "_intake"}, at);
+      what = {"batch_", name, "_intake"};
+      abort_handover(victim, what);
+      at = handover_at;
       if (record_reads_between(0, start, abort_cycle[0]) >= 64) begin
         fail("the intake ended before the abort");
       end
@@ -95,7 +106,9 @@
         batch_queue_waiting(next, 1 - victim.ctx, curve);
         wait_batch_start(victim.ctx, at, run_start);
         while (cycle < run_start + offset[p]) @(posedge clk);
-        abort_handover(victim, {"batch_", name, "_", phase_name[p]}, at);
+        what = {"batch_", name, "_", phase_name[p]};
+        abort_handover(victim, what);
+        at = handover_at;
         ph = batch_phases(victim.ctx, run_start - 1);
         if ((p == 0 && (ph.enc_read == 0 || ph.enc_read > abort_cycle[victim.ctx])) ||
             (p == 1 && (ph.main_start == 0 || ph.main_start > abort_cycle[victim.ctx])) ||
