@@ -260,7 +260,7 @@ module bdl_comb
 
   assign claim_o = verdict;
 
-  assign slot_info_o  = slot_q;
+  assign slot_info_o = slot_q;
   assign slot_masks_o = mask_q;
 
   // ==========================================================================
@@ -464,10 +464,9 @@ module bdl_comb
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_assert_batch
     a_batch_grant_requested :
-    assert property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      batch_grant_o[ctx] |-> $past(batch_req_i[ctx])
-    );
+    assert property (@(posedge clk_i) disable iff (!rst_ni) batch_grant_o[ctx] |-> $past(
+        batch_req_i[ctx]
+    ));
 
     a_batch_owner_kept :
     assert property (

@@ -368,14 +368,14 @@ module bdl_ctx
   logic opnd_ready;
   logic records_done;
 
-  assign done_take = (state_q == CTX_DONE) & done_ready_i;
-  assign zero_last = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
-  assign wipe      = (state_q == CTX_ZERO) | illegal_state;
-  assign mask_wipe = zero_last | illegal_state;
-  assign opnd_fail = opnd_done_i & opnd_err_i;
-  assign build_bad = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
-  assign job_fault = eng_fault | eng_mask_fault | batch_lost;
-  assign run_fault = job_fault | (eng_done & build_bad);
+  assign done_take    = (state_q == CTX_DONE) & done_ready_i;
+  assign zero_last    = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
+  assign wipe         = (state_q == CTX_ZERO) | illegal_state;
+  assign mask_wipe    = zero_last | illegal_state;
+  assign opnd_fail    = opnd_done_i & opnd_err_i;
+  assign build_bad    = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
+  assign job_fault    = eng_fault | eng_mask_fault | batch_lost;
+  assign run_fault    = job_fault | (eng_done & build_bad);
 
   // A batch claims the batch area before its records are read, and its
   // operands count as in once every row is written
@@ -556,21 +556,21 @@ module bdl_ctx
       mask_seen_q  <= 1'b0;
       batch_lost_q <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      live_q       <= 1'b1;
+      state_q <= state_d;
+      live_q <= 1'b1;
       job_active_q <= job_active_d;
-      claimed_q    <= claimed_d;
-      opnd_in_q    <= opnd_in_d;
-      built_ok_q   <= built_ok_d;
-      code_q       <= code_d;
-      index_q      <= index_d;
-      cycles_q     <= cycles_d;
+      claimed_q <= claimed_d;
+      opnd_in_q <= opnd_in_d;
+      built_ok_q <= built_ok_d;
+      code_q <= code_d;
+      index_q <= index_d;
+      cycles_q <= cycles_d;
       has_result_q <= has_result_d;
-      fetch_q      <= (start_ok & ~batch) | claim_go;
+      fetch_q <= (start_ok & ~batch) | claim_go;
       fault_q      <= eng_fault | batch_lost | illegal_state |
           ((state_q == CTX_RUN) & eng_done & build_bad);
       mask_fault_q <= eng_mask_fault & ~mask_seen_q;
-      mask_seen_q  <= eng_mask_fault;
+      mask_seen_q <= eng_mask_fault;
       batch_lost_q <= batch & ~batch_grant_i &
           ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
     end
@@ -814,12 +814,12 @@ module bdl_ctx
     (state_q inside {CTX_IDLE, CTX_START, CTX_ZERO, CTX_DONE}) |-> !batch_req_o);
 
   a_batch_req_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    batch_req_o && abort_i |=> !batch_req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) batch_req_o && abort_i |=> !batch_req_o);
 
   a_batch_fetch_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_o && batch |-> $past(batch_grant_i) && batch_req_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_o && batch |-> $past(
+      batch_grant_i
+  ) && batch_req_o);
 
   a_claim_only_batch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == CTX_CLAIM) |-> batch);
@@ -839,8 +839,11 @@ module bdl_ctx
 
   a_intake_area :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    intake_ram_req.valid |-> intake_ram_req.we && (intake_ram_req.row >= batch_row(Cfg)) &&
-                             (32'(intake_ram_req.row) < 32'(batch_row(Cfg)) + BATCH_ROWS));
+    intake_ram_req.valid |-> intake_ram_req.we && (intake_ram_req.row >= batch_row(
+      Cfg
+  )) && (32'(intake_ram_req.row) < 32'(batch_row(
+      Cfg
+  )) + BATCH_ROWS));
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -270,21 +270,21 @@ module bdl_ctx_intake
     return BatchBase + row_t'(base) * row_t'(BATCH_REC_ROWS) + row_t'(half);
   endfunction
 
-  logic        [(HalfBeats-1)*BeatW-1:0] half_q;
-  logic                                  row_valid_q;
-  row_t                                  row_addr_q;
-  fe_t                                   row_data_q;
-  logic                                  pad_on_q;
-  record_t                               pad_base_q;
-  logic                                  pad_half_q;
-  logic                                  record_take;
-  logic                                  half_last;
-  logic                                  own_cycle;
-  logic                                  pad_left;
-  logic                                  row_write;
-  logic                                  pad_write;
-  record_t                               padded;
-  fe_t                                   pad_enc;
+  logic    [(HalfBeats-1)*BeatW-1:0] half_q;
+  logic                              row_valid_q;
+  row_t                              row_addr_q;
+  fe_t                               row_data_q;
+  logic                              pad_on_q;
+  record_t                           pad_base_q;
+  logic                              pad_half_q;
+  logic                              record_take;
+  logic                              half_last;
+  logic                              own_cycle;
+  logic                              pad_left;
+  logic                              row_write;
+  logic                              pad_write;
+  record_t                           padded;
+  fe_t                               pad_enc;
 
   assign record_take = fetch_i & batch & opnd_i.valid & (beat_count_t'(opnd_i.idx) < beat_count);
   assign half_last   = (opnd_i.idx[1:0] == 2'd3);
@@ -295,7 +295,7 @@ module bdl_ctx_intake
   assign pad_write   = fetch_i & batch & own_cycle & ~row_valid_q & pad_left;
 
   // Padding encoding: the compressed generator, sign of x in bit 255
-  assign pad_enc = {Cfg.curve[curve_i].gx[0], Cfg.curve[curve_i].gy[FE_W-2:0]};
+  assign pad_enc     = {Cfg.curve[curve_i].gx[0], Cfg.curve[curve_i].gy[FE_W-2:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,7 +363,7 @@ module bdl_ctx_intake
     end
   end
 
-  assign rows_in_o = pad_on_q & ~pad_left & ~row_valid_q;
+  assign rows_in_o   = pad_on_q & ~pad_left & ~row_valid_q;
 
   // --------------------------------------------------------------------------
   // Outputs

@@ -12,20 +12,20 @@ module bdl_ring_fetch
     input logic rst_ni,
 
     // Ring control
-    input  logic  [63:0] ring_base_i,
-    input  logic  [15:0] entry_i,
-    input  logic         start_i,
-    input  logic         desc_req_i,
-    input  logic         desc_data_i,
-    input  logic         job_i,
-    input  logic         state_illegal_i,
-    input  logic         abort_i,
-    input  logic         done_fire_i,
-    input  logic         aborted_i,
-    input  mode_e        job_mode_i,
-    input  base_idx_t    job_bases_i,
-    input  logic  [63:0] job_opnd_addr_i,
-    output logic         job_result_o,
+    input  logic      [63:0] ring_base_i,
+    input  logic      [15:0] entry_i,
+    input  logic             start_i,
+    input  logic             desc_req_i,
+    input  logic             desc_data_i,
+    input  logic             job_i,
+    input  logic             state_illegal_i,
+    input  logic             abort_i,
+    input  logic             done_fire_i,
+    input  logic             aborted_i,
+    input  mode_e            job_mode_i,
+    input  base_idx_t        job_bases_i,
+    input  logic      [63:0] job_opnd_addr_i,
+    output logic             job_result_o,
 
     // Descriptor
     output logic      beat_o,
@@ -84,26 +84,26 @@ module bdl_ring_fetch
   // ==========================================================================
   // Registers
   // ==========================================================================
-  logic      [63:0] desc_addr_q;
-  desc_raw_t        desc_raw_q;
-  logic      [ 2:0] desc_beat_q;
-  logic             desc_err_q;
-  logic             dropping_q;
+  logic        [          63:0] desc_addr_q;
+  desc_raw_t                    desc_raw_q;
+  logic        [           2:0] desc_beat_q;
+  logic                         desc_err_q;
+  logic                         dropping_q;
 
-  logic                        opnd_active_q;
-  logic      [            63:0] opnd_addr_q;
+  logic                         opnd_active_q;
+  logic        [          63:0] opnd_addr_q;
   beat_count_t                  opnd_req_left_q;
   beat_count_t                  opnd_rx_left_q;
-  logic      [BEAT_IDX_W-1:0]   opnd_idx_q;
-  logic             opnd_err_q;
-  logic             opnd_done_q;
-  logic             opnd_done_err_q;
+  logic        [BEAT_IDX_W-1:0] opnd_idx_q;
+  logic                         opnd_err_q;
+  logic                         opnd_done_q;
+  logic                         opnd_done_err_q;
 
   // ==========================================================================
   // Read beats
   // ==========================================================================
-  logic             rd_beat;
-  logic             rd_err;
+  logic                         rd_beat;
+  logic                         rd_err;
 
   assign rd_beat = rd_valid_i && !dropping_q;
   assign rd_err  = (rd_resp_i == AXI_RESP_SLVERR) || (rd_resp_i == AXI_RESP_DECERR);
@@ -165,8 +165,7 @@ module bdl_ring_fetch
         ((dword0[2] == 8'd0) || (dword0[2] > 8'(MAX_BASES)))) begin
       desc_bad = 1'b1;
     end
-    if ((dword0[0] == 8'(MODE_BATCH)) &&
-        ((dword0[2] == 8'd0) || (dword0[2] > 8'(BATCH_MAX)))) begin
+    if ((dword0[0] == 8'(MODE_BATCH)) && ((dword0[2] == 8'd0) || (dword0[2] > 8'(BATCH_MAX)))) begin
       desc_bad = 1'b1;
     end
     if ((dword0[0] == 8'(MODE_BATCH)) && (key_bytes[0][7] || key_bytes[2][7])) desc_bad = 1'b1;
@@ -400,11 +399,12 @@ module bdl_ring_fetch
 
   a_opnd_idx :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      opnd_o.valid |-> (beat_count_t'(opnd_o.idx) < opnd_beats(job_mode_i, job_bases_i)));
+      opnd_o.valid |-> (beat_count_t'(opnd_o.idx) < opnd_beats(
+      job_mode_i, job_bases_i
+  )));
 
   a_opnd_left :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      opnd_req_left_q <= opnd_rx_left_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) opnd_req_left_q <= opnd_rx_left_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
