@@ -197,6 +197,16 @@ struct bdl_desc {
 
 BDL_STATIC_ASSERT(sizeof(struct bdl_desc) == BDL_DESC_BYTES, "descriptor size");
 
+/* BATCH operand: num_bases records at opnd_addr, little-endian */
+#define BDL_BATCH_RECORD_BYTES  64u
+
+struct bdl_batch_record {
+  uint8_t point[32];
+  uint8_t scalar[32];
+};
+
+BDL_STATIC_ASSERT(sizeof(struct bdl_batch_record) == BDL_BATCH_RECORD_BYTES, "batch record size");
+
 /* ----------------------------------------------------------------------------
  * Status word, 8 bytes
  * ----------------------------------------------------------------------------
