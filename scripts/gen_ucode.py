@@ -575,22 +575,7 @@ def add_cached(a, pt, entry, need_t=True, neg=None):
 
 
 def dbl(a, pt, need_t=True):
-    x, y, z, t, u = pt
-    a.add(u, x, y)
-    a.mul(x, x, x)
-    a.mul(y, y, y)
-    a.mul(z, z, z)
-    a.mul(u, u, u)
-    a.add(t, x, y)
-    a.sub(y, y, x)
-    a.sub(u, u, t)
-    a.add(z, z, z)
-    a.sub(z, z, y)
-    a.mul(x, u, z)
-    a.mul(z, z, y)
-    a.mul(y, y, t)
-    if need_t:
-        a.mul(t, u, t)
+    dbl_from(a, pt, pt[:3], need_t)
 
 
 def select_entry(a, flag, temps):
