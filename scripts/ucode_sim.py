@@ -421,8 +421,9 @@ class Curve:
     def encode(self, pt):
         return pt[1] | ((pt[0] & 1) << 255)
 
-    def decode(self, enc):
-        """Affine point or None, with every rejection of the engine."""
+    def decode(self, enc, subgroup=True):
+        """Affine point or None, with every rejection of the engine. A batch
+        base (subgroup False) skips the test of l P."""
         y, sign = enc & ((1 << 255) - 1), enc >> 255
         if y >= self.p:
             return None
@@ -432,23 +433,12 @@ class Curve:
         if x & 1 != sign:
             x = self.p - x
         pt = (x, y)
-        if self.mul(8, pt) == (0, 1) or self.mul(self.l, pt) != (0, 1):
+        if self.mul(8, pt) == (0, 1) or (subgroup and self.mul(self.l, pt) != (0, 1)):
             return None
         return pt
 
     def batch_decode(self, enc):
-        """Affine point of a batch base, or None when rejected (small order included)."""
-        y, sign = enc & ((1 << 255) - 1), enc >> 255
-        if y >= self.p:
-            return None
-        x = self.x_of(y)
-        if x is None or (x == 0 and sign):
-            return None
-        if x & 1 != sign:
-            x = self.p - x
-        if self.mul(8, (x, y)) == (0, 1):
-            return None
-        return (x, y)
+        return self.decode(enc, subgroup=False)
 
     def random_point(self, rng):
         while True:
