@@ -40,16 +40,25 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.1.2 of the block, and the VERSION register reads
-0x0001_0102. The patch number counts releases that fix or verify without a
-new job mode, and the minor number new job modes. Its features are listed
-below.
+This is release 1.2 of the block, and the VERSION register reads
+0x0001_0200. The patch number counts releases that fix or verify without a
+new job mode, and the minor number new job modes. Release 1.2 adds the batch
+verification mode BATCH. Its features are listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
   (COMMITN), variable-base multiplication of a compressed point with
   validation (VARMUL), comb-slot build from a compressed base (BUILD), wide
   reduction of a 512-bit value (REDUCE) and point validation (VALIDATE).
+- Batch verification (BATCH) over 1 to 64 records of a compressed point and
+  a 256-bit scalar: the encoding of S, the sum of (c_i mod l) P_i, by an
+  interleaved product with shared doublings and radix-16 Booth digits, with
+  status OK when 8S is the identity and MISMATCH when it is not. A rejected
+  base ends the job INVALID with the index of the first rejected base in the
+  status word. The records and the tables of the bases lie in a 1,664-row
+  batch area of the table RAM that one context owns at a time, granted in
+  turn when both wait. Records are read in bursts of at most 8 beats, with
+  at most two reads outstanding per context.
 - Complete extended-coordinate formulas, no branch on data, a randomized
   starting Z from the entropy port, canonical 32-byte encodings.
 - Decompression rejects y at or above p, non-squares, x = 0 with the sign
@@ -74,8 +83,9 @@ below.
   products in flight, 18-cycle dependent latency), a 16-entry bank and a
   two-cycle modular ALU per context, and a microcode sequencer with counted
   loops and calls.
-- Eight comb slots (four tables of 32 entries) in a 3,328-row table RAM
-  with parity on every 64-bit word, slot states and atomic claims.
+- Eight comb slots (four tables of 32 entries) and the batch area in a
+  4,992-row table RAM with parity on every 64-bit word, slot states and
+  atomic claims.
 - Eight write-only 512-bit key slots with valid bits, zeroization of every
   secret register on completion or abort, release checks on every result, a
   sticky alarm, and level interrupts.
@@ -109,9 +119,9 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make lint` | Verilator `-Wall` and slang on the 8-slot top and the 2-slot layout wrapper |
 | `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
-| `make formal` | SymbiYosys proofs of slot isolation, ring order and the zeroization bound, all unbounded, two at a time (`dv/formal/README.rst`) |
+| `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound and the batch area's single owner, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 42 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 54 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (see Layout) |
@@ -132,7 +142,7 @@ The figures below were measured by one run of `make test
 ONLY=top_group_spans,top_varmul_span_ed,top_varmul_span_jj` (top-level
 tests `timing`, which runs in the group `group_spans`, `varmul_span_ed` and
 `varmul_span_jj`, which print them as `MEASURED` lines in their logs) with
-the hardening on, on this release's testbench. Aborts of VARMUL in its final inversion took 19 to 23
+the hardening on, on the RTL and testbench of release 1.2. Aborts of VARMUL in its final inversion took 19 to 23
 cycles to idle (test `abort_tail`). Compute cycles are the status-word
 count. The span runs from descriptor accepted to status written at the
 ports. Spans under backpressure vary from run to run, and the figures are
@@ -150,11 +160,12 @@ over 64 cycles. The longest gap seen was 29 cycles.
 |---|---|---|---|
 | COMMIT2 compute cycles | 10,189 | 10,350 | |
 | COMMIT2 span, idle | 10,228 | 10,389 | |
-| COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,409 | at most 11,000 |
-| COMMIT2 span, random AXI backpressure, other context running jobs | 10,271 | 10,412 | at most 11,000 |
+| COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,405 | at most 11,000 |
+| COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,405 | at most 11,000 |
+| COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,286 | 10,413 | at most 11,000 |
 | VARMUL compute cycles | 35,421 | 35,648 | |
 | VARMUL span, idle | 35,460 | 35,687 | at most 36,000 |
-| VARMUL span, random AXI backpressure, other context running jobs | 35,489 | 35,701 | at most 36,000 |
+| VARMUL span, random AXI backpressure, other context running jobs | 35,490 | 35,697 | at most 36,000 |
 | abort to aborted status written (test `timing`) | 12 | 12 | at most 64 |
 | abort while the scalars are blinded, to idle | 16 | 22 | at most 64 |
 
@@ -165,6 +176,46 @@ the idle span showed zero spread (tests `timing`, `varmul_span_ed` and
 the earlier jobs of the same mode, curve and base count in either context.
 Waiting for entropy lengthens the span by the wait and leaves the count
 unchanged (test `entropy_stall`).
+
+BATCH computes on the base count n rounded up to a multiple of four, so its
+compute count is a constant per curve and padded count (n = 1 to 4 share one
+count, as do 61 to 64). The counts below are
+the status-word counts of `make test ONLY=top_batch_model_ed,top_batch_model_jj`
+(test `batch_model`, `MEASURED` lines), with n = 32 and n = 63 from one run of
+the same test with `+batch_long=1`, which CI leaves out. Every count showed
+zero spread over its jobs, both contexts, random and corner scalars and the
+other context's load, and `python3 scripts/gen_ucode.py --check` gives one
+cycle less for each (its count ends at the last write). The architecture's
+budget for 64 bases is about 250,000 cycles on Ed25519 and 275,000 on
+Jubjub, and a count above 300,000 fails the test. Both curves stay below
+300,000 and miss the budget (Known issues).
+
+| Bases n | Ed25519 | Jubjub |
+|---|---|---|
+| 1 | 40,474 | 44,218 |
+| 2 | 40,474 | 44,218 |
+| 8 | 55,194 | 61,085 |
+| 16 | 84,634 | 94,817 |
+| 32 | 143,514 | 162,281 |
+| 64 | 261,274 | 297,209 |
+
+The phases of a 64-base batch take the cycles below, as printed by
+`python3 scripts/gen_ucode.py --check`, against the architecture's
+estimates for Ed25519.
+
+| Phase | Ed25519 | Jubjub | Estimate |
+|---|---|---|---|
+| reduction of the scalars | 967 | 967 | about 600 |
+| decompression, four chains interleaved | 81,858 | 116,195 | about 78,000 (Jubjub about 102,000) |
+| tables 2P to 8P | 13,890 | 13,889 | about 14,000 |
+| normalization, one shared inversion | 24,876 | 25,682 | about 21,000 |
+| main loop, 64 windows | 134,549 | 134,549 | about 131,000 |
+| finish | 5,133 | 5,926 | about 5,200 |
+
+An abort ended a BATCH within 16 to 32 cycles in every phase (intake,
+decompression, main loop, finish and the wait for the batch area, test
+`batch_abort` and `batch_claims`), against the bound of 64, and the other
+context's waiting batch read its first record 9 to 12 cycles after the abort.
 
 The compute cycles of every routine are constants. The table below is
 printed by the instruction-level model (`python3 scripts/gen_ucode.py
@@ -222,11 +273,11 @@ with ideal clocks, as `make synth` prints them.
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack | +0.187 ns | at least 0 |
+| Worst setup slack | +0.351 ns | at least 0 |
 | Total negative slack | 0.000 ns | 0 |
-| Cells | 816,696 | |
-| Registers | 50,832 | |
-| Area, cells and macros | 13.22 mm2 | |
+| Cells | 846,058 | |
+| Registers | 52,461 | |
+| Area, cells and macros | 15.16 mm2 | |
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
@@ -235,52 +286,57 @@ context's intake (`bdl_ctx_intake`) in the context controller.
 
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
-| multiplier (`bdl_mont_mul`) | 2 | 388,764 | 11,352 | 4,183,410 |
-| table RAM with macros, slot claims and masks (`bdl_comb`) | 1 | 5,043 | 517 | 3,608,207 |
-| register bank (`bdl_frf`) | 2 | 138,316 | 12,290 | 1,809,992 |
-| scalar unit with blinding (`bdl_scalar`) | 2 | 57,302 | 8,370 | 862,715 |
-| context controller with its intake and engine glue (`bdl_ctx`) | 2 | 52,506 | 8,580 | 812,513 |
-| modular ALU (`bdl_alu`) | 2 | 58,072 | 1,158 | 571,263 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 59,658 | 0 | 519,192 |
-| key slots (`bdl_keyslot`) | 1 | 28,188 | 4,224 | 438,081 |
-| descriptor ring (`bdl_ring`) | 2 | 11,028 | 2,224 | 185,496 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,614 | 346 | 62,092 |
-| memory-op unit (`bdl_memop`) | 2 | 3,537 | 580 | 54,581 |
-| sequencer (`bdl_pseq`) | 2 | 2,819 | 600 | 48,695 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,299 | 317 | 24,156 |
-| register port (`bdl_csr`) | 1 | 1,420 | 258 | 23,181 |
-| top level with the glue, bus, fault and reset units | 1 | 2,641 | 12 | 16,384 |
-| table builder (`bdl_tbuild`) | 2 | 489 | 4 | 4,632 |
+| multiplier (`bdl_mont_mul`) | 2 | 389,510 | 11,352 | 4,194,224 |
+| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 5,366 | 524 | 5,204,995 |
+| register bank (`bdl_frf`) | 2 | 138,174 | 12,290 | 1,818,301 |
+| context controller with its intake and engine glue (`bdl_ctx`) | 2 | 59,026 | 9,560 | 910,352 |
+| scalar unit with blinding (`bdl_scalar`) | 2 | 57,685 | 8,882 | 888,820 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 79,289 | 0 | 695,750 |
+| modular ALU (`bdl_alu`) | 2 | 57,662 | 1,158 | 566,294 |
+| key slots (`bdl_keyslot`) | 1 | 28,438 | 4,224 | 441,592 |
+| descriptor ring (`bdl_ring`) | 2 | 11,330 | 2,266 | 189,930 |
+| memory-op unit (`bdl_memop`) | 2 | 5,003 | 620 | 69,412 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,326 | 346 | 59,019 |
+| sequencer (`bdl_pseq`) | 2 | 3,257 | 648 | 54,511 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,304 | 317 | 24,236 |
+| register port (`bdl_csr`) | 1 | 1,411 | 258 | 23,205 |
+| top level with the glue, bus, fault and reset units | 1 | 2,798 | 12 | 18,024 |
+| table builder (`bdl_tbuild`) | 2 | 479 | 4 | 4,605 |
 
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
-grew from about 2,400 to 4,012 words with the hardened routines, and to
-4,017 words with the VARMUL tail of this release. The ten
-worst endpoints, as `make synth` prints them, all lie in the two
-multipliers, from the reduced word to the settled word.
+grew from about 2,400 to 4,012 words with the hardened routines, to 4,017
+words with the VARMUL tail of release 1.1.1 and to 6,288 words with BATCH,
+whose address is now 13 bits wide. The batch area adds 1,664 rows to the
+table RAM, built from two 2048x64 and one 1024x64 macro per 64-bit lane and
+one 4096x8 macro for the parity bits, which is why the table unit grew by
+1.6 mm2. The ten worst endpoints, as `make synth` prints them, all lie in
+the two multipliers, from the reduced word to the settled word.
 
 | Start | End | Slack |
 |---|---|---|
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[393]` | +0.187 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[393]` | +0.187 ns |
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[263]` | +0.225 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[263]` | +0.225 ns |
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[374]` | +0.251 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[374]` | +0.251 ns |
-| `u_mul1/reduced_q[772]` | `u_mul1/settled_q[375]` | +0.299 ns |
-| `u_mul0/reduced_q[772]` | `u_mul0/settled_q[375]` | +0.299 ns |
-| `u_mul1/reduced_q[386]` | `u_mul1/settled_q[35]` | +0.367 ns |
-| `u_mul0/reduced_q[386]` | `u_mul0/settled_q[35]` | +0.367 ns |
+| `u_mul1/reduced_q[128]` | `u_mul1/settled_q[375]` | +0.351 ns |
+| `u_mul0/reduced_q[128]` | `u_mul0/settled_q[375]` | +0.351 ns |
+| `u_mul1/reduced_q[128]` | `u_mul1/settled_q[131]` | +0.455 ns |
+| `u_mul0/reduced_q[128]` | `u_mul0/settled_q[131]` | +0.455 ns |
+| `u_mul1/reduced_q[708]` | `u_mul1/settled_q[67]` | +0.503 ns |
+| `u_mul0/reduced_q[708]` | `u_mul0/settled_q[67]` | +0.503 ns |
+| `u_mul1/reduced_q[128]` | `u_mul1/settled_q[130]` | +0.519 ns |
+| `u_mul0/reduced_q[128]` | `u_mul0/settled_q[130]` | +0.519 ns |
+| `u_mul1/reduced_q[193]` | `u_mul1/settled_q[457]` | +0.546 ns |
+| `u_mul0/reduced_q[193]` | `u_mul0/settled_q[457]` | +0.546 ns |
 
 Successive runs of `make synth` on the same RTL have given different worst
 slacks (from +0.251 ns to +0.499 ns on release 1.0), because the tool trades
 the slack it estimates for area. The figures above are from one run of
-`make synth JOBS=4` on the RTL of release 1.1.2, on a machine shared with
-other work. The multipliers did not change since release 1.0. The units
-that changed in this release (the ring and the register port with the
-writable consumer index, and the top level's own gates, now in `bdl_glue`,
-which synthesis does not keep as a unit) have more slack than the ten
-paths listed.
+`make synth JOBS=6` on the RTL of release 1.2, on a machine shared with
+other work. The first run on the BATCH RTL missed the clock by 0.305 ns, on
+the blinding of the scalar unit, from the register that names the scalar
+being blinded, through a select of its words, to the word adder and back
+into the scalar registers. The scalar unit now copies the four words of k
+into a shift register at the start of the blinding, so the select is no
+longer on that path, and the next run met the clock by +0.424 ns before the
+last microcode change and by +0.351 ns after it.
 
 No layout of the whole design has been run, so these slacks are not a
 timing sign-off.
@@ -288,7 +344,7 @@ timing sign-off.
 ## Layout
 
 `make pnr` lays out the two-slot build (`syn/bdl_ecp_pnr.sv`, configuration
-`BDL_CFG_PNR`, a 1,024-row table RAM) on IHP SG13G2 at 12.5 ns. The build
+`BDL_CFG_PNR`, a 2,688-row table RAM) on IHP SG13G2 at 12.5 ns. The build
 is far larger than one run of the router should take (a synthesis of the
 eight-slot top gave 816,325 cells), so it is laid out unit by unit. Each
 unit is synthesized alone, placed and routed by the stock
@@ -305,7 +361,7 @@ every gate of the build is in one layout.
 | Unit | Module | Instances in the build | Reason |
 |---|---|---|---|
 | `mul` | `bdl_mont_mul` | `u_mul0`, `u_mul1` | largest unit, one run covers both copies |
-| `comb` | `bdl_comb` | `u_comb` | table RAM with its five SRAM macros (four 1024x64, one 1024x8 for parity) |
+| `comb` | `bdl_comb` | `u_comb` | table RAM with its thirteen SRAM macros (a 2048x64, a 512x64 and a 256x64 per 64-bit lane, one 4096x8 for parity) |
 | `ctx` | `bdl_ctx`, context 0 | `u_ctx0`, `u_ctx1` | job control and the engine (sequencer, register bank and ALU, scalar unit, table builder, memory-op unit); context 1 differs only in its identifier constant |
 | `rom` | `bdl_ucode_rom` | `u_rom` | combinational, timed against a virtual clock |
 | `bus` | `bdl_bus` | `u_bus` | both descriptor rings with their read sides and the AXI4 manager |
@@ -414,20 +470,28 @@ synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 | Unit | Commit | Cells | Cell area (um2) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | Input slow | Output slow | DRC | Unrouted | Equal | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mul | 844cae81b5 | 189,447 | 2,082,273 | 47% | +0.030 | +0.125 | +0.850 | +0.128 | +0.030 | +0.101 | 0 | 0 | yes | pass |
-| comb | 428ac2c255 | 6,665 | 1,179,970 | 51% | +0.440 | +0.136 | +1.350 | +0.170 | +0.440 | +0.440 | 0 | 0 | yes | pass |
-| ctx | c658745041 | 202,277 | 2,446,383 | 50% | +0.086 | +0.241 | +0.752 | +0.195 | +0.090 | +0.086 | 0 | 0 | yes | pass |
-| rom | 844cae81b5 | 51,033 | 434,950 | 48% | +0.728 | +0.631 | +3.251 | +0.268 | +0.728 | +0.728 | 0 | 0 | yes | pass |
-| bus | df4a8f14ff | 14,458 | 232,312 | 52% | +0.498 | +0.313 | +1.068 | +0.198 | +1.504 | +0.498 | 0 | 0 | yes | pass |
+| comb | d164f2ea58 | 11,382 | 3,198,725 | 63% | +0.444 | +0.299 | +1.351 | +0.212 | +0.444 | +0.444 | 0 | 0 | yes | pass |
+| ctx | 461943f209 | 202,782 | 2,508,401 | 50% | +0.010 | +0.198 | +0.781 | +0.175 | +0.010 | +0.108 | 0 | 0 | yes | pass |
+| rom | d0f0874528 | 88,746 | 757,864 | 49% | +0.448 | +0.584 | +3.150 | +0.248 | +0.448 | +0.448 | 0 | 0 | yes | pass |
+| bus | d164f2ea58 | 14,836 | 237,060 | 52% | +0.566 | +0.404 | +1.081 | +0.198 | +1.659 | +0.566 | 0 | 0 | yes | pass |
 | keyslot | 428ac2c255 | 34,705 | 476,148 | 50% | +0.769 | +0.337 | +1.336 | +0.198 | +0.769 | +0.769 | 0 | 0 | yes | pass |
-| csr | df4a8f14ff | 2,462 | 30,939 | 61% | +1.426 | +0.213 | +3.227 | +0.189 | +3.680 | +1.426 | 0 | 0 | yes | pass |
+| csr | d164f2ea58 | 2,437 | 30,712 | 61% | +1.520 | +0.233 | +3.259 | +0.188 | +3.552 | +1.520 | 0 | 0 | yes | pass |
 | sched | 428ac2c255 | 10,505 | 97,323 | 13% | +0.095 | +0.234 | +0.478 | +0.171 | +0.095 | +0.095 | 0 | 0 | yes | pass |
 | fault | 428ac2c255 | 60 | 998 | 7% | +3.282 | +0.281 | +3.989 | +0.209 | +3.958 | +3.282 | 0 | 0 | yes | pass |
 | rstsync | 428ac2c255 | 8 | 158 | 1% | +3.395 | +0.527 | +4.033 | +0.220 | none | +3.395 | 0 | 0 | yes | pass |
-| glue | 844cae81b5 | 74 | 682 | 3% | +1.211 | +0.501 | +1.974 | +0.213 | +1.211 | +1.211 | 0 | 0 | yes | pass |
+| glue | d164f2ea58 | 88 | 827 | 3% | +0.661 | +0.505 | +1.748 | +0.215 | +0.661 | +0.661 | 0 | 0 | yes | pass |
 
-Every unit was laid out again under this budget, one at a time by `make pnr
-PNR_UNITS=<unit> PNR_CORES=4`, on a shared 8-core machine. The run times
-are listed below and include synthesis and the equivalence proof.
+Release 1.2 changed six units, and each was laid out again by `make pnr
+PNR_UNITS=<units>` with three or four cores on a shared 8-core machine: the
+table unit, the bus, the register port and the glue together from one
+commit (about 17 minutes for the four with synthesis and the equivalence
+proofs), the context twice (about 10 minutes each, the second after the
+scalar unit took its own copy of k), and the ROM alone with the final
+microcode. The multiplier, key slots, scheduler, fault unit and reset
+synchronizer keep their layouts of release 1.1.2, because no commit since
+changed their RTL or their port times. The run times of release 1.1.2, one
+unit at a time with four cores, are listed below. They include synthesis
+and the equivalence proof.
 
 | Unit | Run time |
 |---|---|
@@ -443,15 +507,17 @@ are listed below and include synthesis and the equivalence proof.
 | fault | 50 s |
 | rstsync | 49 s |
 
-Each unit was laid out from the commit named in the table, and no later
-commit changes its RTL or its port times. The bus and register-port units
-were laid out after the consumer index write of release 1.1.2 was merged,
-and the other units before it, whose RTL that merge does not touch. The
-multiplier unit has the least setup slack (+0.030 ns on its operand
-input), then the context (+0.086 ns on its operand output) and the
-scheduler (+0.095 ns). The hold slacks lie between +0.125 and +0.631 ns.
-Several of them, at both corners, are below the 0.2 ns repair margin,
-though none is negative.
+Each unit was laid out from the commit named in the table. Later commits
+change only the Verible formatting of the context, the table unit and the
+ring's read side, not their logic. The context has the least setup slack
+(+0.010 ns, on the path from the table claim response `claim_i` to the key
+copy registers, whose budget split leaves 3.75 ns), then the multiplier
+(+0.030 ns on its operand input). The first layout of the context on the
+BATCH RTL missed by 0.98 ns, because the fault on a lost batch-area grant
+ran from `batch_grant_i` to `release_o` without a register. That fault is
+now registered. The hold slacks lie between +0.125 and +0.584 ns. Several
+of them, at both corners, are below the 0.2 ns repair margin, though none is
+negative.
 
 The first layout of the context missed by 0.09 ns on `mul_o` and by 0.06
 ns on `key_slot_o`, under a split that gave the context 3.5 ns for the
@@ -501,17 +567,19 @@ by hand in a copy of the netlist of release 1.0, made `commit2_ed25519` and
 `reset` fail.
 
 The figures below were measured by one run of `make gate` on the RTL of
-this release, on 8 cores shared with other work, with synthesis on 4
+release 1.2, on 8 cores shared with other work, with synthesis on 4
 threads. The slack is that of the synthesized netlist with ideal clocks, not
-a timing sign-off.
+a timing sign-off. Its worst paths run through the word adder of the
+blinding in the scalar unit, from the carry register to the scalar
+registers.
 
 | Quantity | Value |
 |---|---|
-| two-slot netlist, cells (registers) | 812,182 (50,650) |
-| worst setup slack reported by synthesis, slow corner | +0.396 ns, total negative 0 |
-| synthesis run time | 78 s |
-| test `reset`, run time | 4 s |
-| test `commit2_ed25519`, run time (77,797 cycles) | 32 s |
+| two-slot netlist, cells (registers) | 840,676 (52,280) |
+| worst setup slack reported by synthesis, slow corner | +0.004 ns, total negative 0 |
+| synthesis run time | 91 s |
+| test `reset`, run time | 7 s |
+| test `commit2_ed25519`, run time (77,801 cycles) | 58 s |
 | BUILD compute cycles, Ed25519, on the netlist | 67,319 |
 | COMMIT2 compute cycles, Ed25519, on the netlist | 10,189 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
@@ -523,18 +591,27 @@ slot scheduler, sequencer, scalar unit with the blinding, memory-op unit
 with the table builder, register port with key slots and fault unit, table
 RAM with the slot masks, rings with the AXI4 manager, context controller), a
 random run of the slot-isolation miter with its property as concurrent SVA
-(`slot_iso`), and 34 top-level runs that hold 49 top-level tests, listed with
+(`slot_iso`), and 41 top-level runs that hold 55 top-level tests, listed with
 the review findings they cover in `dv/top/README.rst`. Tests that only need
 READY slots as the ground for their checks run in three groups (`group_spans`,
 `group_faults`, `group_claims`), one run per group, so that the slots built
 for one test serve the next. Each test of a group prints its own PASS line,
 and any test still runs alone with `+test=NAME`. Every run passes, and
-`dv/known_issues.txt` is empty. New in this release are `ring_index` (CONS
-writes on a stopped ring, ignored while RUN is 1 or the context is busy,
-against the status response, a read in the cycle of the write, halted
-rings, the alarm and reset), a `ring_wrap` that starts a few indices below
-the 16-bit wrap instead of walking 65,000 descriptors to it, and the
-background job loop of the span tests (section Cycles). The top-level tests
+`dv/known_issues.txt` is empty. New in this release are the BATCH tests:
+`batch_model` on each curve (1 to 64 bases against the model, corner
+scalars, every Booth digit from -8 to 8, a torsion base with c = l + 1, the
+batch-area rows after the job), `batch_sig` (Ed25519 signatures of the
+cryptography package folded into batches, OK and MISMATCH),
+`batch_reject` (each kind of rejected base at the first, a middle and the
+last index, and refused descriptors), `batch_claims` (two batches queued in
+each context, alternating grants, an abort of a waiting batch, COMMIT2 and
+VARMUL beside a batch, the COMMIT2 span beside a 64-record intake),
+`batch_abort` (an abort in each phase, then the hand-over) and
+`batch_faults` (flipped batch-area bits, record read errors, records across
+4 KiB). The memory monitor also fails a run when a context has more than two
+reads outstanding or a record read is longer than 8 beats. The signature
+vectors come from `dv/scripts/gen_ed25519_batch.py`
+(`dv/tests/cases/ed25519_batch.txt`). The top-level tests
 are static methods of one class of the testbench (`tb_suite` in
 `dv/top/tb_top.sv`), because Verilator compiles a class method as a function
 of its own, where it inlines a module task into every caller.
@@ -556,28 +633,28 @@ arm of an if, a case item or a conditional operator. The ranges of
 `dv/coverage_exclusions.txt`, each with its reason, are left out. They are
 functions called only at elaboration and one property.
 
-The figures below are those of the two-core `.ci/run` of this release's
-tree (see below), with the data file of `ring_wrap` from a run of its final
-version. That `.ci/run` failed its coverage check on 11 bins of the key
-selects, which the old `ring_wrap` had hit with its 65,000 descriptors and
-the first version of the shortened one did not. `ring_wrap` now walks both
-key selects over every scalar position in cheap jobs that end with KEY. Its
-new data file, from the coverage image of the final tree with the same
-random start, replaced the old one, and `scripts/coverage.py` then passed on
-the 45 merged runs. The whole `make coverage` was not run again on the final
-tree before this release was written down.
+The figures below are those of one `make coverage JOBS=4` of the tree of
+release 1.2 at commit 476aab0, on six cores of a shared machine (29 minutes).
+The later commits of the release change the formatting of four RTL files,
+the generator's source without changing the ROM, and documents. All 52 runs
+passed under Verilator.
 
 | Quantity | Value | Target |
 |---|---|---|
-| RTL lines covered | 99.7 % (10,096 of 10,126) | at least 90 % |
-| RTL branches covered | 99.8 % (8,822 of 8,842) | at least 90 % |
-| cover bins of `dv/top/bdl_cover.sv` hit | 149 of 149 | every bin |
-| runs merged | 45 | |
+| RTL lines covered | 99.8 % (14,645 of 14,678) | at least 90 % |
+| RTL branches covered | 99.8 % (13,263 of 13,285) | at least 90 % |
+| cover bins of `dv/top/bdl_cover.sv` hit | 169 of 169 | every bin |
+| runs merged | 52 | |
 
-The bins include each hardened mode on each curve, the mask-parity fault
-and short and long entropy stalls.
+The bins include each hardened mode on each curve, the mask-parity fault,
+short and long entropy stalls, and for BATCH each outcome (OK, MISMATCH,
+INVALID) on each curve, 1 and 64 bases, and a batch accepted while the other
+context held the area. Two Verilator limits were met by the BATCH tests and
+worked around in the testbench: a struct member as a target of `$sscanf` was
+not written, and a suspending task called with a concatenated name, a job by
+reference and an output argument crashed in a free.
 
-`make formal` proves the properties below with SymbiYosys, each also bound
+`make formal` proves the seven properties below with SymbiYosys, each also bound
 into the simulation as concurrent assertions (`dv/formal/README.rst` gives
 the abstractions and the lemmas). Every proof is unbounded, and an undecided
 proof fails the target. The ring proofs run at the full ring, tag and
@@ -598,17 +675,19 @@ core beside the other work.
 | `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words and mask word zero within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
 | `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
 | `zero_mgr` | the AXI4 manager's data registers are zero whenever they hold no beat | abc pdr |
+| `batch_own` | the batch area is never granted to both contexts, a grant follows a request and ends the cycle after it drops, a lone request on a free area is granted the next cycle, a tie goes to the context not granted last, and a wait is bounded by the other context's hold | k-induction, depth 2 |
 
-`make mutants` applies each of the 42 one-line faults of
+`make mutants` applies each of the 54 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
-faults, never a switch in the product. The draws of this release added five
-rows on the changed lines, three on the CONS write of the ring and the
-register port (M47 to M49) and two on the new glue unit (M50 and M51), all
-in control logic. M50, which makes the hand-off check look at a descriptor
-bus that no context takes, first survived, and `illegal_handoff` now forces
-a refused mode onto the bus of an idle context and expects no alarm. The
-outcome of every row is listed in `dv/mutants/README.rst`. The ROM and the
-packages are not among the drawn units.
+faults, never a switch in the product. The draws of this release added
+twelve rows on the lines changed for BATCH (M52 to M63), six in the context
+controller, three in the memory-op unit and three in the engine's verdicts.
+All are in control logic, because the datapath units changed only in a
+width that no operator of the list applies to. M63, which drops the
+invalid-point verdict, first survived its default test and is killed by
+`validate_invalid`. The outcome of every row is listed in
+`dv/mutants/README.rst`. The ROM and the packages are not among the drawn
+units.
 
 `make check`, which `.ci/run` calls, runs the proofs on one core in the
 background and `make lint elab coverage test mutants` beside them, one
@@ -654,14 +733,16 @@ wide shifts are then inlined), which ran `group_spans` in 325 s instead of
 599 s side by side, for a compile of about 14 minutes of processor time
 instead of 5. They are the next lever if the Verilator runs grow.
 
-From these rates the batch tests get a budget of 3,000,000 simulated
-cycles in CI: one 64-record batch per curve (about 275,000 compute cycles
-each on the architecture's estimate, about 600,000 cycles with the intake
-and the checks), and every other batch test at 16 records or fewer. That
-adds about 7 minutes of processor time to `make coverage` and about 75 s to
-`make test`.
+From these rates release 1.1.2 planned a budget of 3,000,000 simulated
+cycles for the batch tests in CI, with one 64-record batch per curve and
+every other batch test at 16 records or fewer. The seven BATCH runs of
+release 1.2 simulate 3,482,813 cycles (`batch_model` 660,129 and 736,744,
+`batch_reject` 667,427, `batch_claims` 579,385 with 134,932 in slot builds,
+`batch_faults` 313,072, `batch_abort` 301,086 and `batch_sig` 224,970, as
+their logs print them), over the plan by 16 %. Under Verilator they took
+846 s of the 29-minute `make coverage` above, four runs at a time.
 
-One `.ci/run` of this release's tree, before the last change to
+One `.ci/run` of the tree of release 1.1.2, before the last change to
 `ring_wrap` and to the order of `make check`, ran to its end on a clean
 clone with an empty HOME under `taskset -c 6,7`, so with two jobs, on an
 8-core machine shared with other work. It took 55 min 50 s of wall-clock
@@ -701,9 +782,27 @@ corrupts data or hangs a job in normal operation.
   in-order schedule finds few gaps for the l chain. Moving 32 windows to
   the tail would cost more than it saves. Jubjub runs no l window under its
   inversion, because its p - 2 has no long run of ones to split into equal
-  loop steps and the unrolled chain does not fit the ROM (4,017 of 4,096
-  words used). A digit-indexed power table in scratch rows would be the
-  next lever there (`doc/microcode.rst`).
+  loop steps and the unrolled chain (about 1,100 words) did not fit the ROM
+  of release 1.1. The ROM now holds 6,288 of 8,192 words, so it would fit,
+  but this release did not change VARMUL (`doc/microcode.rst`).
+- BATCH stays below the 300,000-cycle limit for 64 bases but misses the
+  architecture's budget: 261,274 cycles on Ed25519 against about 250,000,
+  and 297,209 on Jubjub against about 275,000 (section Cycles). The first
+  schedule took 277,509 and 313,808. A second round of scheduling brought
+  the main loop, tables and normalization close to their slot bounds, and
+  the largest gap left is the Jubjub decompression (116,195 against about
+  102,000). Four interleaved square-root chains issue four products per 18
+  cycles at the dependent latency, against four per 16 at the slot bound,
+  and its Tonelli-Shanks digits run in two pairs of chains. The main loop's
+  doublings take about 246 cycles a window against 228, and the backward
+  normalization pass is bound by its three register sets. Fewer products in
+  the Jubjub power chain, or a fifth chain, are the next levers.
+- A BATCH job computes on n rounded up to a multiple of four, with the
+  missing records filled with the generator and scalar 0, so n = 1 takes as
+  long as n = 4. Its main loop also doubles the randomized identity in its
+  first window (about 250 cycles), and every normalized table entry is
+  checked on the curve (about 3,100 cycles at n = 64), a check that a failed
+  entry turns into a fault.
 - Coverage of one line and one branch of the context controller (an abort
   that meets a job held in its done state) depends on the testbench's random
   start state, and the 45 runs of this release's `make coverage` did not
@@ -720,11 +819,18 @@ corrupts data or hangs a job in normal operation.
   units, but no run lays out the top-level nets, the clock distribution to
   the unit ports or a floorplan of the units, so the budget's wire
   allowance (0.5 ns) and its equal clock arrival at every unit are
-  assumptions. The least setup slacks are +0.030 ns (multiplier), +0.086
-  ns (context) and +0.095 ns (scheduler), and several hold slacks are below
+  assumptions. The least setup slacks are +0.010 ns (context), +0.030 ns
+  (multiplier) and +0.095 ns (scheduler), and several hold slacks are below
   the 0.2 ns repair margin (the least is +0.125 ns), though none is
   negative. Two splits of the budget moved 0.25 ns toward the context after
   its first layout missed (section Layout).
+- Two timing margins are thin. The two-slot synthesis of `make gate` met the
+  clock by +0.004 ns on the word adder of the scalar unit's blinding, and
+  the context's layout by +0.010 ns on the table claim path. A further
+  change to either unit should be expected to need a register on those
+  paths.
+- BATCH runs in no gate-level test. `make gate` runs the reset test and
+  COMMIT2 on the netlist.
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   `make gate` run the synthesized two-slot netlist without timing.
