@@ -803,10 +803,11 @@ corrupts data or hangs a job in normal operation.
   first window (about 250 cycles), and every normalized table entry is
   checked on the curve (about 3,100 cycles at n = 64), a check that a failed
   entry turns into a fault.
-- Coverage of one line and one branch of the context controller (an abort
-  that meets a job held in its done state) depends on the testbench's random
-  start state, and the 45 runs of this release's `make coverage` did not
-  reach them.
+- One line and one branch of the context controller (a fault that meets a
+  job held in its done state, `rtl/bdl_ctx.sv` in state CTX_DONE) were not
+  reached by the 52 runs of this release's `make coverage`. Release 1.1.2
+  saw such a line reached or missed with the testbench's random start
+  state.
 - The masks give no single-trace protection. Within one run they cancel
   between lookups of one table, so an observer of every table-RAM address
   of a run has 2^20 mask candidates per slot, or 2^3 for the VARMUL k
