@@ -314,8 +314,11 @@ module bdl_ctx_intake
         row_addr_q  <= '0;
         row_data_q  <= '0;
       end
-      if (record_take && !half_last) begin
-        half_q[opnd_i.idx[1:0]*BeatW+:BeatW] <= opnd_i.data;
+      // One compare per held beat, so no write index can leave the register
+      for (int unsigned w = 0; w < HalfBeats - 1; w++) begin
+        if (record_take && (opnd_i.idx[1:0] == 2'(w))) begin
+          half_q[w*BeatW+:BeatW] <= opnd_i.data;
+        end
       end
       if (record_take && half_last) begin
         half_q      <= '0;
