@@ -664,8 +664,8 @@ k-induction of depth 2, so their run time no longer follows the load of the
 machine as PDR's retries did. With the CONS write of release 1.1.2 the ring
 checker restarts its count from each write that the ring takes, and a lemma
 requires that a ring reporting idle has no transfer in flight. In the
-two-core `.ci/run` of this release the six proofs took 2 min 14 s on one
-core beside the other work.
+two-core `.ci/run` of this release the seven proofs took 3 min 7 s of
+solver time, two at a time on one core beside the other work.
 
 | Job | Property | Engine |
 |---|---|---|
@@ -742,33 +742,21 @@ release 1.2 simulate 3,482,813 cycles (`batch_model` 660,129 and 736,744,
 their logs print them), over the plan by 16 %. Under Verilator they took
 846 s of the 29-minute `make coverage` above, four runs at a time.
 
-One `.ci/run` of the tree of release 1.1.2, before the last change to
-`ring_wrap` and to the order of `make check`, ran to its end on a clean
-clone with an empty HOME under `taskset -c 6,7`, so with two jobs, on an
-8-core machine shared with other work. It took 55 min 50 s of wall-clock
-time and failed only its coverage check, on the 11 key-select bins
-described above. All 45 runs passed under Verilator and in the simulator,
-every proof closed and every mutant row was settled (37 killed, 4 proved, 1
-waived). That run's `check` ran `make test` beside `make mutants` at the
-lowest priority. The final tree runs them one after the other again,
-because on two cores the simulator's runs slowed the first equivalence
-runs of the register bank to 773 s of their 900 s limit and saved 73 s.
-Its parts are listed below.
-
-| Part | Wall-clock time |
-|---|---|
-| `make lint` and `make elab` | 25 s |
-| compile of the top-level Verilator image, beside the slot-isolation image and the proofs | 320 s |
-| `make coverage`, 45 runs under Verilator with their builds | 31 min 52 s |
-| `make formal`, on one core beside the above | 2 min 14 s |
-| `make mutants` with `make test` beside it | 23 min 35 s |
-| whole `.ci/run` | 55 min 50 s |
-
-Run apart under `taskset -c 0,1`, before `ring_index` and the five new
-mutant rows were added, `make test JOBS=2` took 7 min 3 s and `make mutants
-JOBS=2` (37 rows) 18 min 24 s, so the final order should take a few
-minutes more than the run above. The coverage run held the nine long tests that release 1.1.1
-ran in the simulator only, which took about 11 minutes of it.
+One `.ci/run` of the tree of release 1.2 at commit 476aab0 ran to its end
+on a clean clone with an empty HOME under `taskset -c 6,7`, so with two
+jobs, on an 8-core machine that ran other work for its first half hour. It
+took 79 min 6 s of wall-clock time. Lint, elaboration, `make coverage` (52
+runs, with the figures above) and `make test` (52 runs) passed, and the
+seven proofs closed (ring_status 35 s, ring_order 49 s, batch_own 9 s,
+slot_iso 3 s, zero_ctx 35 s, zero_eng 53 s, zero_mgr 3 s, two at a time on
+one core beside the rest). `make mutants` took 22 min 55 s and settled 53
+of its 54 rows (49 killed, 3 proved, 1 waived). The equivalence run of M40
+on the context's intake ended with an error, not a verdict: the intake's
+new row buffer wrote a held beat through an index that could point past
+the register, and the synthesis view of that write holds undefined bits,
+which the PDR engine refuses. The write now compares the index with each
+held beat, and M40 was then proved by `python3 scripts/mutants.py run
+--only M40`. The whole `.ci/run` was not repeated on the final tree.
 
 ## Known issues
 
@@ -862,11 +850,11 @@ corrupts data or hangs a job in normal operation.
   for the first 2 ns, so that the asynchronous reset falls after a random
   start in Verilator too.
 - The final tree's `.ci/run` was not repeated on two cores. The run of the
-  tree before the last change to `ring_wrap` and to the order of `make
-  check` took 55 min 50 s on two cores and failed only the coverage bins
-  that the last change closes (section Verification). The third
-  equivalence run of the register bank's mutants took 624 s of its 900 s
-  limit on two cores, so a slower machine could end it as a time-out.
+  tree at commit 476aab0 took 79 min 6 s on two cores and failed only the
+  equivalence run of M40, which the last RTL change mends (section
+  Verification). The equivalence runs of the register bank's mutants took
+  up to 624 s of their 900 s limit on two loaded cores in release 1.1.2, so
+  a slower machine could end one as a time-out.
 - The fairness of the AXI4 manager is asserted as a bound in grants (a
   waiting request sees at most one grant to the other context), not in
   cycles, because the wait in cycles follows the subordinate. The write
