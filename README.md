@@ -336,7 +336,10 @@ being blinded, through a select of its words, to the word adder and back
 into the scalar registers. The scalar unit now copies the four words of k
 into a shift register at the start of the blinding, so the select is no
 longer on that path, and the next run met the clock by +0.424 ns before the
-last microcode change and by +0.351 ns after it.
+last microcode change and by +0.351 ns after it. The last RTL change of the
+release, which writes a held record beat of the context's intake by one
+compare per beat instead of an indexed part-select, came after these runs
+and after `make gate`, and neither was repeated.
 
 No layout of the whole design has been run, so these slacks are not a
 timing sign-off.
