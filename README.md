@@ -474,7 +474,7 @@ synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mul | 844cae81b5 | 189,447 | 2,082,273 | 47% | +0.030 | +0.125 | +0.850 | +0.128 | +0.030 | +0.101 | 0 | 0 | yes | pass |
 | comb | d164f2ea58 | 11,382 | 3,198,725 | 63% | +0.444 | +0.299 | +1.351 | +0.212 | +0.444 | +0.444 | 0 | 0 | yes | pass |
-| ctx | 461943f209 | 202,782 | 2,508,401 | 50% | +0.010 | +0.198 | +0.781 | +0.175 | +0.010 | +0.108 | 0 | 0 | yes | pass |
+| ctx | 57b8ed8070 | 202,525 | 2,504,333 | 50% | -0.142 | +0.464 | +0.654 | +0.198 | -0.094 | -0.142 | 0 | 0 | yes | FAIL |
 | rom | d0f0874528 | 88,746 | 757,864 | 49% | +0.448 | +0.584 | +3.150 | +0.248 | +0.448 | +0.448 | 0 | 0 | yes | pass |
 | bus | d164f2ea58 | 14,836 | 237,060 | 52% | +0.566 | +0.404 | +1.081 | +0.198 | +1.659 | +0.566 | 0 | 0 | yes | pass |
 | keyslot | 428ac2c255 | 34,705 | 476,148 | 50% | +0.769 | +0.337 | +1.336 | +0.198 | +0.769 | +0.769 | 0 | 0 | yes | pass |
@@ -510,12 +510,16 @@ and the equivalence proof.
 | fault | 50 s |
 | rstsync | 49 s |
 
-Each unit was laid out from the commit named in the table. Later commits
-change only the Verible formatting of the context, the table unit and the
-ring's read side, not their logic. The context has the least setup slack
-(+0.010 ns, on the path from the table claim response `claim_i` to the key
-copy registers, whose budget split leaves 3.75 ns), then the multiplier
-(+0.030 ns on its operand input). The first layout of the context on the
+Each unit was laid out from the commit named in the table, the context from
+the final RTL of the release. That last layout of the context misses setup
+at the slow corner by 0.142 ns, from the job register `job_q` to the
+multiplier request `mul_o` (valid by 8.75 ns in the budget), and by 0.094 ns
+on an input path. The layout before the last change to the intake's beat
+write (commit 461943f) passed with +0.010 ns, on the path from the table
+claim response `claim_i` to the key copy registers, so the context's port
+paths sit within a few tenths of a nanosecond of the budget and move with
+each layout (Known issues). The multiplier has +0.030 ns on its operand
+input. The first layout of the context on the
 BATCH RTL missed by 0.98 ns, because the fault on a lost batch-area grant
 ran from `batch_grant_i` to `release_o` without a register. That fault is
 now registered. The hold slacks lie between +0.125 and +0.584 ns. Several
@@ -811,16 +815,21 @@ corrupts data or hangs a job in normal operation.
   units, but no run lays out the top-level nets, the clock distribution to
   the unit ports or a floorplan of the units, so the budget's wire
   allowance (0.5 ns) and its equal clock arrival at every unit are
-  assumptions. The least setup slacks are +0.010 ns (context), +0.030 ns
-  (multiplier) and +0.095 ns (scheduler), and several hold slacks are below
+  assumptions. Apart from the context's miss (above), the least setup
+  slacks are +0.030 ns (multiplier) and +0.095 ns (scheduler), and several
+  hold slacks are below
   the 0.2 ns repair margin (the least is +0.125 ns), though none is
   negative. Two splits of the budget moved 0.25 ns toward the context after
   its first layout missed (section Layout).
-- Two timing margins are thin. The two-slot synthesis of `make gate` met the
-  clock by +0.004 ns on the word adder of the scalar unit's blinding, and
-  the context's layout by +0.010 ns on the table claim path. A further
-  change to either unit should be expected to need a register on those
-  paths.
+- The layout of the context on the final RTL (`make pnr PNR_UNITS=ctx`,
+  commit 57b8ed8) misses setup at the slow corner by 0.142 ns, from
+  `job_q` to the multiplier request `mul_o`, and by 0.094 ns on an input
+  path. Its layout one RTL change earlier passed with +0.010 ns. These are
+  the third and second layouts of the context in this release (the first
+  missed by 0.98 ns on the lost-grant path, since registered). The path
+  needs a register or a larger share of the budget, which this release did
+  not make. The two-slot synthesis of `make gate` met the clock by only
+  +0.004 ns, on the word adder of the scalar unit's blinding.
 - BATCH runs in no gate-level test. `make gate` runs the reset test and
   COMMIT2 on the netlist.
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
