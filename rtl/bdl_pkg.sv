@@ -351,7 +351,8 @@ package bdl_pkg;
     MODE_BUILD    = 8'd3,
     MODE_REDUCE   = 8'd4,
     MODE_VALIDATE = 8'd5,
-    MODE_BATCH    = 8'd6
+    MODE_BATCH    = 8'd6,
+    MODE_HASH     = 8'd7
   } mode_e;
 
   typedef enum logic [7:0] {
@@ -532,6 +533,50 @@ package bdl_pkg;
     logic        has_result;
     logic [7:0]  index;
   } bdl_job_done_t;
+
+  // --------------------------------------------------------------------------
+  // Hash unit
+  // --------------------------------------------------------------------------
+  localparam int unsigned HASH_BLOCK_BEATS = 16;
+  localparam int unsigned HASH_BUF_BLOCKS  = 3;
+  localparam int unsigned HASH_BUF_BEATS   = HASH_BUF_BLOCKS * HASH_BLOCK_BEATS;
+  localparam int unsigned HASH_SPACE_W     = 6;
+  localparam int unsigned HASH_LEN_W       = 16;
+  localparam int unsigned HASH_PERSON_W    = 128;
+  localparam int unsigned HASH_ROUNDS      = 12;
+  // Set-up, 48 half-G cycles and the feed-forward of one block
+  localparam int unsigned HASH_BLOCK_CYCLES = 50;
+  // Message beats of the longest message, 65,535 bytes
+  localparam int unsigned HASH_BEATS_W     = 13;
+
+  typedef enum logic [1:0] {
+    PREFIX_NONE = 2'd0,
+    PREFIX_32   = 2'd1,
+    PREFIX_64   = 2'd2
+  } prefix_e;
+
+  // Sampled by the hash unit at its start; the prefix is the key copy of
+  // the prefix select, of which the first 32 or 64 bytes are hashed
+  typedef struct packed {
+    logic [HASH_PERSON_W-1:0] person;
+    logic [HASH_LEN_W-1:0]    msg_len;
+    prefix_e                  prefix;
+    key_t                     prefix_key;
+  } bdl_hash_job_t;
+
+  // Blocks of a message of prefix and msg_len bytes, at least one
+  function automatic logic [HASH_BEATS_W-1:0] hash_blocks(input prefix_e prefix,
+                                                          input logic [HASH_LEN_W-1:0] msg_len);
+    logic [HASH_LEN_W:0] total;
+    total = {1'b0, msg_len} + ((prefix == PREFIX_64) ? 17'd64 :
+                               (prefix == PREFIX_32) ? 17'd32 : 17'd0);
+    return (total == '0) ? HASH_BEATS_W'(1) : HASH_BEATS_W'((total + 17'd127) >> 7);
+  endfunction
+
+  // Message beats read from memory, the last one possibly partial
+  function automatic logic [HASH_BEATS_W:0] hash_msg_beats(input logic [HASH_LEN_W-1:0] msg_len);
+    return (HASH_BEATS_W + 1)'(({1'b0, msg_len} + 17'd7) >> 3);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Key slots
