@@ -28,6 +28,8 @@ module tb_gate;
 
   localparam string TbName = "tb_gate";
   localparam longint unsigned WatchdogCycles = 200_000;
+  localparam longint unsigned BatchWatchdogCycles = 400_000;
+  localparam int unsigned BatchBases = 4;
 
   // ==========================================================================
   // Clock, reset and the block
@@ -244,6 +246,21 @@ module tb_gate;
     return j;
   endfunction
 
+  // Four records fill the 256-byte operand block, record i at byte 64 i
+  function automatic job_t job_batch(input int k, input curve_e curve, input batch_records_t recs);
+    job_t j = new_job(k, MODE_BATCH);
+    j.desc.curve = curve;
+    j.desc.num_bases = base_idx_t'(BatchBases);
+    for (int i = 0; i < BatchBases; i++) j.opnd[512*i+:512] = recs[i];
+    return j;
+  endfunction
+
+  function automatic batch_records_t batch_records(input opnd_t opnd);
+    batch_records_t recs = '{default: '0};
+    for (int i = 0; i < BatchBases; i++) recs[i] = opnd[512*i+:512];
+    return recs;
+  endfunction
+
   task automatic ring_setup(input int k);
     logic [63:0] base = RingArea + ContextStride * k;
     reg_write(ctx_reg(k, CTX_RING_LO), base[31:0]);
@@ -298,7 +315,15 @@ module tb_gate;
   // Status, tag and result against the reference model
   task automatic check_job(input job_t j);
     job_expect_t exp;
-    exp = expect_job(j.desc, j.opnd, '0, '0, slot_array(), NumSlots);
+    batch_expect_t batch;
+    logic [7:0] index = '0;
+    if (j.desc.mode == MODE_BATCH) begin
+      batch = expect_batch(j.desc, batch_records(j.opnd));
+      exp   = '{code: batch.code, has_result: batch.has_result, result: batch.result};
+      index = batch.index;
+    end else begin
+      exp = expect_job(j.desc, j.opnd, '0, '0, slot_array(), NumSlots);
+    end
     if (j.sw.code != exp.code) begin
       fail($sformatf(
            "context %0d %s: status %s, expected %s",
@@ -309,6 +334,15 @@ module tb_gate;
            ));
     end
     if (j.sw.tag != j.desc.tag) fail($sformatf("status tag %h, expected %h", j.sw.tag, j.desc.tag));
+    if (j.sw.index != index) begin
+      fail($sformatf(
+           "context %0d %s: status index %0d, expected %0d",
+           j.ctx,
+           j.desc.mode.name(),
+           j.sw.index,
+           index
+           ));
+    end
     if (exp.has_result && j.result != exp.result) begin
       fail($sformatf(
            "context %0d %s: result %h, expected %h", j.ctx, j.desc.mode.name(), j.result, exp.result
@@ -520,6 +554,87 @@ module tb_gate;
     if (alarm !== 1'b0) fail("alarm raised");
   endtask
 
+  // --------------------------------------------------------------------------
+  // batch4: BATCH of four bases on each curve, both contexts at once
+  // --------------------------------------------------------------------------
+  // Random subgroup points with random 256-bit scalars, so the sum S is not
+  // the identity and the job ends MISMATCH. Records 0 and 1 carry the Booth
+  // pattern scalars, which together hold every digit from -8 to 8.
+  function automatic batch_records_t batch_open(input curve_e c);
+    batch_records_t recs = '{default: '0};
+    for (int i = 0; i < BatchBases; i++) begin
+      recs[i].enc    = compress(rand_point(c));
+      recs[i].scalar = (i < 2) ? booth_pattern_scalar(16 * i) : rand_fe();
+    end
+    return recs;
+  endfunction
+
+  // The last record cancels the others: their sum times l - 1, so S is the
+  // identity and the job ends OK
+  function automatic batch_records_t batch_closed(input curve_e c);
+    batch_records_t recs = '{default: '0};
+    batch_scalars_t k;
+    batch_points_t base;
+    point_t sum;
+    for (int i = 0; i < BatchBases - 1; i++) begin
+      base[i]        = rand_point(c);
+      k[i]           = rand_fe();
+      recs[i].enc    = compress(base[i]);
+      recs[i].scalar = k[i];
+      k[i]           = reduce_scalar(c, k[i]);
+    end
+    sum = batch_sum(c, BatchBases - 1, k, base);
+    if (is_identity(sum)) begin
+      recs[BatchBases-1].enc    = compress(rand_point(c));
+      recs[BatchBases-1].scalar = order_l(c);
+    end else begin
+      recs[BatchBases-1].enc    = compress(sum);
+      recs[BatchBases-1].scalar = order_l(c) - fe_t'(1);
+    end
+    return recs;
+  endfunction
+
+  function automatic logic [16:0] batch_digits(input curve_e c, input opnd_t opnd);
+    logic [16:0] seen = '0;
+    for (int i = 0; i < BatchBases; i++) seen |= booth_digits_seen(c, opnd[512*i+256+:256]);
+    return seen;
+  endfunction
+
+  task automatic test_batch4();
+    curve_e curves[2] = '{CURVE_ED25519, CURVE_JUBJUB};
+    string label;
+    job_t closed_job;
+    job_t open_job;
+    longint unsigned start;
+
+    // The second context waits for the batch area while the first computes,
+    // so each pair runs two batches back to back
+    u_mem.set_stalls(20, 20, 20, 20, 20);
+    foreach (curves[c]) begin
+      label = (curves[c] == CURVE_JUBJUB) ? "jubjub" : "ed25519";
+      closed_job = job_batch(0, curves[c], batch_closed(curves[c]));
+      open_job = job_batch(1, curves[c], batch_open(curves[c]));
+      if (batch_digits(curves[c], open_job.opnd) != '1) fail("Booth pattern scalars miss a digit");
+      start = cycle;
+      run_pair(closed_job, open_job, 150_000);
+
+      // The model has already checked codes and results. These two make sure
+      // that both outcomes were exercised.
+      if (closed_job.sw.code != ST_OK)
+        fail($sformatf("%s closed batch ended %s", label, closed_job.sw.code.name()));
+      if (open_job.sw.code != ST_MISMATCH)
+        fail($sformatf("%s open batch ended %s", label, open_job.sw.code.name()));
+      if (closed_job.sw.cycles != open_job.sw.cycles) begin
+        fail($sformatf(
+             "%s BATCH counts differ: %0d and %0d", label, closed_job.sw.cycles, open_job.sw.cycles
+             ));
+      end
+      measured($sformatf("batch4_%s_pair_cycles", label), cycle - start);
+      measured($sformatf("batch4_%s_compute_cycles", label), closed_job.sw.cycles);
+    end
+    if (alarm !== 1'b0) fail("alarm raised");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -538,6 +653,9 @@ module tb_gate;
     prod[1] = '0;
     for (int i = 0; i < MAX_SLOTS; i++) slots[i] = '0;
     check_constants();
+    if (test_name == "batch4" && !$test$plusargs("watchdog=")) begin
+      watchdog_limit = BatchWatchdogCycles;
+    end
 
     if (test_name == "reset") begin
       test_reset();
@@ -554,6 +672,7 @@ module tb_gate;
       ring_setup(1);
       unique case (test_name)
         "commit2_ed25519": test_commit2();
+        "batch4":          test_batch4();
         default:           fail($sformatf("unknown test %s", test_name));
       endcase
     end

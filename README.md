@@ -560,18 +560,19 @@ timing checks off and the SRAM macros' functional models. It runs outside
 CI, and no netlist is committed. The testbench `dv/gate/tb_gate.sv` drives
 the block at its ports with the bus models of the top-level testbench, and
 shares its run-control and register tasks with it through
-`dv/common/bdl_tb_control.svh`. It holds two tests, listed below.
+`dv/common/bdl_tb_control.svh`. It holds three tests, listed below.
 
 | Test | Checks |
 |---|---|
 | `reset` | Some control output is unknown before reset. From the first cycle of reset on, every control output is known: the register port's ready and valid signals, every AXI4 valid and ready, `entropy_ready_o`, `irq_done_o`, `irq_error_o` and `alarm_o`. In reset and for the two synchronizer cycles after it, no register ready or response, AXI4 request or entropy ready is high while requests are offered. The held ID read and IRQ_ENABLE write are then served, and a second reset is applied in mid-run. |
 | `commit2_ed25519` | Slot 0 is built from the base point and slot 1 from a public key of the vector file, both contexts at once, with 20 % random stalls on every AXI4 channel. Two COMMIT2 jobs then run at once, hardened as every job is. Scalars (a, 0) must give the vector's public key aB, and two random scalars must give the reference model's result. Both take the same count, and the control outputs stay known throughout. |
+| `batch4` | On Ed25519 and then on Jubjub, the two contexts each queue a BATCH of four records at once, with 20 % random stalls on every AXI4 channel, so that one batch waits for the batch area while the other computes. The bases are random multiples of the generator. In the batch of context 0 the last record cancels the sum of the other three, and the job must end OK with the encoding of the identity. The batch of context 1 has random scalars, two of which together hold every Booth digit from -8 to 8, and must end MISMATCH with the reference model's sum. Status, index byte and result are checked against the model, and both batches of a curve take the same count. |
 
 The tables are built by real BUILD jobs, not loaded through the RAM models,
-so the test spends 67,400 of its 77,800 cycles on the two builds. A stuck
-register in a multiplier and an alarm register without reset, each planted
-by hand in a copy of the netlist of release 1.0, made `commit2_ed25519` and
-`reset` fail.
+so `commit2_ed25519` spends 67,400 of its 77,800 cycles on the two builds.
+A stuck register in a multiplier and an alarm register without reset, each
+planted by hand in a copy of the netlist of release 1.0, made
+`commit2_ed25519` and `reset` fail.
 
 The figures below were measured by one run of `make gate` on the RTL of
 release 1.2, on 8 cores shared with other work, with synthesis on 4
@@ -830,8 +831,6 @@ corrupts data or hangs a job in normal operation.
   needs a register or a larger share of the budget, which this release did
   not make. The two-slot synthesis of `make gate` met the clock by only
   +0.004 ns, on the word adder of the scalar unit's blinding.
-- BATCH runs in no gate-level test. `make gate` runs the reset test and
-  COMMIT2 on the netlist.
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   `make gate` run the synthesized two-slot netlist without timing.
