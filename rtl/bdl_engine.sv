@@ -69,7 +69,7 @@ module bdl_engine
   localparam int unsigned GroupIdxW = $clog2(SPREAD_GROUPS);
   localparam int unsigned GroupLenW = 3;
   localparam int unsigned TbIdxW = 5;
-  localparam int unsigned ParamW = 9;
+  localparam int unsigned ParamW = 7;
   localparam int unsigned WindowW = 6;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
 
@@ -330,33 +330,33 @@ module bdl_engine
       .Cfg  (Cfg),
       .CtxId(CtxId)
   ) u_memop (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .phase_i     (phase_i),
-      .req_i       (issue_mem),
-      .write_i     (mem_write),
-      .amode_i     (amode),
-      .param_i     (alu.imm[ParamW-1:0]),
-      .slots_i     (slots_i),
-      .base_i      (comb_base),
-      .batch_base_i(batch_base),
-      .window_i    (column[WindowW-1:0]),
-      .comb_idx_i  (comb_pos),
-      .digit_i     (digit0),
-      .tb_row_i    (tb_row),
-      .tb_quad_i   (tb_quad),
-      .wdata_i     (alu_a),
-      .eb_cur_i    (eb_cur),
-      .ram_req_o   (ram_req_o),
-      .ram_rsp_i   (ram_rsp_i),
-      .eb_we_o     (eb_we),
-      .eb_half_o   (eb_half),
-      .eb_coord_o  (eb_coord),
-      .eb_data_o   (eb_data),
-      .ram_busy_o  (ram_busy_o),
-      .eb_busy_o   (eb_busy_o),
-      .fault_o     (mem_fault)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .phase_i   (phase_i),
+      .req_i     (issue_mem),
+      .write_i   (mem_write),
+      .amode_i   (amode),
+      .param_i   (alu.imm[ParamW-1:0]),
+      .slots_i   (slots_i),
+      .base_i    (comb_base),
+      .record_i  (batch_index),
+      .window_i  (column[WindowW-1:0]),
+      .comb_idx_i(comb_pos),
+      .digit_i   (digit0),
+      .tb_row_i  (tb_row),
+      .tb_quad_i (tb_quad),
+      .wdata_i   (alu_a),
+      .eb_cur_i  (eb_cur),
+      .ram_req_o (ram_req_o),
+      .ram_rsp_i (ram_rsp_i),
+      .eb_we_o   (eb_we),
+      .eb_half_o (eb_half),
+      .eb_coord_o(eb_coord),
+      .eb_data_o (eb_data),
+      .ram_busy_o(ram_busy_o),
+      .eb_busy_o (eb_busy_o),
+      .fault_o   (mem_fault)
   );
 
   // --------------------------------------------------------------------------

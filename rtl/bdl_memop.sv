@@ -11,7 +11,7 @@ module bdl_memop
     localparam int unsigned CombIdxW = 5,
     localparam int unsigned DigitW = 4,
     localparam int unsigned CoordIdxW = $clog2(EB_COORDS),
-    localparam int unsigned ParamW = 9,
+    localparam int unsigned ParamW = 7,
     localparam int unsigned WindowW = 6
 ) (
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
@@ -28,7 +28,7 @@ module bdl_memop
     input  logic         [    ParamW-1:0]      param_i,
     input  logic         [ MAX_BASES-1:0][2:0] slots_i,
     input  logic         [ScalarIdxW-1:0]      base_i,
-    input  base_idx_t                          batch_base_i,
+    input  base_idx_t                          record_i,
     input  logic         [   WindowW-1:0]      window_i,
     input  logic         [  CombIdxW-1:0]      comb_idx_i,
     input  logic         [    DigitW-1:0]      digit_i,
@@ -77,20 +77,18 @@ module bdl_memop
   // --------------------------------------------------------------------------
   // Address at issue
   // --------------------------------------------------------------------------
-  row_t                  issue_row;
-  logic      [RowsW-1:0] issue_rows;
-  row_t                  comb_index;
-  base_idx_t             record;
-  row_t                  record_row;
-  logic      [      4:0] record_offset;
+  row_t             issue_row;
+  logic [RowsW-1:0] issue_rows;
+  row_t             comb_index;
+  row_t             record_row;
+  logic [      4:0] record_offset;
 
   assign comb_index = row_t'({param_i[1:0], comb_idx_i});
 
   // Batch record row, 26 b = 16 b + 8 b + 2 b
-  assign record = batch_base_i + base_idx_t'(param_i[8:7]);
   assign record_offset = (amode_i == AM_BDIG) ? 5'(BATCH_SCALAR) : param_i[4:0];
-  assign record_row    = BatchBase + row_t'({record, 4'b0000}) + row_t'({record, 3'b000}) +
-      row_t'({record, 1'b0}) + row_t'(record_offset);
+  assign record_row    = BatchBase + row_t'({record_i, 4'b0000}) + row_t'({record_i, 3'b000}) +
+      row_t'({record_i, 1'b0}) + row_t'(record_offset);
 
   always_comb begin
     issue_row  = '0;
@@ -405,8 +403,7 @@ module bdl_memop
 
   a_batch_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_i && amode_i inside {AM_BAT, AM_BDIG} |->
-      32'(batch_base_i) + 32'(param_i[8:7]) < BATCH_MAX)
+      req_i && amode_i inside {AM_BAT, AM_BDIG} |-> 32'(record_i) < BATCH_MAX)
   else $error("batch base beyond the batch area");
 
   a_batch_offset :

@@ -50,6 +50,7 @@ module tb_memop;
   logic [MAX_BASES-1:0][2:0] slots_i = '0;
   logic [2:0] base_i = '0;
   base_idx_t batch_base_i = '0;
+  base_idx_t record_i;
   logic [5:0] window_i = '0;
   logic [4:0] comb_idx_i = '0;
   logic [3:0] digit_i = '0;
@@ -81,37 +82,40 @@ module tb_memop;
   logic eb_busy_o;
   logic fault_o;
 
+  // The record index is formed by the engine from the batch base and imm[8:7]
+  assign record_i = batch_base_i + base_idx_t'(param_i[8:7]);
+
   bdl_memop #(
       .Cfg  (Cfg),
       .CtxId(CtxId)
   ) dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .phase_i     (phase_i),
-      .req_i       (req_i),
-      .write_i     (write_i),
-      .amode_i     (amode_i),
-      .param_i     (param_i),
-      .slots_i     (slots_i),
-      .base_i      (base_i),
-      .batch_base_i(batch_base_i),
-      .window_i    (window_i),
-      .comb_idx_i  (comb_idx_i),
-      .digit_i     (digit_i),
-      .tb_row_i    (tb_row_i),
-      .tb_quad_i   (tb_quad_i),
-      .wdata_i     (wdata_i),
-      .eb_cur_i    (eb_cur_i),
-      .ram_req_o   (ram_req_o),
-      .ram_rsp_i   (ram_rsp_i),
-      .eb_we_o     (eb_we_o),
-      .eb_half_o   (eb_half_o),
-      .eb_coord_o  (eb_coord_o),
-      .eb_data_o   (eb_data_o),
-      .ram_busy_o  (ram_busy_o),
-      .eb_busy_o   (eb_busy_o),
-      .fault_o     (fault_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .phase_i   (phase_i),
+      .req_i     (req_i),
+      .write_i   (write_i),
+      .amode_i   (amode_i),
+      .param_i   (param_i[6:0]),
+      .slots_i   (slots_i),
+      .base_i    (base_i),
+      .record_i  (record_i),
+      .window_i  (window_i),
+      .comb_idx_i(comb_idx_i),
+      .digit_i   (digit_i),
+      .tb_row_i  (tb_row_i),
+      .tb_quad_i (tb_quad_i),
+      .wdata_i   (wdata_i),
+      .eb_cur_i  (eb_cur_i),
+      .ram_req_o (ram_req_o),
+      .ram_rsp_i (ram_rsp_i),
+      .eb_we_o   (eb_we_o),
+      .eb_half_o (eb_half_o),
+      .eb_coord_o(eb_coord_o),
+      .eb_data_o (eb_data_o),
+      .ram_busy_o(ram_busy_o),
+      .eb_busy_o (eb_busy_o),
+      .fault_o   (fault_o)
   );
 
   bdl_tbuild #(
