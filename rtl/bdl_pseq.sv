@@ -398,37 +398,36 @@ module bdl_pseq
   // Batch base
   // --------------------------------------------------------------------------
   // The base steps with counter 1 instead of being derived from it, so the
-  // memory-op unit gets it straight from a register.
-  logic base_on_q;
+  // memory-op unit gets it straight from a register. The base is cleared
+  // without the check of the ROM word, which arrives late in the cycle. A
+  // base stepped by a word that faults is cleared once the sequencer idles.
+  logic base_clear;
   logic base_up_q;
   logic [1:0] base_shift_q;
   base_idx_t base_q;
   base_idx_t base_step;
   base_idx_t base_first;
 
+  assign base_clear = abort_i || state_bad || ctl_bad || (state_q == SEQ_IDLE);
   assign base_step  = base_idx_t'(1) << base_shift_q;
   assign base_first = base_idx_t'(loop_count - CountW'(1)) << word_q.ctl.target[1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_on_q    <= 1'b0;
       base_up_q    <= 1'b0;
       base_shift_q <= '0;
       base_q       <= '0;
-    end else if (abort_i || fault_d || state_q == SEQ_IDLE) begin
-      base_on_q    <= 1'b0;
+    end else if (base_clear) begin
       base_up_q    <= 1'b0;
       base_shift_q <= '0;
       base_q       <= '0;
     end else if (last_issue) begin
       if (word_q.ctl.op == C_LOOP && batch_sets_base) begin
-        base_on_q    <= 1'b1;
         base_up_q    <= word_q.ctl.target[2];
         base_shift_q <= word_q.ctl.target[1:0];
         base_q       <= word_q.ctl.target[2] ? '0 : base_first;
       end else if (word_q.ctl.op == C_ENDL && loop_top.batch) begin
         if (loop_exit) begin
-          base_on_q    <= 1'b0;
           base_up_q    <= 1'b0;
           base_shift_q <= '0;
           base_q       <= '0;
@@ -495,8 +494,23 @@ module bdl_pseq
   else $error("done longer than one cycle");
 
   // Batch base against counter 1 and the count of its loop
+  logic base_on_q;
   logic [CountW-1:0] base_count;
   logic [CountW-1:0] base_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_on_q <= 1'b0;
+    end else if (base_clear) begin
+      base_on_q <= 1'b0;
+    end else if (last_issue) begin
+      if (word_q.ctl.op == C_LOOP && batch_sets_base) begin
+        base_on_q <= 1'b1;
+      end else if (word_q.ctl.op == C_ENDL && loop_top.batch && loop_exit) begin
+        base_on_q <= 1'b0;
+      end
+    end
+  end
 
   assign base_count = CountW'(batch_padded(num_bases_i) >> base_shift_q);
   assign base_index = base_up_q ? base_count - CountW'(1) - count_q[1] : count_q[1];
