@@ -88,15 +88,13 @@ module bdl_frf
   logic eb_cur_q;
 
   // --------------------------------------------------------------------------
-  // Bank read with multiplier forwarding
+  // Multiplier write enables
   // --------------------------------------------------------------------------
   logic [BANK_DEPTH-1:0] mul_we;
-  fe_t [BANK_DEPTH-1:0] bank_rd;
 
   always_comb begin
     for (int unsigned i = 0; i < BANK_DEPTH; i++) begin
-      mul_we[i]  = mul_rsp_i.valid && (mul_rsp_i.tag.dst == BankIdxW'(i));
-      bank_rd[i] = mul_we[i] ? mul_rsp_i.res : bank_q[i];
+      mul_we[i] = mul_rsp_i.valid && (mul_rsp_i.tag.dst == BankIdxW'(i));
     end
   end
 
@@ -150,32 +148,40 @@ module bdl_frf
   assign src_order[PORT_ALU_A] = alu_i.order;
   assign src_order[PORT_ALU_B] = alu_i.order;
 
+  // A product that arrives for the bank entry that a source names is
+  // forwarded in the last select before the port. The response comes late in
+  // the cycle and must reach the multiplier port in the same cycle.
   for (genvar s = 0; s < NumSrc; s++) begin : gen_src
     src_t code;
+    logic forward;
+    fe_t  stored;
 
-    assign code = src_code[s];
+    assign code    = src_code[s];
+    assign forward = (code[6:4] == SRC_BANK[6:4]) && mul_we[code[BankIdxW-1:0]];
 
     always_comb begin
       if (code[6:4] == SRC_BANK[6:4]) begin
-        src_value[s] = bank_rd[code[BankIdxW-1:0]];
+        stored = bank_q[code[BankIdxW-1:0]];
       end else if (code[6:2] == SRC_EB[6:2]) begin
-        src_value[s] = eb_q[eb_cur_q][code[CoordIdxW-1:0]];
+        stored = eb_q[eb_cur_q][code[CoordIdxW-1:0]];
       end else if (code[6:5] == SRC_K[6:5]) begin
-        src_value[s] = const_value(src_order[s], code[4:0]);
+        stored = const_value(src_order[s], code[4:0]);
       end else if (code[6:3] == SRC_OPL[6:3]) begin
-        src_value[s] = opl_i[code[ScalarIdxW-1:0]];
+        stored = opl_i[code[ScalarIdxW-1:0]];
       end else if (code[6:3] == SRC_OPH[6:3]) begin
-        src_value[s] = oph_i[code[ScalarIdxW-1:0]];
+        stored = oph_i[code[ScalarIdxW-1:0]];
       end else begin
         unique case (code)
-          SRC_PT:   src_value[s] = pt_i;
-          SRC_Z:    src_value[s] = z_i;
-          SRC_OPLI: src_value[s] = opl_i[base_i];
-          SRC_OPHI: src_value[s] = oph_i[base_i];
-          default:  src_value[s] = '0;
+          SRC_PT:   stored = pt_i;
+          SRC_Z:    stored = z_i;
+          SRC_OPLI: stored = opl_i[base_i];
+          SRC_OPHI: stored = oph_i[base_i];
+          default:  stored = '0;
         endcase
       end
     end
+
+    assign src_value[s] = forward ? mul_rsp_i.res : stored;
   end
 
   assign mul_a_o = src_value[PORT_MUL_A];
