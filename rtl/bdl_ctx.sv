@@ -107,6 +107,21 @@ module bdl_ctx
   } job_t;
 
   typedef logic [ZeroCountW-1:0] zero_count_t;
+  typedef logic [MAX_BASES-1:0][KeySelects-1:0] key_pick_t;
+
+  // Key copy of each scalar, select 1 winning where both name it
+  function automatic key_pick_t key_pick(input key_sel_t [KeySelects-1:0] key_sel);
+    key_pick_t pick;
+    pick = '0;
+    for (int s = 0; s < MAX_BASES; s++) begin
+      for (int k = KeySelects - 1; k >= 0; k--) begin
+        if (key_sel[k].en && (key_sel[k].scalar == 3'(s)) && (pick[s] == '0)) begin
+          pick[s][k] = 1'b1;
+        end
+      end
+    end
+    return pick;
+  endfunction
 
   // --------------------------------------------------------------------------
   // State
@@ -116,6 +131,7 @@ module bdl_ctx
   logic [StateW-1:0] state_q;
   ctx_state_e state_d;
   job_t job_q;
+  key_pick_t key_pick_q;
   logic live_q;
   logic job_active_q, job_active_d;
   logic claimed_q, claimed_d;
@@ -284,12 +300,14 @@ module bdl_ctx
     end
   end
 
-  // Select 1 wins when both selects name the same scalar
+  // The key copy that each scalar reads is decoded into a register as the
+  // job is taken. The operand network reaches the multiplier port late in
+  // the cycle, and a decode of job_q in front of it missed that budget.
   always_comb begin
     for (int s = 0; s < MAX_BASES; s++) begin
       oph[s] = '0;
       for (int k = 0; k < KeySelects; k++) begin
-        if (job_q.key_sel[k].en && (job_q.key_sel[k].scalar == 3'(s))) begin
+        if (key_pick_q[s][k]) begin
           oph[s] = key_hi_q[k];
         end
       end
@@ -363,6 +381,8 @@ module bdl_ctx
   logic batch;
   logic batch_lost;
   logic batch_lost_q;
+  logic batch_lost_d;
+  logic fault_d;
   logic claim_go;
   logic rows_in;
   logic opnd_ready;
@@ -538,6 +558,12 @@ module bdl_ctx
     end
   end
 
+  // Alarm and lost grant, registered
+  assign fault_d = eng_fault | batch_lost | illegal_state
+                 | ((state_q == CTX_RUN) & eng_done & build_bad);
+  assign batch_lost_d = batch & ~batch_grant_i
+                      & ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= CTX_IDLE;
@@ -556,23 +582,21 @@ module bdl_ctx
       mask_seen_q  <= 1'b0;
       batch_lost_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      live_q <= 1'b1;
+      state_q      <= state_d;
+      live_q       <= 1'b1;
       job_active_q <= job_active_d;
-      claimed_q <= claimed_d;
-      opnd_in_q <= opnd_in_d;
-      built_ok_q <= built_ok_d;
-      code_q <= code_d;
-      index_q <= index_d;
-      cycles_q <= cycles_d;
+      claimed_q    <= claimed_d;
+      opnd_in_q    <= opnd_in_d;
+      built_ok_q   <= built_ok_d;
+      code_q       <= code_d;
+      index_q      <= index_d;
+      cycles_q     <= cycles_d;
       has_result_q <= has_result_d;
-      fetch_q <= (start_ok & ~batch) | claim_go;
-      fault_q      <= eng_fault | batch_lost | illegal_state |
-          ((state_q == CTX_RUN) & eng_done & build_bad);
+      fetch_q      <= (start_ok & ~batch) | claim_go;
+      fault_q      <= fault_d;
       mask_fault_q <= eng_mask_fault & ~mask_seen_q;
-      mask_seen_q <= eng_mask_fault;
-      batch_lost_q <= batch & ~batch_grant_i &
-          ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
+      mask_seen_q  <= eng_mask_fault;
+      batch_lost_q <= batch_lost_d;
     end
   end
 
@@ -588,7 +612,8 @@ module bdl_ctx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= '0;
+      job_q      <= '0;
+      key_pick_q <= '0;
     end else if (desc_valid_i && desc_ready_o) begin
       job_q.mode       <= desc_i.mode;
       job_q.curve      <= desc_i.curve;
@@ -596,6 +621,7 @@ module bdl_ctx
       job_q.build_slot <= desc_i.build_slot;
       job_q.slots      <= desc_i.slots;
       job_q.key_sel    <= desc_i.key_sel;
+      key_pick_q       <= key_pick(desc_i.key_sel);
     end
   end
 
@@ -604,6 +630,9 @@ module bdl_ctx
   // --------------------------------------------------------------------------
   bdl_ram_req_t intake_ram_req;
 
+  // The key copies are taken in every start cycle, not only in one that
+  // starts the job. The claim response arrives too late in the cycle for
+  // their enables, and a start that fails wipes them in its clearing cycles.
   bdl_ctx_intake #(
       .Cfg  (Cfg),
       .CtxId(CtxId)
@@ -616,7 +645,7 @@ module bdl_ctx
       .key_sel_i      (job_q.key_sel),
       .point_i        (mode_has_point),
       .fetch_i        (state_q == CTX_FETCH),
-      .key_load_i     (start_ok),
+      .key_load_i     (in_start),
       .wipe_i         (wipe),
       .mask_wipe_i    (mask_wipe),
       .opnd_i         (opnd_i),
@@ -844,6 +873,15 @@ module bdl_ctx
   )) && (32'(intake_ram_req.row) < 32'(batch_row(
       Cfg
   )) + BATCH_ROWS));
+
+  // Decodes taken with the job
+  key_pick_t key_pick_job;
+
+  assign key_pick_job = key_pick(job_q.key_sel);
+
+  a_key_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_active_q |-> (key_pick_q == key_pick_job));
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

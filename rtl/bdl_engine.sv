@@ -157,6 +157,22 @@ module bdl_engine
   assign batch_index = batch_base + base_idx_t'(alu.imm[8:7]);
 
   // --------------------------------------------------------------------------
+  // Curve of the running job
+  // --------------------------------------------------------------------------
+  // The operand network and the modulus select take the curve from a register
+  // of their own, loaded at the start. The job register fans out over the
+  // whole context, and its curve bit came too late for the multiplier port.
+  curve_e run_curve_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_curve_q <= CURVE_ED25519;
+    end else if (start_i) begin
+      run_curve_q <= curve_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Register bank and ALU
   // --------------------------------------------------------------------------
   fe_t mul_a;
@@ -198,7 +214,7 @@ module bdl_engine
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (clear_i),
-      .curve_i   (curve_i),
+      .curve_i   (run_curve_q),
       .issue_i   (issue_i),
       .mul_i     (mul),
       .alu_i     (alu),
@@ -225,7 +241,7 @@ module bdl_engine
   always_comb begin
     mul_o         = '0;
     mul_o.valid   = sb.valid && mul.en;
-    mul_o.mod_sel = mod_sel(mul.order, curve_i);
+    mul_o.mod_sel = mod_sel(mul.order, run_curve_q);
     mul_o.a       = mul_a;
     mul_o.b       = mul_b;
     mul_o.tag.ctx = CtxId;
@@ -435,6 +451,10 @@ module bdl_engine
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_run_curve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> run_curve_q == curve_i)
+  else $error("curve register out of step with the job");
+
   a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> result_q == '0 && !verdict_q && !mismatch_q && first_index_q == '1)
