@@ -680,10 +680,13 @@ module bdl_ctx
   // --------------------------------------------------------------------------
   logic result_drop;
 
-  // Cleared at once on abort, fault or a job end without a result
+  // Cleared at once on abort, fault or a job end without a result. A fault
+  // in the cycle that the ring takes the done comes after the job's end, so
+  // it leaves the result that the ring is about to write.
   assign result_drop = result_clear_i | abort_i | illegal_state
                      | ((state_q == CTX_ZERO) & ~has_result_q)
-                     | (((state_q == CTX_ZERO) | (state_q == CTX_DONE)) & job_fault);
+                     | ((state_q == CTX_ZERO) & job_fault)
+                     | ((state_q == CTX_DONE) & ~done_ready_i & job_fault);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -461,6 +461,7 @@ module tb_top;
   `include "test_varmul_mask_fault.svh"
   `include "test_spans.svh"
   `include "test_batch_common.svh"
+  `include "test_done_fault.svh"
 `undef TB_TOP_MODULE_ITEMS
 
   // A force inside a class method becomes a plain assignment in the Verilator
@@ -472,7 +473,8 @@ module tb_top;
     FORCE_ILLEGAL_STATE,
     FORCE_SLOT_ILLEGAL,
     FORCE_MASK_BIT,
-    FORCE_VAR_MASK_BIT
+    FORCE_VAR_MASK_BIT,
+    FORCE_DONE_FAULT
   } force_kind_e;
 
   force_kind_e force_kind;
@@ -488,6 +490,7 @@ module tb_top;
         FORCE_ILLEGAL_STATE: apply_force_illegal(illegal_target_e'(force_args[0]));
         FORCE_SLOT_ILLEGAL:  apply_force_slot_illegal(force_args[0]);
         FORCE_MASK_BIT:      apply_flip_mask_bit(force_args[0], force_args[1]);
+        FORCE_DONE_FAULT:    apply_done_fault(force_args[0]);
         default:             apply_flip_var_mask_bit(force_args[0], force_args[1]);
       endcase
       force_pending = 1'b0;
@@ -2092,6 +2095,7 @@ module tb_top;
   `include "test_batch_claims.svh"
   `include "test_batch_abort.svh"
   `include "test_batch_faults.svh"
+  `include "test_done_fault.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2152,6 +2156,7 @@ module tb_top;
       "batch_claims":     test_batch_claims();
       "batch_abort":      test_batch_abort();
       "batch_faults":     test_batch_faults();
+      "done_fault":       test_done_fault();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
