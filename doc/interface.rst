@@ -33,6 +33,11 @@ shared doublings and checks whether the cofactor times the sum is the
 identity, which is the batch equation of Ed25519 and RedJubjub signatures
 (section 6.7).
 
+A HASH job computes the personalized BLAKE2b-512 digest of a message in
+memory, optionally preceded by the first bytes of a key slot, and either
+reduces it modulo l into a scalar in memory or writes it whole into a key
+slot (section 6.8). Each context has its own hash unit.
+
 2. Ports
 ========
 
@@ -231,19 +236,22 @@ Bytes     Field   Meaning
 0         mode    job mode (section 6)
 1         curve   0 Ed25519, 1 Jubjub
 2         bases   base count, 2 for COMMIT2, 1 to 8 for COMMITN, 1 to 64
-                  for BATCH, ignored otherwise
-3         build   slot written by BUILD, ignored otherwise
+                  for BATCH, zero for HASH, ignored otherwise
+3         build   slot written by BUILD, zero for HASH, ignored otherwise
 4-5       tag     copied into the status word
 6-7       zero
-8-15      slots   byte k is the slot of base k
+8-15      slots   byte k is the slot of base k, zero for HASH
 16, 18    key     key select 0 and 1: bit 7 enable, bits 2:0 key slot,
                   bits 6:3 zero
-17, 19    scalar  scalar index replaced by key select 0 and 1
-20-23     zero
-24-31     opnd    operand address
+17, 19    scalar  scalar index replaced by key select 0 and 1. In HASH,
+                  byte 17 is the prefix length (0 for 32 bytes, 1 for 64
+                  bytes) and byte 19 is zero
+20-21     length  HASH: message length L in bytes, otherwise zero
+22-23     zero
+24-31     opnd    operand address, the message address in HASH
 32-39     result  result address
 40-47     status  status address
-48-63     zero
+48-63     person  HASH: personalization, bytes 0 to 15; otherwise zero
 ========  ======  ===========================================================
 
 5.3 Descriptor checks
@@ -252,7 +260,7 @@ Bytes     Field   Meaning
 A descriptor that fails any check below ends with status BAD_DESC. The engine
 writes that status word, advances CONS and fetches nothing else for it.
 
-* The mode is 0 to 6 and the curve is 0 or 1.
+* The mode is 0 to 7 and the curve is 0 or 1.
 * COMMIT2 has base count 2, COMMITN has base count 1 to 8 and BATCH has base
   count 1 to 64.
 * Every slot of a used base, and the build slot of BUILD, is below the
@@ -262,9 +270,15 @@ writes that status word, advances CONS and fetches nothing else for it.
   count, 1), and the two selects do not name the same scalar. REDUCE, BUILD,
   VALIDATE and BATCH take no key select, so a key slot can never be written
   out.
-* The operand address is 8-byte aligned. The result address of a mode with
-  a result is 32-byte aligned, so the 32-byte result never crosses a 4 KiB
-  boundary.
+* In HASH, key select 0 is the prefix and key select 1 the destination
+  (section 6.8). A prefix needs a destination, so a key slot never leaves
+  the block even as a digest. Byte 17 is 0 or 1, and 0 when the prefix is
+  not enabled. Bytes 2, 3, 8 to 15 and 19 are zero.
+* The operand address is 8-byte aligned, in HASH also when L is 0. The
+  result address of a mode with a result, HASH without a destination among
+  them, is 32-byte aligned, so the 32-byte result never crosses a 4 KiB
+  boundary. HASH with a destination writes no result and ignores the result
+  address.
 * Every zero field is zero.
 
 A descriptor whose status address is not 8-byte aligned gets no status word,
@@ -302,6 +316,9 @@ Mode  Name      Operands (bytes)        Slots used     Result
 5     VALIDATE  point P (0-31)          none           none
 6     BATCH     n records of 64 bytes   none           encoding of the sum of
                 (section 6.7)                          c_i mod l times P_i
+7     HASH      message of L bytes      none           digest mod l (32 bytes),
+                (section 6.8)                          or the digest into the
+                                                       destination key slot
 ====  ========  ======================  =============  =========================
 
 G and H are the points from which the named slots were built. A COMMIT2 or
@@ -362,8 +379,10 @@ Code   Name        Meaning
 0x03   BAD_DESC    descriptor check failed (section 5.3), nothing fetched
 0x04   SLOT        a named slot is not READY for the job's curve
 0x05   BUSY        BUILD on a slot claimed or being built by the other
-                   context
-0x06   KEY         a named key slot is not valid
+                   context, or HASH to a key slot that the other context
+                   has reserved
+0x06   KEY         a named key slot is not valid, or a HASH reservation was
+                   cancelled (section 6.8)
 0x07   BUS_ERR     SLVERR or DECERR on an operand read or the result write
 0x08   FAULT       parity error of a table-RAM word or a table mask,
                    failed result check or illegal state
@@ -371,9 +390,11 @@ Code   Name        Meaning
 0x0A   MISMATCH    BATCH done, 8S is not the identity, result written
 =====  ==========  ==========================================================
 
-KEY is checked before the slots, and neither check reads operands or
-computes. Statuses BAD_DESC, KEY, SLOT and BUSY report a compute-cycle count
-of 0.
+KEY is checked before the slots and the HASH reservation, and none of these
+checks reads operands or computes. Statuses BAD_DESC, KEY, SLOT and BUSY
+report a compute-cycle count of 0, except KEY for a cancelled HASH
+reservation, which ends a job that ran its whole schedule and reports its
+count.
 
 6.5 Status word
 ---------------
@@ -455,6 +476,78 @@ the job with BUS_ERR before any compute. Each context keeps at most two reads
 outstanding on the AXI4 manager port, for every kind of read, so that a
 64-record intake delays a read of the other context by at most about 16 beats.
 
+6.8 Hash to scalar
+------------------
+
+A HASH job computes the BLAKE2b-512 digest of a message M. M is the prefix,
+when key select 0 is enabled, followed by the L bytes at the message address
+(L = 0 to 65,535). The prefix is the first 32 or 64 bytes (byte 17) of the
+512-bit little-endian key in the named slot, copied when the job starts. The
+digest is BLAKE2b as published by its authors, with the parameter block
+below. Its compression function, message schedule and padding are those of
+RFC 7693, which alone would set the personalization to zero.
+
+==============  =========================================================
+Parameter       Value
+==============  =========================================================
+digest length   64
+key length      0
+fanout, depth   1, 1
+leaf length,    0
+node offset,
+node depth,
+inner length
+salt            zero
+personalization descriptor bytes 48 to 63, in parameter bytes 48 to 63
+==============  =========================================================
+
+The digest is read as a 512-bit little-endian integer D. Without a
+destination, the job writes D mod l of the job's curve as a 32-byte
+canonical scalar, as REDUCE does for a 64-byte value. With key select 1
+enabled, the 64 bytes of the digest become the key of the destination slot,
+byte 0 of the digest in byte 0 of the key, and no result is written. A job
+that names the slot later reduces it modulo l as it reduces every key.
+
+The message is read in bursts of at most 8 beats that never cross a 64-byte
+boundary, with at most two reads outstanding per context (section 6.7), and
+only into free space of the hash unit's buffers. Bytes of the last beat past
+the message end are ignored. A message of L = 0 is not read. HASH takes the
+Z word only (section 11.2), and the job ends only once it is in. SLVERR or
+DECERR on a message read ends the job with BUS_ERR, and no result or key is
+written.
+
+The destination is reserved in the cycle the job starts. In that cycle the
+slot, its valid bit and its record of words written are cleared, so words
+written before the start no longer count toward a complete write. A HASH of
+the other context that names a reserved destination ends at once with BUSY.
+The reservation is cancelled by any of the events below, from the start
+cycle to the completion cycle, both included:
+
+* a key-window write of any word of the destination,
+* a KEY_CLEAR write that names the destination or the prefix slot,
+* the alarm.
+
+The host event itself takes effect as it would without a job (section 9). A
+job whose reservation was cancelled runs its schedule to the end, writes no
+key and ends with KEY. The completion cycle is the cycle the job ends in the
+context, before its status write is requested. If the reservation is intact
+in that cycle, the digest is written into the slot, the valid bit is set, the
+record of words written is cleared and the reservation ends, all in that
+cycle, and the status is OK. An abort, a fault or a bus error ends the
+reservation and writes nothing, so the slot stays cleared. An abort taken
+after the completion cycle and before the commit point (section 7.2) clears
+the slot and its valid bit again. Prefix and destination may be the same
+slot, because the prefix is copied in the start cycle before the clear. A
+key select of another job that names a reserved slot finds it not valid and
+ends that job with KEY.
+
+The compute count of HASH counts the cycles in which the hash unit works on
+a block, 50 per block, and then, without a destination, the cycles of the
+REDUCE routine. A message of T bytes, prefix included, takes max(1,
+ceil(T / 128)) blocks. A block whose bytes have not all arrived waits before
+its first cycle, and the wait counts toward the span only. The count is a
+constant per curve, output kind and block count, listed in the README.
+
 7. Errors, abort and alarm
 ==========================
 
@@ -491,6 +584,11 @@ cycle its status write is first offered on the bus.
 In every case the ring halts until RUN is written 0 and then 1. An abort never
 affects the other context.
 
+In HASH the hash unit stops at once, the outstanding message reads are
+drained, and its buffers, chaining value, working vector, byte counter,
+prefix copy and digest are zeroized with the context, as they are at every
+job end.
+
 7.3 Faults and alarm
 --------------------
 
@@ -518,7 +616,9 @@ each fault are listed below.
 Bit    Cause           Outcome
 =====  ==============  ======================================================
 4      context 0       parity error, failed result check or illegal state of
-                       context 0: the job ends with FAULT and no result
+                       context 0, of its hash unit or of its key-slot
+                       reservation: the job ends with FAULT and no result
+                       or key
 5      context 1       the same for context 1
 6      table RAM       illegal state of a table slot: the slot becomes EMPTY,
                        and a job that holds it keeps its claim and ends
@@ -586,7 +686,9 @@ only after a complete write that starts at word 0, and any later write of a
 single word leaves the slot invalid until the next complete write. KEY_CLEAR, the alarm and reset clear the slot and
 its valid bit. A job copies its key slots and checks their valid bits in the
 cycle it starts. A word-0 write in that same cycle is seen after the copy, so
-the copy takes the old key and the old valid bit.
+the copy takes the old key and the old valid bit. A HASH job reserves its
+destination slot and writes its digest there (section 6.8). KEY_VALID reads
+0 for a reserved slot until the digest is written.
 
 10. Table slots
 ===============
@@ -642,6 +744,7 @@ Mode      Ed25519   Jubjub
 ========  ========  ========
 BATCH     1         1
 COMMIT2   9         5
+HASH      1         1
 COMMITN   1 + 4n    1 + 2n
 VARMUL    6         4
 BUILD     2         2
@@ -829,12 +932,24 @@ Quantity                                               Target (cycles)
 COMMIT2, descriptor accepted to status written         at most 11,000
 VARMUL, compressed point to compressed result          at most 36,000
 abort to context zeroized and idle                     at most 64
+HASH of one block to a scalar, compute count           at most 150
+HASH of one block with prefix to a key slot, compute   at most 60
+count
+HASH of 65,535 bytes to a scalar, compute count        at most 27,000
+HASH span, no stalls, read latency up to 32 cycles     at most the compute
+                                                       count plus 100
 =====================================================  ===================
 
 The 64-cycle abort bound holds during blinding and during the masked walk of
 a BUILD, whose slot is then left EMPTY, and in every phase of BATCH,
-including its wait for the batch area and the record intake. The COMMIT2
-target also holds while the other context reads the 64 records of a BATCH.
+including its wait for the batch area and the record intake, and in every
+phase of HASH. The COMMIT2 target also holds while the other context reads
+the 64 records of a BATCH or streams the 65,535-byte message of a HASH.
+
+The compute phase of HASH starts with the first block of the hash unit, which
+waits for its bytes but not for the Z word, and the REDUCE routine of a HASH
+without a destination starts in the first cycle with frame phase k after the
+digest and the Z word are in.
 
 13. Concurrent requests
 =======================
@@ -908,6 +1023,24 @@ BATCH intake and reads of the      each context has at most two reads
 other context                      outstanding, so the other context's
                                    read waits behind at most two bursts
                                    of 8 beats of the intake
+HASH start and a key-window word,  the reservation is cancelled, the job
+KEY_CLEAR of the destination or    runs to its end and ends with KEY, and
+prefix, or the alarm in one cycle  the prefix copy takes the old key
+HASH completion and a key-window   the reservation is cancelled, nothing
+word, KEY_CLEAR of the destination is written and the job ends with KEY
+or prefix, or the alarm in one
+cycle
+both contexts start a HASH to one  context 0 reserves it, context 1 ends
+destination in one cycle           with BUSY
+a job starts with a key select of  the copy sees the slot as before the
+a slot that the other context      start, with its old key and valid bit
+reserves in the same cycle
+a job starts with a key select of  the copy sees the slot before the
+a slot in the completion cycle of  write, not valid, and the job ends
+the other context's HASH to it     with KEY
+HASH message stream and reads of   as for a BATCH intake, so a 64 KiB
+the other context                  message delays a read of the other
+                                   context by at most two bursts
 =================================  ========================================
 
 14. Test access
