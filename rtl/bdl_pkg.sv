@@ -393,6 +393,8 @@ package bdl_pkg;
     logic [63:0]    opnd_addr;
     logic [63:0]    result_addr;
     logic [63:0]    status_addr;
+    logic [15:0]    msg_len;     // HASH message bytes
+    logic [127:0]   person;      // HASH personalization
   } bdl_desc_t;
 
   typedef struct packed {
@@ -446,7 +448,8 @@ package bdl_pkg;
   // Mode and base count that the ring passes to a context
   function automatic logic job_shape_ok(input mode_e mode, input base_idx_t num_bases);
     unique case (mode)
-      MODE_COMMIT2, MODE_VARMUL, MODE_BUILD, MODE_REDUCE, MODE_VALIDATE: return 1'b1;
+      MODE_COMMIT2, MODE_VARMUL, MODE_BUILD, MODE_REDUCE, MODE_VALIDATE,
+          MODE_HASH: return 1'b1;
       MODE_COMMITN: return (num_bases != '0) && (num_bases <= BASES_W'(MAX_BASES));
       MODE_BATCH:   return (num_bases != '0) && (32'(num_bases) <= BATCH_MAX);
       default:      return 1'b0;
@@ -587,6 +590,14 @@ package bdl_pkg;
     logic [3:0]  word;       // 32-bit word of the 512-bit key
     logic [31:0] data;
   } bdl_key_wr_t;
+
+  // Reservation of a HASH destination, asked for in the job's start cycle
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] dest;
+    logic       prefix_en;
+    logic [2:0] prefix;
+  } bdl_key_res_t;
 
   // --------------------------------------------------------------------------
   // Table RAM port and slot claims

@@ -32,6 +32,14 @@ module bdl_ring
     input  fe_t            result_i,
     output logic           result_clear_o,
     output logic           commit_o,
+    output logic           late_abort_o,
+
+    // Hash unit message stream
+    input  logic  [HASH_SPACE_W-1:0] hash_space_i,
+    output logic                     hash_claim_o,
+    output logic  [             3:0] hash_claim_len_o,
+    output logic                     hash_beat_valid_o,
+    output word_t                    hash_beat_o,
 
     // Manager read side
     output logic         rd_req_valid_o,
@@ -116,6 +124,7 @@ module bdl_ring
   logic         [ 1:0] res_beat_q;
   status_word_t        status_q;
   logic                commit_q;
+  logic                late_abort_q;
   logic                result_clear_q;
 
   // ==========================================================================
@@ -210,6 +219,8 @@ module bdl_ring
       .job_mode_i       (desc_q.mode),
       .job_bases_i      (desc_q.num_bases),
       .job_opnd_addr_i  (desc_q.opnd_addr),
+      .job_msg_len_i    (desc_q.msg_len),
+      .job_dest_i       (desc_q.key_sel[1].en),
       .job_result_o     (job_result),
       .beat_o           (rd_beat),
       .beat_err_o       (rd_err),
@@ -221,6 +232,11 @@ module bdl_ring
       .opnd_o           (opnd_o),
       .opnd_done_o      (opnd_done_o),
       .opnd_err_o       (opnd_err_o),
+      .hash_space_i     (hash_space_i),
+      .hash_claim_o     (hash_claim_o),
+      .hash_claim_len_o (hash_claim_len_o),
+      .hash_beat_valid_o(hash_beat_valid_o),
+      .hash_beat_o      (hash_beat_o),
       .rd_req_valid_o   (rd_req_valid_o),
       .rd_req_addr_o    (rd_req_addr_o),
       .rd_req_len_o     (rd_req_len_o),
@@ -287,14 +303,21 @@ module bdl_ring
       res_beat_q     <= '0;
       status_q       <= '0;
       commit_q       <= 1'b0;
+      late_abort_q   <= 1'b0;
       result_clear_q <= 1'b0;
     end else begin
-      run_q          <= cfg_i.run;
-      done_pulse_q   <= 1'b0;
-      error_pulse_q  <= 1'b0;
-      abort_q        <= 1'b0;
-      commit_q       <= 1'b0;
+      run_q <= cfg_i.run;
+      done_pulse_q <= 1'b0;
+      error_pulse_q <= 1'b0;
+      abort_q <= 1'b0;
+      commit_q <= 1'b0;
       result_clear_q <= 1'b0;
+
+      // A job whose done was taken turns ABORTED before its commit point. A
+      // digest that the job wrote into a key slot is then taken back.
+      late_abort_q   <= abort && job_q && !aborted_q &&
+          ((state_q == RING_RES_REQ) || (state_q == RING_RES_DATA) ||
+           ((state_q == RING_STAT_REQ) && !wr_req_ready_i));
 
       // Restart
       if (run_rise) begin
@@ -509,6 +532,7 @@ module bdl_ring
   assign desc_o         = desc_q;
   assign abort_o        = abort_q;
   assign commit_o       = commit_q;
+  assign late_abort_o   = late_abort_q;
   assign result_clear_o = result_clear_q;
   assign fault_o        = fault_q;
   assign rd_drop_o      = dropping;
@@ -600,6 +624,8 @@ module bdl_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |=> !commit_o);
   a_commit_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> (state_q == RING_STAT_RSP));
+  a_late_abort_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_abort_o |-> aborted_q && !commit_o);
   // Only a rejected base of a batch names an index
   a_status_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -25,6 +25,8 @@ module bdl_ring_fetch
     input  mode_e            job_mode_i,
     input  base_idx_t        job_bases_i,
     input  logic      [63:0] job_opnd_addr_i,
+    input  logic      [15:0] job_msg_len_i,
+    input  logic             job_dest_i,
     output logic             job_result_o,
 
     // Descriptor
@@ -40,6 +42,13 @@ module bdl_ring_fetch
     output bdl_opnd_beat_t opnd_o,
     output logic           opnd_done_o,
     output logic           opnd_err_o,
+
+    // Hash unit message stream
+    input  logic  [HASH_SPACE_W-1:0] hash_space_i,
+    output logic                     hash_claim_o,
+    output logic  [             3:0] hash_claim_len_o,
+    output logic                     hash_beat_valid_o,
+    output word_t                    hash_beat_o,
 
     // Manager read side
     output logic               rd_req_valid_o,
@@ -76,34 +85,40 @@ module bdl_ring_fetch
     return sum;
   endfunction
 
-  function automatic logic writes_result(input mode_e mode);
+  // A HASH into a key slot writes no result
+  function automatic logic writes_result(input mode_e mode, input logic dest);
     return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
-        (mode == MODE_REDUCE) || (mode == MODE_BATCH);
+        (mode == MODE_REDUCE) || (mode == MODE_BATCH) || ((mode == MODE_HASH) && !dest);
   endfunction
+
+  // Operand beats count to the longest HASH message
+  typedef logic [HASH_BEATS_W:0] fetch_count_t;
 
   // ==========================================================================
   // Registers
   // ==========================================================================
-  logic        [          63:0] desc_addr_q;
-  desc_raw_t                    desc_raw_q;
-  logic        [           2:0] desc_beat_q;
-  logic                         desc_err_q;
-  logic                         dropping_q;
+  logic         [          63:0] desc_addr_q;
+  desc_raw_t                     desc_raw_q;
+  logic         [           2:0] desc_beat_q;
+  logic                          desc_err_q;
+  logic                          dropping_q;
 
-  logic                         opnd_active_q;
-  logic        [          63:0] opnd_addr_q;
-  beat_count_t                  opnd_req_left_q;
-  beat_count_t                  opnd_rx_left_q;
-  logic        [BEAT_IDX_W-1:0] opnd_idx_q;
-  logic                         opnd_err_q;
-  logic                         opnd_done_q;
-  logic                         opnd_done_err_q;
+  logic                          opnd_active_q;
+  logic         [          63:0] opnd_addr_q;
+  fetch_count_t                  opnd_req_left_q;
+  fetch_count_t                  opnd_rx_left_q;
+  logic         [BEAT_IDX_W-1:0] opnd_idx_q;
+  logic                          opnd_err_q;
+  logic                          opnd_done_q;
+  logic                          opnd_done_err_q;
+  logic                          claim_q;
+  logic         [           3:0] claim_len_q;
 
   // ==========================================================================
   // Read beats
   // ==========================================================================
-  logic                         rd_beat;
-  logic                         rd_err;
+  logic                          rd_beat;
+  logic                          rd_err;
 
   assign rd_beat = rd_valid_i && !dropping_q;
   assign rd_err  = (rd_resp_i == AXI_RESP_SLVERR) || (rd_resp_i == AXI_RESP_DECERR);
@@ -118,6 +133,8 @@ module bdl_ring_fetch
   logic      [ 63:0]      result_addr_raw;
   logic      [ 63:0]      status_addr_raw;
   logic      [127:0]      tail_raw;
+  logic                   hash;
+  logic                   hash_dest;
   logic      [  3:0]      used_bases;
   logic      [  3:0]      scalar_count;
   logic                   desc_bad;
@@ -131,6 +148,8 @@ module bdl_ring_fetch
   assign result_addr_raw = desc_raw_q[4*WORD_W+:WORD_W];
   assign status_addr_raw = desc_raw_q[5*WORD_W+:WORD_W];
   assign tail_raw        = desc_raw_q[6*WORD_W+:2*WORD_W];
+  assign hash            = (dword0[0] == 8'(MODE_HASH));
+  assign hash_dest       = hash && key_bytes[2][7];
 
   // No status word can be written to this address, so the ring halts instead
   assign bad_status_addr = (status_addr_raw[2:0] != 3'd0);
@@ -158,7 +177,7 @@ module bdl_ring_fetch
 
     // Checks
     desc_bad = 1'b0;
-    if (dword0[0] > 8'(MODE_BATCH)) desc_bad = 1'b1;
+    if (dword0[0] > 8'(MODE_HASH)) desc_bad = 1'b1;
     if (dword0[1] > 8'(CURVE_JUBJUB)) desc_bad = 1'b1;
     if ((dword0[0] == 8'(MODE_COMMIT2)) && (dword0[2] != 8'd2)) desc_bad = 1'b1;
     if ((dword0[0] == 8'(MODE_COMMITN)) &&
@@ -175,14 +194,31 @@ module bdl_ring_fetch
     if ((dword0[0] == 8'(MODE_BUILD)) && (dword0[3] >= 8'(Cfg.num_slots))) desc_bad = 1'b1;
     for (int sel = 0; sel < 2; sel++) begin
       if (key_bytes[2*sel][6:3] != 4'd0) desc_bad = 1'b1;
-      if (key_bytes[2*sel][7] && (key_bytes[2*sel+1] >= 8'(scalar_count))) desc_bad = 1'b1;
+      if (!hash && key_bytes[2*sel][7] && (key_bytes[2*sel+1] >= 8'(scalar_count))) begin
+        desc_bad = 1'b1;
+      end
     end
-    if (key_bytes[0][7] && key_bytes[2][7] && (key_bytes[1] == key_bytes[3])) desc_bad = 1'b1;
-    if (key_bytes[7:4] != '0) desc_bad = 1'b1;
+    if (!hash && key_bytes[0][7] && key_bytes[2][7] && (key_bytes[1] == key_bytes[3])) begin
+      desc_bad = 1'b1;
+    end
+    if (key_bytes[7:6] != '0) desc_bad = 1'b1;
     if (dword0[7:6] != '0) desc_bad = 1'b1;
     if (opnd_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
-    if (writes_result(mode_e'(dword0[0])) && (result_addr_raw[4:0] != 5'd0)) desc_bad = 1'b1;
-    if (tail_raw != '0) desc_bad = 1'b1;
+    if (writes_result(mode_e'(dword0[0]), hash_dest) && (result_addr_raw[4:0] != 5'd0)) begin
+      desc_bad = 1'b1;
+    end
+
+    // HASH: select 0 the prefix, select 1 the destination, byte 17 the
+    // prefix length. A prefix needs a destination, so no key leaves the block.
+    if (hash) begin
+      if ((dword0[2] != 8'd0) || (dword0[3] != 8'd0) || (slot_bytes != '0)) desc_bad = 1'b1;
+      if ((key_bytes[1] > 8'd1) || (!key_bytes[0][7] && (key_bytes[1] != 8'd0))) desc_bad = 1'b1;
+      if (key_bytes[3] != 8'd0) desc_bad = 1'b1;
+      if (key_bytes[0][7] && !key_bytes[2][7]) desc_bad = 1'b1;
+    end else begin
+      if (key_bytes[5:4] != '0) desc_bad = 1'b1;
+      if (tail_raw != '0) desc_bad = 1'b1;
+    end
 
     // Decoded fields, unused ones zero
     desc_dec = '0;
@@ -201,8 +237,10 @@ module bdl_ring_fetch
       desc_dec.key_sel[sel].scalar = key_bytes[2*sel][7] ? key_bytes[2*sel+1][2:0] : 3'd0;
     end
     desc_dec.opnd_addr   = opnd_addr_raw;
-    desc_dec.result_addr = writes_result(mode_e'(dword0[0])) ? result_addr_raw : 64'd0;
+    desc_dec.result_addr = writes_result(mode_e'(dword0[0]), hash_dest) ? result_addr_raw : 64'd0;
     desc_dec.status_addr = status_addr_raw;
+    desc_dec.msg_len     = hash ? {key_bytes[5], key_bytes[4]} : 16'd0;
+    desc_dec.person      = hash ? tail_raw : 128'd0;
   end
 
   // ==========================================================================
@@ -255,11 +293,26 @@ module bdl_ring_fetch
   logic [3:0] opnd_chunk;
   logic [PageW-3:0] opnd_beat_next;
   logic [63:PageW] next_page_q;
+  logic hash_job;
+  logic hash_room;
+  fetch_count_t fetch_beats;
 
   // Bursts stop at 64-byte lines, so none crosses 4 KiB
   assign opnd_line_left = 4'(LineBeats) - {1'b0, opnd_addr_q[5:3]};
-  assign opnd_chunk     = (opnd_req_left_q < beat_count_t'(opnd_line_left)) ?
+  assign opnd_chunk     = (opnd_req_left_q < fetch_count_t'(opnd_line_left)) ?
       opnd_req_left_q[3:0] : opnd_line_left;
+
+  // A message read asks only for buffer space that the hash unit has free.
+  // Its claim reaches the unit a cycle after the grant, and the unit shows
+  // it in its space a cycle later, so the claim in flight is taken off here.
+  assign hash_job = (job_mode_i == MODE_HASH);
+  assign hash_room      = ({1'b0, hash_space_i} >= (HASH_SPACE_W + 1)'(claim_q ? claim_len_q : 4'd0)
+                                                 + (HASH_SPACE_W + 1)'(opnd_chunk));
+  assign fetch_beats = hash_job ? fetch_count_t'(hash_msg_beats(
+      job_msg_len_i
+  )) : fetch_count_t'(opnd_beats(
+      job_mode_i, job_bases_i
+  ));
 
   // The beat address within the 4 KiB page steps by the chunk, and its carry
   // takes the next page number, kept ready in a register.
@@ -273,7 +326,7 @@ module bdl_ring_fetch
       rd_req_valid_o = 1'b1;
       rd_req_addr_o  = desc_addr_q;
       rd_req_len_o   = DescLen;
-    end else if (job_i && opnd_active_q && (opnd_req_left_q != '0)) begin
+    end else if (job_i && opnd_active_q && (opnd_req_left_q != '0) && (!hash_job || hash_room)) begin
       rd_req_valid_o = 1'b1;
       rd_req_addr_o  = opnd_addr_q;
       rd_req_len_o   = 8'(opnd_chunk) - 8'd1;
@@ -305,6 +358,8 @@ module bdl_ring_fetch
     end else begin
       opnd_done_q     <= 1'b0;
       opnd_done_err_q <= 1'b0;
+      claim_q         <= rd_req_ready_i && job_i && hash_job && !opnd_stop;
+      claim_len_q     <= (rd_req_ready_i && job_i && hash_job && !opnd_stop) ? opnd_chunk : 4'd0;
       if (opnd_stop) begin
         opnd_active_q   <= 1'b0;
         opnd_req_left_q <= '0;
@@ -312,11 +367,13 @@ module bdl_ring_fetch
         opnd_idx_q      <= '0;
         opnd_err_q      <= 1'b0;
       end else if (job_i && fetch_i && !opnd_active_q && !aborted_i && !abort_i) begin
-        opnd_active_q   <= 1'b1;
+        // An empty HASH message reads nothing and is in at once
+        opnd_active_q   <= (fetch_beats != '0);
+        opnd_done_q     <= (fetch_beats == '0);
         opnd_addr_q     <= job_opnd_addr_i;
         next_page_q     <= (64 - PageW)'(increment(64'(job_opnd_addr_i[63:PageW])));
-        opnd_req_left_q <= opnd_beats(job_mode_i, job_bases_i);
-        opnd_rx_left_q  <= opnd_beats(job_mode_i, job_bases_i);
+        opnd_req_left_q <= fetch_beats;
+        opnd_rx_left_q  <= fetch_beats;
         opnd_idx_q      <= '0;
         opnd_err_q      <= 1'b0;
       end else begin
@@ -326,13 +383,13 @@ module bdl_ring_fetch
             opnd_addr_q[63:PageW] <= next_page_q;
             next_page_q           <= (64 - PageW)'(increment(64'(next_page_q)));
           end
-          opnd_req_left_q <= opnd_req_left_q - beat_count_t'(opnd_chunk);
+          opnd_req_left_q <= opnd_req_left_q - fetch_count_t'(opnd_chunk);
         end
         if (opnd_beat) begin
           opnd_idx_q     <= opnd_idx_q + 1'b1;
           opnd_rx_left_q <= opnd_rx_left_q - 1'b1;
           opnd_err_q     <= opnd_err_q || rd_err;
-          if (opnd_rx_left_q == beat_count_t'(1)) begin
+          if (opnd_rx_left_q == fetch_count_t'(1)) begin
             opnd_active_q   <= 1'b0;
             opnd_idx_q      <= '0;
             opnd_err_q      <= 1'b0;
@@ -344,17 +401,23 @@ module bdl_ring_fetch
     end
   end
 
+  // Message beats go to the hash unit in order, the others to the context
   always_comb begin
     opnd_o = '0;
-    if (opnd_beat) begin
+    if (opnd_beat && !hash_job) begin
       opnd_o.valid = 1'b1;
       opnd_o.idx   = opnd_idx_q;
       opnd_o.data  = rd_data_i;
     end
   end
 
-  assign opnd_done_o = opnd_done_q;
-  assign opnd_err_o  = opnd_done_err_q;
+  assign hash_beat_valid_o = opnd_beat && hash_job;
+  assign hash_beat_o       = (opnd_beat && hash_job) ? rd_data_i : '0;
+  assign hash_claim_o      = claim_q;
+  assign hash_claim_len_o  = claim_len_q;
+
+  assign opnd_done_o       = opnd_done_q;
+  assign opnd_err_o        = opnd_done_err_q;
 
   // Read data still owed to an abandoned fetch is dropped until it drains
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,7 +433,7 @@ module bdl_ring_fetch
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign job_result_o      = writes_result(job_mode_i);
+  assign job_result_o      = writes_result(job_mode_i, job_dest_i);
   assign beat_o            = rd_beat;
   assign beat_err_o        = rd_err;
   assign desc_err_o        = desc_err_q;
@@ -405,6 +468,19 @@ module bdl_ring_fetch
 
   a_opnd_left :
   assert property (@(posedge clk_i) disable iff (!rst_ni) opnd_req_left_q <= opnd_rx_left_q);
+
+  // Message reads fit the space that the hash unit has not yet given out
+  a_hash_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !desc_req_i && hash_job
+      |-> {1'b0, hash_space_i} >= (HASH_SPACE_W + 1)'(claim_len_q) + (HASH_SPACE_W + 1)'(rd_req_len_o) + 1);
+
+  a_hash_claim_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hash_claim_o |-> (hash_claim_len_o != '0) && (hash_claim_len_o <= 4'(LineBeats)));
+
+  a_hash_no_opnd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hash_job |-> !opnd_o.valid);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
