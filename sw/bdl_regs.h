@@ -127,7 +127,8 @@ enum bdl_mode {
   BDL_MODE_BUILD    = 3,
   BDL_MODE_REDUCE   = 4,
   BDL_MODE_VALIDATE = 5,
-  BDL_MODE_BATCH    = 6
+  BDL_MODE_BATCH    = 6,
+  BDL_MODE_HASH     = 7
 };
 
 enum bdl_curve {
@@ -165,9 +166,11 @@ enum bdl_status {
 #define BDL_DESC_TAG            4u
 #define BDL_DESC_BASE_SLOTS     8u
 #define BDL_DESC_KEY_SEL        16u
+#define BDL_DESC_MSG_LEN        20u
 #define BDL_DESC_OPND_ADDR      24u
 #define BDL_DESC_RESULT_ADDR    32u
 #define BDL_DESC_STATUS_ADDR    40u
+#define BDL_DESC_PERSON         48u
 
 /* Key select byte: enable and key slot; the next byte is the scalar index */
 #define BDL_KEY_SEL_EN          0x80u
@@ -179,6 +182,19 @@ struct bdl_key_sel {
   uint8_t scalar;
 };
 
+/* HASH: key select 0 names the prefix slot and its scalar byte the prefix
+ * length, key select 1 names the destination slot with a zero scalar byte.
+ * A prefix needs a destination.
+ */
+#define BDL_HASH_PREFIX_SEL     0u
+#define BDL_HASH_DEST_SEL       1u
+#define BDL_HASH_PREFIX_32      0u
+#define BDL_HASH_PREFIX_64      1u
+#define BDL_HASH_MSG_MAX        65535u
+#define BDL_HASH_PERSON_BYTES   16u
+#define BDL_HASH_BLOCK_BYTES    128u
+#define BDL_HASH_BLOCK_CYCLES   50u
+
 struct bdl_desc {
   uint8_t            mode;
   uint8_t            curve;
@@ -188,11 +204,12 @@ struct bdl_desc {
   uint16_t           reserved0;
   uint8_t            base_slot[BDL_MAX_BASES];
   struct bdl_key_sel key_sel[BDL_KEY_SELECTS];
-  uint8_t            reserved1[4];
+  uint16_t           msg_len;
+  uint16_t           reserved1;
   uint64_t           opnd_addr;
   uint64_t           result_addr;
   uint64_t           status_addr;
-  uint64_t           reserved2[2];
+  uint8_t            person[BDL_HASH_PERSON_BYTES];
 };
 
 BDL_STATIC_ASSERT(sizeof(struct bdl_desc) == BDL_DESC_BYTES, "descriptor size");
