@@ -265,11 +265,11 @@ writes that status word, advances CONS and fetches nothing else for it.
   count 1 to 64.
 * Every slot of a used base, and the build slot of BUILD, is below the
   number of table slots (CONFIG[3:0]).
-* Key selects are enabled only in COMMIT2, COMMITN and VARMUL. The scalar
-  index of an enabled select is below the mode's scalar count (2, the base
-  count, 1), and the two selects do not name the same scalar. REDUCE, BUILD,
-  VALIDATE and BATCH take no key select, so a key slot can never be written
-  out.
+* Key selects are enabled only in COMMIT2, COMMITN, VARMUL and HASH. In the
+  first three, the scalar index of an enabled select is below the mode's
+  scalar count (2, the base count, 1), and the two selects do not name the
+  same scalar. REDUCE, BUILD, VALIDATE and BATCH take no key select, so a
+  key slot can never be written out.
 * In HASH, key select 0 is the prefix and key select 1 the destination
   (section 6.8). A prefix needs a destination, so a key slot never leaves
   the block even as a digest. Byte 17 is 0 or 1, and 0 when the prefix is
@@ -518,7 +518,8 @@ written.
 
 The destination is reserved in the cycle the job starts. In that cycle the
 slot, its valid bit and its record of words written are cleared, so words
-written before the start no longer count toward a complete write. A HASH of
+written before the start no longer count toward a complete write. A
+key-window word written in the start cycle is written on the cleared slot. A HASH of
 the other context that names a reserved destination ends at once with BUSY.
 The reservation is cancelled by any of the events below, from the start
 cycle to the completion cycle, both included:
@@ -527,19 +528,23 @@ cycle to the completion cycle, both included:
 * a KEY_CLEAR write that names the destination or the prefix slot,
 * the alarm.
 
-The host event itself takes effect as it would without a job (section 9). A
-job whose reservation was cancelled runs its schedule to the end, writes no
-key and ends with KEY. The completion cycle is the cycle the job ends in the
-context, before its status write is requested. If the reservation is intact
-in that cycle, the digest is written into the slot, the valid bit is set, the
-record of words written is cleared and the reservation ends, all in that
-cycle, and the status is OK. An abort, a fault or a bus error ends the
-reservation and writes nothing, so the slot stays cleared. An abort taken
-after the completion cycle and before the commit point (section 7.2) clears
-the slot and its valid bit again. Prefix and destination may be the same
-slot, because the prefix is copied in the start cycle before the clear. A
-key select of another job that names a reserved slot finds it not valid and
-ends that job with KEY.
+The host event itself takes effect as it would without a job (section 9),
+so a complete host write during the job leaves the host's key valid in the
+slot. A job whose reservation was cancelled runs its schedule to the end,
+writes no key and ends with KEY. The completion cycle is the cycle in which
+the context, its schedule finished, hands the digest to the key slots,
+before its status write is requested. If the reservation is intact in that
+cycle, the digest is written into the slot, the valid bit is set, the record
+of words written is cleared and the reservation ends, all in that cycle, and
+the status is OK. An abort, a fault or a bus error ends the reservation and
+writes nothing, so the slot stays cleared. An abort taken after the
+completion cycle and before the commit point (section 7.2) clears the slot
+and its valid bit again, unless a key-window word, KEY_CLEAR, the alarm or
+a reservation of the other context has met the slot since the digest was
+written. Prefix and destination may be the same slot, because the prefix is
+copied in the start cycle before the clear. A key select of another job
+that names a reserved slot finds it not valid, unless the host has written
+a complete key into it since the start, and ends that job with KEY.
 
 The compute count of HASH counts the cycles in which the hash unit works on
 a block, 50 per block, and then, without a destination, the cycles of the
@@ -688,7 +693,8 @@ its valid bit. A job copies its key slots and checks their valid bits in the
 cycle it starts. A word-0 write in that same cycle is seen after the copy, so
 the copy takes the old key and the old valid bit. A HASH job reserves its
 destination slot and writes its digest there (section 6.8). KEY_VALID reads
-0 for a reserved slot until the digest is written.
+0 for a reserved slot until the digest is written, unless the host writes a
+complete key into it during the job, which cancels the reservation.
 
 10. Table slots
 ===============
@@ -1024,14 +1030,16 @@ other context                      outstanding, so the other context's
                                    read waits behind at most two bursts
                                    of 8 beats of the intake
 HASH start and a key-window word,  the reservation is cancelled, the job
-KEY_CLEAR of the destination or    runs to its end and ends with KEY, and
-prefix, or the alarm in one cycle  the prefix copy takes the old key
+KEY_CLEAR of the destination or    runs to its end and ends with KEY, the
+prefix, or the alarm in one cycle  prefix copy takes the old key, and a
+                                   word is written on the cleared slot
 HASH completion and a key-window   the reservation is cancelled, nothing
 word, KEY_CLEAR of the destination is written and the job ends with KEY
 or prefix, or the alarm in one
 cycle
 both contexts start a HASH to one  context 0 reserves it, context 1 ends
-destination in one cycle           with BUSY
+destination in one cycle           with BUSY, or reserves it if context 0
+                                   ends at its start
 a job starts with a key select of  the copy sees the slot as before the
 a slot that the other context      start, with its old key and valid bit
 reserves in the same cycle
