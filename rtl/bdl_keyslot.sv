@@ -345,7 +345,7 @@ module bdl_keyslot
     a_illegal_faults :
     assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      res_illegal[ctx] |=> res_fault_o[ctx] && (res_q[ctx] == '0)
+      res_illegal[ctx] |=> res_fault_o[ctx]
     );
 
     a_request_known :

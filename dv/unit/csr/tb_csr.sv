@@ -43,6 +43,16 @@ module tb_csr;
   logic          [ReadPorts-1:0][2:0] rd_slot;
   key_t          [ReadPorts-1:0]      rd_data;
   logic          [ReadPorts-1:0]      rd_valid;
+  bdl_key_res_t  [  NUM_CTX-1:0]      res;
+  logic          [  NUM_CTX-1:0]      res_busy;
+  logic          [  NUM_CTX-1:0]      res_end;
+  logic          [  NUM_CTX-1:0]      res_write;
+  key_t          [  NUM_CTX-1:0]      res_digest;
+  logic          [  NUM_CTX-1:0]      res_commit;
+  logic          [  NUM_CTX-1:0]      res_abort;
+  logic          [  NUM_CTX-1:0]      res_intact;
+  logic          [  NUM_CTX-1:0]      res_written;
+  logic          [  NUM_CTX-1:0]      res_fault;
 
   bdl_rst_sync u_rst_sync (
       .clk_i (clk),
@@ -85,9 +95,19 @@ module tb_csr;
       .clear_i    (key_clear),
       .clear_all_i(alarm),
       .valid_o    (key_valid),
-      .rd_slot_i  (rd_slot),
-      .rd_data_o  (rd_data),
-      .rd_valid_o (rd_valid)
+      .rd_slot_i    (rd_slot),
+      .rd_data_o    (rd_data),
+      .rd_valid_o   (rd_valid),
+      .res_i        (res),
+      .res_busy_o   (res_busy),
+      .res_end_i    (res_end),
+      .res_write_i  (res_write),
+      .res_digest_i (res_digest),
+      .res_commit_i (res_commit),
+      .res_abort_i  (res_abort),
+      .res_intact_o (res_intact),
+      .res_written_o(res_written),
+      .res_fault_o  (res_fault)
   );
 
   assign fault_in = fault | (FAULT_W'(csr_fault) << FAULT_CSR);
@@ -1166,6 +1186,284 @@ module tb_csr;
   endtask
 
   // ==========================================================================
+  // HASH reservations
+  // ==========================================================================
+  // Reservation inputs change at the falling edge and hold for one cycle
+  function automatic bdl_key_res_t res_req(input int dest, input int prefix = -1);
+    bdl_key_res_t value;
+    value       = '0;
+    value.valid = 1'b1;
+    value.dest  = 3'(dest);
+    if (prefix >= 0) begin
+      value.prefix_en = 1'b1;
+      value.prefix    = 3'(prefix);
+    end
+    return value;
+  endfunction
+
+  task automatic res_model_clear(input int slot);
+    m_key[slot]     = '0;
+    m_written[slot] = '0;
+    m_valid[slot]   = 1'b0;
+  endtask
+
+  // Requests of both contexts in one cycle, busy checked in that cycle
+  task automatic res_start(input bdl_key_res_t first, input bdl_key_res_t second,
+                           input logic [NUM_CTX-1:0] want_busy);
+    @(negedge clk);
+    res[0] = first;
+    res[1] = second;
+    #1;
+    if (res_busy !== want_busy) begin
+      fail($sformatf("reservation busy %b, expected %b", res_busy, want_busy));
+    end
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (res[ctx].valid && !want_busy[ctx]) res_model_clear(int'(res[ctx].dest));
+    end
+    @(negedge clk);
+    res = '0;
+    if (first.valid && !want_busy[0] && !res_intact[0]) fail("context 0 reservation not intact");
+    if (second.valid && !want_busy[1] && !res_intact[1]) fail("context 1 reservation not intact");
+  endtask
+
+  task automatic res_write_pulse(input int ctx, input int dest, input key_t digest,
+                                 input bit want_written);
+    @(negedge clk);
+    res_write[ctx]  = 1'b1;
+    res_digest[ctx] = digest;
+    @(negedge clk);
+    res_write  = '0;
+    res_digest = '0;
+    if (res_written[ctx] !== want_written) begin
+      fail($sformatf("context %0d digest written %b, expected %b", ctx, res_written[ctx],
+                     want_written));
+    end
+    if (want_written) begin
+      m_key[dest]     = digest;
+      m_written[dest] = '0;
+      m_valid[dest]   = 1'b1;
+    end
+  endtask
+
+  task automatic res_end_pulse(input int ctx);
+    @(negedge clk);
+    res_end[ctx] = 1'b1;
+    @(negedge clk);
+    res_end = '0;
+  endtask
+
+  task automatic res_commit_pulse(input int ctx);
+    @(negedge clk);
+    res_commit[ctx] = 1'b1;
+    @(negedge clk);
+    res_commit = '0;
+  endtask
+
+  task automatic res_abort_pulse(input int ctx);
+    @(negedge clk);
+    res_abort[ctx] = 1'b1;
+    @(negedge clk);
+    res_abort = '0;
+  endtask
+
+  task automatic expect_intact(input logic [NUM_CTX-1:0] want, input string what);
+    @(negedge clk);
+    if (res_intact !== want) fail($sformatf("%s: intact %b, expected %b", what, res_intact, want));
+  endtask
+
+  // A host word and a reservation input in the cycle the word reaches the
+  // key slots
+  task automatic word_meets(input int slot, input int index, input logic [31:0] data,
+                            input bdl_key_res_t start, input bit write, input key_t digest);
+    fork
+      write_check(12'h800 + 12'(64 * slot) + 12'(4 * index), data);
+      begin
+        @(negedge clk);
+        while (!(key_wr.valid && key_wr.slot == 3'(slot))) @(negedge clk);
+        res[0]          = start;
+        res_write[0]    = write;
+        res_digest[0]   = write ? digest : '0;
+        if (start.valid) res_model_clear(slot);
+        @(negedge clk);
+        res        = '0;
+        res_write  = '0;
+        res_digest = '0;
+        if (write && res_written[0]) fail("digest written in the cycle of a host word");
+      end
+    join
+  endtask
+
+  task automatic test_reservations();
+    key_t digest;
+    key_t old_key;
+
+    for (int port = 0; port < ReadPorts; port++) rd_slot[port] <= 3'(2 * port);
+    @(posedge clk);
+
+    // The start clears a valid slot and the copy of that cycle sees the old
+    // key; the digest goes in whole with its valid bit
+    write_key(2, random_key());
+    check_outputs();
+    rd_slot[0] <= 3'd2;
+    @(negedge clk);
+    old_key = rd_data[0];
+    res[0]  = res_req(2);
+    #1;
+    if (res_busy !== 2'b00) fail("free destination reported busy");
+    if (rd_valid[0] !== 1'b1 || rd_data[0] !== old_key)
+      fail("copy in the start cycle did not see the old slot");
+    res_model_clear(2);
+    @(negedge clk);
+    res = '0;
+    if (res_intact !== 2'b01) fail("reservation not intact after its start");
+    check_outputs();
+    read_check(12'h020);
+    digest = random_key();
+    @(negedge clk);
+    res_write[0]  = 1'b1;
+    res_digest[0] = digest;
+    #1;
+    if (rd_valid[0] !== 1'b0 || rd_data[0] !== '0)
+      fail("copy in the completion cycle did not see the cleared slot");
+    @(negedge clk);
+    res_write  = '0;
+    res_digest = '0;
+    if (res_written !== 2'b01) fail("intact reservation did not take the digest");
+    m_key[2]     = digest;
+    m_written[2] = '0;
+    m_valid[2]   = 1'b1;
+    check_outputs();
+    read_check(12'h020);
+    res_commit_pulse(0);
+    res_abort_pulse(0);
+    check_outputs();
+
+    // The other context's destination is busy, context 0 wins a tie
+    res_start(res_req(3), '0, 2'b00);
+    res_start('0, res_req(3), 2'b10);
+    res_start('0, res_req(4, 3), 2'b00);
+    expect_intact(2'b11, "two reservations");
+    res_end_pulse(0);
+    res_end_pulse(1);
+    expect_intact(2'b00, "reservations ended");
+    res_start(res_req(5), res_req(5), 2'b10);
+    expect_intact(2'b01, "tie");
+    res_start('0, res_req(6), 2'b00);
+    res_end_pulse(0);
+    res_end_pulse(1);
+    check_outputs();
+
+    // A host word to the destination cancels, and the digest stays out
+    write_key(1, random_key());
+    res_start(res_req(1), '0, 2'b00);
+    write_check(12'h800 + 12'(64 * 1) + 12'(4 * 3), $urandom);
+    expect_intact(2'b00, "host word");
+    res_write_pulse(0, 1, random_key(), 1'b0);
+    check_outputs();
+
+    // A clear of the prefix slot cancels, a clear of another slot does not
+    write_key(6, random_key());
+    write_key(0, random_key());
+    res_start(res_req(6, 0), '0, 2'b00);
+    write_check(12'h024, 32'h0000_0080);
+    expect_intact(2'b01, "clear of another slot");
+    write_check(12'h024, 32'h0000_0001);
+    expect_intact(2'b00, "clear of the prefix slot");
+    res_end_pulse(0);
+    check_outputs();
+    res_start(res_req(6, 0), '0, 2'b00);
+    write_check(12'h024, 32'h0000_0040);
+    expect_intact(2'b00, "clear of the destination");
+    res_write_pulse(0, 6, random_key(), 1'b0);
+    check_outputs();
+
+    // A complete host write during the job leaves the host's key valid
+    res_start('0, res_req(7), 2'b00);
+    write_key(7, random_key());
+    expect_intact(2'b00, "complete host write");
+    if (!key_valid[7]) fail("host key written during a reservation is not valid");
+    res_write_pulse(1, 7, random_key(), 1'b0);
+    check_outputs();
+
+    // A word in the start cycle is written on the cleared slot and cancels
+    write_key(4, random_key());
+    word_meets(4, 5, 32'hA5A5_0005, res_req(4), 1'b0, '0);
+    expect_intact(2'b00, "word in the start cycle");
+    check_outputs();
+    res_end_pulse(0);
+
+    // A word in the completion cycle cancels the write
+    res_start(res_req(4), '0, 2'b00);
+    word_meets(4, 0, 32'h5A5A_0000, '0, 1'b1, random_key());
+    expect_intact(2'b00, "word in the completion cycle");
+    check_outputs();
+
+    // The alarm cancels
+    res_start(res_req(3), '0, 2'b00);
+    pulse_fault(FAULT_W'(1) << FAULT_COMB);
+    expect_intact(2'b00, "alarm");
+    res_write_pulse(0, 3, random_key(), 1'b0);
+    check_outputs();
+    write_check(12'h018, 32'h1);
+    write_check(12'h010, 32'h1F);
+    check_outputs();
+
+    // A late abort or an end after the write takes the digest back, while
+    // the slot still holds it
+    digest = random_key();
+    res_start(res_req(2), '0, 2'b00);
+    res_write_pulse(0, 2, digest, 1'b1);
+    res_abort_pulse(0);
+    res_model_clear(2);
+    check_outputs();
+    res_start('0, res_req(2), 2'b00);
+    res_write_pulse(1, 2, digest, 1'b1);
+    res_end_pulse(1);
+    res_model_clear(2);
+    check_outputs();
+    res_start(res_req(2), '0, 2'b00);
+    res_write_pulse(0, 2, digest, 1'b1);
+    write_check(12'h800 + 12'(64 * 2) + 12'(4 * 1), $urandom);
+    res_abort_pulse(0);
+    check_outputs();
+    res_start(res_req(2), '0, 2'b00);
+    res_write_pulse(0, 2, digest, 1'b1);
+    res_start('0, res_req(2), 2'b00);
+    res_abort_pulse(0);
+    expect_intact(2'b10, "late abort after the other context's start");
+    res_end_pulse(1);
+    check_outputs();
+    res_start(res_req(2), '0, 2'b00);
+    res_write_pulse(0, 2, digest, 1'b1);
+    res_commit_pulse(0);
+    res_abort_pulse(0);
+    check_outputs();
+
+    // Illegal record values end in a fault and a free record
+    @(negedge clk);
+    force u_keyslot.res_q[0] = 12'b0001_000_0_000_0;
+    @(negedge clk);
+    release u_keyslot.res_q[0];
+    if (res_fault !== 2'b01) fail("illegal state code raised no fault");
+    repeat (2) @(negedge clk);
+    if (res_fault !== 2'b00 || u_keyslot.res_q[0] !== '0) fail("illegal record not freed");
+    @(negedge clk);
+    force u_keyslot.res_q[1] = 12'b0000_010_0_000_1;
+    @(negedge clk);
+    release u_keyslot.res_q[1];
+    if (res_fault !== 2'b10) fail("free record with a slot raised no fault");
+    res_start('0, res_req(5), 2'b00);
+    @(negedge clk);
+    force u_keyslot.res_q[1].dest = 3'd4;
+    @(negedge clk);
+    release u_keyslot.res_q[1].dest;
+    if (res_fault !== 2'b10) fail("flipped destination bit raised no fault");
+    repeat (2) @(negedge clk);
+    if (res_intact !== 2'b00 || res_fault !== 2'b00) fail("record with a parity error not freed");
+    check_outputs();
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -1178,6 +1476,12 @@ module tb_csr;
     rst_raw_n = 1'b1;
     #1 rst_raw_n = 1'b0;
     fault     = '0;
+    res       = '0;
+    res_end   = '0;
+    res_write = '0;
+    res_digest = '0;
+    res_commit = '0;
+    res_abort = '0;
     ring_sts  = '0;
     slot_info = '0;
     rd_slot   = '0;
@@ -1205,6 +1509,7 @@ module tb_csr;
     test_illegal_state();
     test_keys();
     test_key_copy();
+    test_reservations();
     random_traffic(RandomOps);
     if (seen_aborts[0] != m_aborts[0] || seen_aborts[1] != m_aborts[1]) begin
       fail("abort pulse count differs from the model");
