@@ -124,6 +124,12 @@ module tb_bus;
   fe_t            [NUM_CTX-1:0] result;
   logic           [NUM_CTX-1:0] result_clear;
   logic           [NUM_CTX-1:0] commit;
+  logic           [NUM_CTX-1:0] late_abort;
+  logic  [NUM_CTX-1:0][HASH_SPACE_W-1:0] hash_space;
+  logic  [NUM_CTX-1:0]                   hash_claim;
+  logic  [NUM_CTX-1:0][             3:0] hash_claim_len;
+  logic  [NUM_CTX-1:0]                   hash_beat_valid;
+  word_t [NUM_CTX-1:0]                   hash_beat;
   logic           [NUM_CTX-1:0] ring_fault;
   logic                         axi_fault;
 
@@ -154,6 +160,12 @@ module tb_bus;
       .result_i      (result),
       .result_clear_o(result_clear),
       .commit_o      (commit),
+      .late_abort_o  (late_abort),
+      .hash_space_i  (hash_space),
+      .hash_claim_o  (hash_claim),
+      .hash_claim_len_o(hash_claim_len),
+      .hash_beat_valid_o(hash_beat_valid),
+      .hash_beat_o   (hash_beat),
       .ring_fault_o  (ring_fault),
       .axi_fault_o   (axi_fault)
   );
@@ -187,8 +199,64 @@ module tb_bus;
 
   function automatic bit writes_result(input mode_e mode);
     return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
-        (mode == MODE_REDUCE) || (mode == MODE_BATCH);
+        (mode == MODE_REDUCE) || (mode == MODE_BATCH) || (mode == MODE_HASH);
   endfunction
+
+  // A HASH into a key slot writes no result
+  function automatic bit desc_writes_result(input bdl_desc_t d);
+    return writes_result(d.mode) && !((d.mode == MODE_HASH) && d.key_sel[1].en);
+  endfunction
+
+  function automatic int expected_beats(input bdl_desc_t d);
+    return (d.mode == MODE_HASH) ? int'(hash_msg_beats(d.msg_len)) :
+        int'(opnd_beats(d.mode, d.num_bases));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Hash unit models
+  // --------------------------------------------------------------------------
+  // The buffer frees claimed beats once they have arrived, one per cycle
+  // while draining. A claim shows in the space one cycle later.
+  bit          hash_drain    [NUM_CTX];
+  int unsigned hash_claimed  [NUM_CTX];
+  int unsigned hash_received [NUM_CTX];
+  int unsigned hash_freed    [NUM_CTX];
+  int unsigned hash_claims   [NUM_CTX];
+  int unsigned late_aborts   [NUM_CTX];
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_hash
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hash_claimed[c]  = 0;
+        hash_received[c] = 0;
+        hash_freed[c]    = 0;
+        hash_space[c]   <= HASH_SPACE_W'(HASH_BUF_BEATS);
+      end else begin
+        if (fetch[c]) begin
+          hash_claimed[c]  = 0;
+          hash_received[c] = 0;
+          hash_freed[c]    = 0;
+        end
+        if (hash_claim[c]) begin
+          if ((hash_claim_len[c] == 4'd0) || (hash_claim_len[c] > 4'd8))
+            fail($sformatf("ctx%0d claim of %0d beats", c, hash_claim_len[c]));
+          hash_claimed[c] += int'(hash_claim_len[c]);
+          hash_claims[c]++;
+          if (hash_claimed[c] - hash_freed[c] > HASH_BUF_BEATS)
+            fail($sformatf("ctx%0d claims %0d beats past the free space", c,
+                           hash_claimed[c] - hash_freed[c] - HASH_BUF_BEATS));
+        end
+        if (hash_beat_valid[c]) begin
+          hash_received[c]++;
+          if (hash_received[c] > hash_claimed[c]) fail($sformatf("ctx%0d beat without a claim", c));
+        end
+        if (hash_drain[c] && (hash_freed[c] < hash_received[c]) && ($urandom_range(3) != 0))
+          hash_freed[c]++;
+        hash_space[c] <= HASH_SPACE_W'(HASH_BUF_BEATS - (hash_claimed[c] - hash_freed[c]));
+        if (late_abort[c]) late_aborts[c]++;
+      end
+    end
+  end
 
   task automatic fail(input string msg);
     errors++;
@@ -286,8 +354,20 @@ module tb_bus;
           else fail($sformatf("ctx%0d commit_o outside a finished job", c));
         end
 
+        // Message beats of a HASH
+        if (hash_beat_valid[c]) begin
+          if ((state != C_FETCH) || (rec.desc.mode != MODE_HASH)) begin
+            fail($sformatf("ctx%0d message beat in state %s", c, state.name()));
+          end else begin
+            rec.opnd[rec.beats[BEAT_IDX_W-1:0]] = hash_beat[c];
+            rec.beats++;
+          end
+        end
+
         // Operand beats
-        if (opnd[c].valid) begin
+        if (opnd[c].valid && (rec.desc.mode == MODE_HASH)) begin
+          fail($sformatf("ctx%0d operand beat in a HASH", c));
+        end else if (opnd[c].valid) begin
           if (state != C_FETCH) begin
             fail($sformatf("ctx%0d operand beat in state %s", c, state.name()));
           end else begin
@@ -361,7 +441,7 @@ module tb_bus;
 
             C_FETCH: begin
               if (opnd_done[c]) begin
-                if (rec.beats != opnd_beats(rec.desc.mode, rec.desc.num_bases)) begin
+                if (rec.beats != expected_beats(rec.desc)) begin
                   fail($sformatf("ctx%0d got %0d operand beats", c, rec.beats));
                 end
                 rec.opnd_err = opnd_err[c];
@@ -380,7 +460,7 @@ module tb_bus;
               end else if (wait_left != 0) begin
                 wait_left--;
               end else begin
-                finish_job(plan.code, plan.cycles, writes_result(rec.desc.mode
+                finish_job(plan.code, plan.cycles, desc_writes_result(rec.desc
                            ) && (plan.code inside {ST_OK, ST_MISMATCH}), plan.result);
               end
             end
@@ -541,6 +621,14 @@ module tb_bus;
         scalars = 0;
         if ((nb < 1) || (nb > int'(BATCH_MAX))) bad = 1'b1;
       end
+      7: begin
+        used = 0;
+        scalars = 0;
+        if ((nb != 0) || (b[3] != 0)) bad = 1'b1;
+        for (int k = 0; k < 8; k++) if (b[8+k] != 0) bad = 1'b1;
+        if ((b[17] > 8'd1) || (!b[16][7] && (b[17] != 0)) || (b[19] != 0)) bad = 1'b1;
+        if (b[16][7] && !b[18][7]) bad = 1'b1;
+      end
       default: begin
         used = 0;
         scalars = 0;
@@ -553,13 +641,14 @@ module tb_bus;
     if ((mode == 3) && (int'(b[3]) >= int'(Cfg.num_slots))) bad = 1'b1;
     for (int s = 0; s < 2; s++) begin
       if ((b[16+2*s] & 8'h78) != 0) bad = 1'b1;
-      if (b[16+2*s][7] && (int'(b[17+2*s]) >= scalars)) bad = 1'b1;
+      if ((mode != 7) && b[16+2*s][7] && (int'(b[17+2*s]) >= scalars)) bad = 1'b1;
     end
-    if (b[16][7] && b[18][7] && (b[17] == b[19])) bad = 1'b1;
-    for (int i = 20; i < 24; i++) if (b[i] != 0) bad = 1'b1;
-    for (int i = 48; i < 64; i++) if (b[i] != 0) bad = 1'b1;
+    if ((mode != 7) && b[16][7] && b[18][7] && (b[17] == b[19])) bad = 1'b1;
+    for (int i = (mode == 7) ? 22 : 20; i < 24; i++) if (b[i] != 0) bad = 1'b1;
+    if (mode != 7) for (int i = 48; i < 64; i++) if (b[i] != 0) bad = 1'b1;
     if (opnd_addr % 8 != 0) bad = 1'b1;
-    if ((mode inside {0, 1, 2, 4, 6}) && (result_addr % 32 != 0)) bad = 1'b1;
+    if (((mode inside {0, 1, 2, 4, 6}) || ((mode == 7) && !b[18][7])) && (result_addr % 32 != 0))
+      bad = 1'b1;
 
     dec            = '0;
     dec.mode       = mode_e'(b[0]);
@@ -573,8 +662,13 @@ module tb_bus;
         dec.key_sel[s] = '{en: 1'b1, slot: b[16+2*s][2:0], scalar: b[17+2*s][2:0]};
     end
     dec.opnd_addr   = opnd_addr;
-    dec.result_addr = (mode inside {0, 1, 2, 4, 6}) ? result_addr : 64'd0;
+    dec.result_addr = ((mode inside {0, 1, 2, 4, 6}) || ((mode == 7) && !b[18][7])) ?
+        result_addr : 64'd0;
     dec.status_addr = status_addr;
+    if (mode == 7) begin
+      dec.msg_len = {b[21], b[20]};
+      dec.person  = raw[48*8+:128];
+    end
   endfunction
 
   function automatic desc_raw_t set_byte(input desc_raw_t raw, input int pos, input logic [7:0] v);
@@ -640,10 +734,32 @@ module tb_bus;
     end
     for (int i = 0; i < 4; i++) raw[128+8*i+:8] = key[i];
 
+    // HASH: zero base fields, prefix and destination selects, a message of
+    // up to 4 KiB and a personalization
+    if (mode == MODE_HASH) begin
+      raw[31:16] = '0;
+      raw[64+:64] = '0;
+      key[0] = 8'($urandom_range(7));
+      key[1] = 8'd0;
+      key[2] = 8'($urandom_range(7));
+      key[3] = 8'd0;
+      if ($urandom_range(1)) key[2][7] = 1'b1;
+      if (key[2][7] && $urandom_range(1)) begin
+        key[0][7] = 1'b1;
+        key[1]    = 8'($urandom_range(1));
+      end
+      for (int i = 0; i < 4; i++) raw[128+8*i+:8] = key[i];
+      raw[160+:16] = ($urandom_range(3) == 0) ? 16'($urandom_range(8)) :
+          16'($urandom_range(MaxOpndBeats * 8));
+      raw[384+:128] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      beats = int'(hash_msg_beats(raw[160+:16]));
+    end
+
     // Addresses and memory
     opnd_addr   = alloc(beats * 8 + 64, 8) + 64'(8 * $urandom_range(7));
     result_addr = alloc(64, 32);
-    if (!writes_result(mode)) result_addr = result_addr + 64'($urandom_range(31));
+    if (!writes_result(mode) || ((mode == MODE_HASH) && key[2][7]))
+      result_addr = result_addr + 64'($urandom_range(31));
     status_addr   = alloc(8, 8);
     raw[3*64+:64] = opnd_addr;
     raw[4*64+:64] = result_addr;
@@ -942,7 +1058,7 @@ module tb_bus;
           if (word !== rec.result[64*i+:64]) begin
             fail($sformatf("%s: result word %0d is %h", what, i, word));
           end
-        end else if (writes_result(dec.mode) && (word !== Sentinel)) begin
+        end else if (desc_writes_result(dec) && (word !== Sentinel)) begin
           fail($sformatf("%s: result word %0d written: %h", what, i, word));
         end
       end
@@ -1730,6 +1846,145 @@ module tb_bus;
     if (aligned && (burst_lens[1:7] != '{default: 0})) fail("batch: aligned records split");
   endtask
 
+  // HASH: descriptor rules, message streams beside other jobs, the free
+  // space gate, an empty message, bus errors on message reads
+  task automatic test_hash();
+    desc_raw_t raw;
+    exp_t e;
+    logic [15:0] cons;
+    int unsigned mark;
+    int unsigned claims;
+    int unsigned ars;
+
+    // Refused and accepted corner cases of the HASH rules
+    for (int rule = 0; rule < 15; rule++) begin
+      make_job(0, MODE_HASH, raw, e);
+      unique case (rule)
+        0: begin
+          raw = set_byte(raw, 16, 8'h80);
+          raw = set_byte(raw, 18, 8'h00);
+        end
+        1: begin
+          raw = set_byte(raw, 16, 8'h83);
+          raw = set_byte(raw, 18, 8'h85);
+          raw = set_byte(raw, 17, 8'd2);
+        end
+        2: begin
+          raw = set_byte(raw, 16, 8'h03);
+          raw = set_byte(raw, 17, 8'd1);
+        end
+        3: raw = set_byte(raw, 19, 8'd1);
+        4: raw = set_byte(raw, 2, 8'd1);
+        5: raw = set_byte(raw, 3, 8'd1);
+        6: raw = set_byte(raw, 8 + $urandom_range(7), 8'd1);
+        7: raw = set_byte(raw, 18, raw[18*8+:8] | 8'h08);
+        8: raw = set_byte(raw, 22 + $urandom_range(1), 8'd1);
+        // Result address aligned only without a destination
+        9: begin
+          raw = set_byte(raw, 18, 8'h00);
+          raw = set_byte(raw, 16, 8'h00);
+          raw = set_byte(raw, 17, 8'h00);
+          raw = set_word(raw, 4, e.result_addr + 64'd8);
+        end
+        10: begin
+          raw = set_byte(raw, 18, 8'h86);
+          raw = set_word(raw, 4, e.result_addr + 64'd9);
+        end
+        // Prefix and destination on one slot, 64-byte prefix
+        11: begin
+          raw = set_byte(raw, 16, 8'h84);
+          raw = set_byte(raw, 17, 8'd1);
+          raw = set_byte(raw, 18, 8'h84);
+        end
+        // Other modes keep the length and personalization bytes zero
+        12: begin
+          make_job(0, MODE_REDUCE, raw, e);
+          raw = set_byte(raw, 20 + $urandom_range(1), 8'd1);
+        end
+        13: begin
+          make_job(0, MODE_VARMUL, raw, e);
+          raw = set_byte(raw, 48 + $urandom_range(15), 8'h40);
+        end
+        default: raw = set_byte(raw, 0, 8'd8);
+      endcase
+      e.bad = !(rule inside {10, 11});
+      e.result_addr = raw[4*64+:64];
+      push_job(0, raw, e);
+    end
+    feed(0);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+
+    // Message streams in both contexts, beside other modes
+    for (int j = 0; j < 10; j++) begin
+      add_job(0, MODE_HASH);
+      add_job(1, (j % 3 == 0) ? MODE_COMMITN : MODE_HASH);
+    end
+    fork
+      feed(0);
+      feed(1);
+    join
+    wait_cons(0, write_idx[0]);
+    wait_cons(1, write_idx[1]);
+    check_ctx(0);
+    check_ctx(1);
+
+    // The fetch stops at the free space and goes on as the buffer drains
+    make_job(0, MODE_HASH, raw, e);
+    raw[160+:16] = 16'd3000;
+    e.opnd_addr = alloc(3100, 64) + 64'd24;
+    raw = set_word(raw, 3, e.opnd_addr);
+    for (int i = 0; i < 375; i++) u_mem.write_word(e.opnd_addr + 64'(8 * i), {$urandom(), $urandom()});
+    push_job(0, raw, e);
+    push_plan(0, PLAN_NORMAL, 0, 5);
+    hash_drain[0] = 1'b0;
+    u_mem.set_stalls(0, 0, 0, 0, 0);
+    publish(0, write_idx[0]);
+    wait_state(0, C_FETCH);
+    repeat (300) @(posedge clk);
+    claims = hash_claims[0];
+    mark   = ar_count;
+    repeat (200) @(posedge clk);
+    // A line burst waits for space for all its beats
+    if ((hash_claimed[0] + 8 <= HASH_BUF_BEATS) || (hash_claimed[0] > HASH_BUF_BEATS))
+      fail($sformatf("HASH fetch claimed %0d beats of a full buffer", hash_claimed[0]));
+    if ((hash_claims[0] != claims) || (ar_count != mark)) fail("HASH fetch read into a full buffer");
+    hash_drain[0] = 1'b1;
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+    u_mem.set_stalls(20, 40, 40, 20, 40);
+
+    // An empty message reads nothing
+    make_job(1, MODE_HASH, raw, e);
+    raw[160+:16] = 16'd0;
+    push_job(1, raw, e);
+    publish(1, write_idx[1]);
+    wait_state(1, C_FETCH);
+    mark = ar_count;
+    wait_cons(1, write_idx[1]);
+    if (ar_count != mark) fail("empty HASH message read");
+    check_ctx(1);
+
+    // SLVERR on a message read ends the job with BUS_ERR, the rest drained
+    for (int j = 0; j < 2; j++) begin
+      make_job(j, MODE_HASH, raw, e);
+      raw[160+:16] = 16'd1000;
+      e.opnd_addr = alloc(1100, 64) + 64'(8 * j);
+      raw = set_word(raw, 3, e.opnd_addr);
+      for (int i = 0; i < 125; i++) u_mem.write_word(e.opnd_addr + 64'(8 * i), {$urandom(), $urandom()});
+      push_job(j, raw, e);
+      push_plan(j, PLAN_NORMAL, 0, 5);
+      u_mem.add_error(1'b0, e.opnd_addr + 64'(8 * (17 + 40 * j)), e.opnd_addr + 64'(8 * (17 + 40 * j)),
+                      j ? AXI_RESP_DECERR : AXI_RESP_SLVERR, 1'b0);
+      cons = ring_sts[j].cons_idx;
+      publish(j, write_idx[j]);
+      wait_cons(j, cons + 16'd1);
+      if ((job_log[j].size() == 0) || !job_log[j][0].opnd_err) fail("message read error not flagged");
+      check_ctx(j);
+    end
+    u_mem.clear_errors();
+  endtask
+
   // A misaligned status address halts the ring with BAD_DESC, writes nothing
   // and leaves CONS, so a restart fetches the same descriptor again
   task automatic test_status_align(input int ctx);
@@ -2346,6 +2601,9 @@ module tb_bus;
       ring_faults[c]     = 0;
       commit_count[c]    = 0;
       abort_on_accept[c] = 1'b0;
+      hash_drain[c]      = 1'b1;
+      hash_claims[c]     = 0;
+      late_aborts[c]     = 0;
     end
     // A falling edge at power-up, so that the asynchronous resets act at once
     #1 rst_n = 1'b0;
@@ -2390,6 +2648,9 @@ module tb_bus;
     test_batch_reads(1'b1);
     $display("tb_bus: test_batch_reads done at cycle %0d, %0d descriptors checked, %0d errors",
              cycle, checked, errors);
+    test_hash();
+    $display("tb_bus: test_hash done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
     test_status_align(0);
     test_status_align(1);
     $display("tb_bus: test_status_align done at cycle %0d, %0d descriptors checked, %0d errors",
