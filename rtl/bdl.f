@@ -24,6 +24,7 @@ rtl/bdl_ring_fetch.sv
 rtl/bdl_axi_mgr.sv
 rtl/bdl_bus.sv
 rtl/bdl_ctx_intake.sv
+rtl/bdl_ctx_hash.sv
 rtl/bdl_ctx.sv
 rtl/bdl_glue.sv
 rtl/bdl_ecp_top.sv

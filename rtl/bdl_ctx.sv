@@ -35,6 +35,22 @@ module bdl_ctx
     output logic           [          1:0][2:0] key_slot_o,
     input  key_t           [          1:0]      key_data_i,
     input  logic           [          1:0]      key_valid_i,
+    // HASH destination reservation
+    output bdl_key_res_t                        key_res_o,
+    input  logic                                key_busy_i,
+    output logic                                key_end_o,
+    output logic                                key_write_o,
+    input  logic                                key_intact_i,
+    input  logic                                key_written_i,
+    input  logic                                key_fault_i,
+    // Hash unit
+    output logic                                hash_start_o,
+    output bdl_hash_job_t                       hash_job_o,
+    output logic                                hash_clear_o,
+    input  logic                                hash_work_i,
+    input  logic                                hash_done_i,
+    input  key_t                                hash_digest_i,
+    input  logic                                hash_fault_i,
     // Slot claims
     output bdl_claim_req_t                      claim_o,
     input  claim_e                              claim_i,
@@ -164,6 +180,10 @@ module bdl_ctx
   fe_t [MAX_BASES-1:0] oph;
   fe_t z_wide;
   bdl_ram_req_t eng_ram_req;
+  mode_e eng_mode;
+
+  // A HASH to memory runs the reduction of REDUCE on its digest
+  assign eng_mode = (job_q.mode == MODE_HASH) ? MODE_REDUCE : job_q.mode;
 
   bdl_engine #(
       .Cfg  (Cfg),
@@ -172,7 +192,7 @@ module bdl_ctx
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (eng_start),
-      .mode_i       (job_q.mode),
+      .mode_i       (eng_mode),
       .curve_i      (job_q.curve),
       .num_bases_i  (job_q.num_bases),
       .slots_i      (job_q.slots),
@@ -217,6 +237,7 @@ module bdl_ctx
   // --------------------------------------------------------------------------
   // Mode decode
   // --------------------------------------------------------------------------
+  logic hash;
   logic mode_has_point;
   logic mode_has_result;
   logic mode_claims;
@@ -264,21 +285,27 @@ module bdl_ctx
       MODE_BATCH: begin
         mode_has_result = 1'b1;
       end
+      MODE_HASH: begin
+        mode_has_result = ~job_q.key_sel[1].en;
+      end
       default: begin
       end
     endcase
   end
 
+  assign hash = (job_q.mode == MODE_HASH);
+
   // --------------------------------------------------------------------------
   // Key selects
   // --------------------------------------------------------------------------
+  // Select 1 of a HASH names its destination, which need not be valid
   logic key_bad;
 
   always_comb begin
     key_bad = 1'b0;
     for (int k = 0; k < KeySelects; k++) begin
       key_slot_o[k] = job_q.key_sel[k].slot;
-      if (job_q.key_sel[k].en) begin
+      if (job_q.key_sel[k].en && !(hash && (k == 1))) begin
         key_bad = key_bad | ~key_valid_i[k];
       end
     end
@@ -302,6 +329,7 @@ module bdl_ctx
   logic in_start;
   logic shape_bad;
   logic start_ok;
+  logic hash_busy;
 
   assign in_start  = (state_q == CTX_START);
 
@@ -319,7 +347,7 @@ module bdl_ctx
   end
 
   assign start_ok = in_start & ~abort_i & ~shape_bad & ~key_bad
-                  & (~claim_o.valid | (claim_i == CLAIM_OK));
+                  & (~claim_o.valid | (claim_i == CLAIM_OK)) & ~hash_busy;
 
   // --------------------------------------------------------------------------
   // Slot masks
@@ -367,28 +395,37 @@ module bdl_ctx
   logic rows_in;
   logic opnd_ready;
   logic records_done;
+  logic hash_ready;
+  logic hash_complete;
+  logic hash_fault;
+  logic hash_lost;
+  logic [31:0] hash_cycles;
 
-  assign done_take    = (state_q == CTX_DONE) & done_ready_i;
-  assign zero_last    = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
-  assign wipe         = (state_q == CTX_ZERO) | illegal_state;
-  assign mask_wipe    = zero_last | illegal_state;
-  assign opnd_fail    = opnd_done_i & opnd_err_i;
-  assign build_bad    = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
-  assign job_fault    = eng_fault | eng_mask_fault | batch_lost;
-  assign run_fault    = job_fault | (eng_done & build_bad);
+  assign done_take = (state_q == CTX_DONE) & done_ready_i;
+  assign zero_last = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
+  assign wipe = (state_q == CTX_ZERO) | illegal_state;
+  assign mask_wipe = zero_last | illegal_state;
+  assign opnd_fail = opnd_done_i & opnd_err_i;
+  assign build_bad = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
+  assign job_fault = eng_fault | eng_mask_fault | batch_lost | hash_fault;
+  assign run_fault = job_fault | (eng_done & build_bad);
 
   // A batch claims the batch area before its records are read, and its
   // operands count as in once every row is written
-  assign batch        = (job_q.mode == MODE_BATCH);
+  assign batch = (job_q.mode == MODE_BATCH);
 
   // The grant only falls under a requesting owner when the table unit's
   // owner register took an illegal code. The job must not go on in an area
   // that the other context may be given next. The loss is registered, so
   // that the grant input reaches no output of the context.
-  assign batch_lost   = batch_lost_q;
-  assign claim_go     = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
+  assign batch_lost = batch_lost_q;
+  assign claim_go = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
   assign records_done = opnd_done_i & ~opnd_err_i;
-  assign opnd_ready   = batch ? rows_in : opnd_in_q;
+  assign opnd_ready = batch ? rows_in : hash ? (hash_ready & ~job_q.key_sel[1].en) : opnd_in_q;
+
+  // A HASH into a key slot completes as soon as its digest is in
+  assign hash_complete = (state_q == CTX_FETCH) & hash_ready & job_q.key_sel[1].en & ~abort_i
+                       & ~job_fault & ~opnd_fail;
 
   always_comb begin
     state_d       = ctx_state_e'(state_q);
@@ -459,7 +496,11 @@ module bdl_ctx
           if (opnd_done_i) begin
             opnd_in_d = 1'b1;
           end
-          if (opnd_ready && entropy_in) begin
+          if (hash_complete) begin
+            state_d  = CTX_ZERO;
+            code_d   = ST_OK;
+            cycles_d = hash_cycles;
+          end else if (opnd_ready && entropy_in) begin
             state_d = CTX_ALIGN;
           end
         end
@@ -492,7 +533,7 @@ module bdl_ctx
           built_ok_d   = (job_q.mode == MODE_BUILD) & eng_build_ok & ~eng_invalid;
         end
         if (eng_done) begin
-          cycles_d = eng_cycles;
+          cycles_d = eng_cycles + hash_cycles;
         end
       end
 
@@ -501,6 +542,8 @@ module bdl_ctx
           code_d = ST_ABORTED;
         end else if (job_fault && (code_q != ST_ABORTED)) begin
           code_d = ST_FAULT;
+        end else if (hash_lost && (code_q == ST_OK)) begin
+          code_d = ST_KEY;
         end
         if (zero_last) begin
           state_d   = job_active_q ? CTX_DONE : CTX_IDLE;
@@ -567,7 +610,7 @@ module bdl_ctx
       cycles_q <= cycles_d;
       has_result_q <= has_result_d;
       fetch_q <= (start_ok & ~batch) | claim_go;
-      fault_q      <= eng_fault | batch_lost | illegal_state |
+      fault_q      <= eng_fault | batch_lost | illegal_state | hash_fault |
           ((state_q == CTX_RUN) & eng_done & build_bad);
       mask_fault_q <= eng_mask_fault & ~mask_seen_q;
       mask_seen_q <= eng_mask_fault;
@@ -616,12 +659,14 @@ module bdl_ctx
       .key_sel_i      (job_q.key_sel),
       .point_i        (mode_has_point),
       .fetch_i        (state_q == CTX_FETCH),
-      .key_load_i     (start_ok),
+      .key_load_i     (start_ok & ~hash),
       .wipe_i         (wipe),
       .mask_wipe_i    (mask_wipe),
       .opnd_i         (opnd_i),
       .records_done_i (records_done),
       .key_data_i     (key_data_i),
+      .digest_load_i  (hash & (state_q == CTX_FETCH) & (state_d == CTX_ALIGN)),
+      .digest_i       (hash_digest_i),
       .phase_i        (phase_i),
       .ram_req_o      (intake_ram_req),
       .rows_in_o      (rows_in),
@@ -638,6 +683,45 @@ module bdl_ctx
   );
 
   assign z_wide = FE_W'(z_q);
+
+  // --------------------------------------------------------------------------
+  // HASH control
+  // --------------------------------------------------------------------------
+  bdl_ctx_hash u_hash_ctl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_take_i   (desc_valid_i & desc_ready_o),
+      .desc_msg_len_i(desc_i.msg_len),
+      .desc_person_i (desc_i.person),
+      .hash_i        (hash),
+      .key_sel_i     (job_q.key_sel),
+      .start_i       (in_start),
+      .start_go_i    (~abort_i & ~shape_bad & ~key_bad),
+      .opnd_in_i     (opnd_in_q),
+      .entropy_in_i  (entropy_in),
+      .complete_i    (hash_complete),
+      .zero_first_i  ((state_q == CTX_ZERO) & (zero_count_q == '0)),
+      .ending_i      ((state_q == CTX_ZERO) | (state_q == CTX_DONE)),
+      .abort_i       (abort_i),
+      .busy_o        (hash_busy),
+      .ready_o       (hash_ready),
+      .lost_o        (hash_lost),
+      .cycles_o      (hash_cycles),
+      .fault_o       (hash_fault),
+      .key_res_o     (key_res_o),
+      .key_busy_i    (key_busy_i),
+      .key_end_o     (key_end_o),
+      .key_write_o   (key_write_o),
+      .key_intact_i  (key_intact_i),
+      .key_written_i (key_written_i),
+      .key_fault_i   (key_fault_i),
+      .hash_start_o  (hash_start_o),
+      .hash_job_o    (hash_job_o),
+      .hash_clear_o  (hash_clear_o),
+      .hash_work_i   (hash_work_i),
+      .hash_done_i   (hash_done_i),
+      .hash_fault_i  (hash_fault_i)
+  );
 
   // --------------------------------------------------------------------------
   // Table RAM port
@@ -728,7 +812,24 @@ module bdl_ctx
 
   a_done_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o |-> operands_zero && !claimed_q && !eng_busy);
+    done_valid_o |-> operands_zero && !claimed_q && !eng_busy && !hash_done_i && !hash_work_i);
+
+  // HASH into a key slot: no result, and the write only after an OK end
+  a_hash_no_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && hash && job_q.key_sel[1].en |-> !done_o.has_result);
+
+  a_hash_write_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_write_o |-> hash && (state_q == CTX_ZERO) && (code_q == ST_OK));
+
+  a_hash_busy_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hash_busy |-> in_start && hash);
+
+  a_hash_digest_in :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_start && hash |-> hash_done_i && (opl_q[0] == hash_digest_i[FE_W-1:0]) &&
+                          (opl_q[1] == hash_digest_i[KEY_W-1:FE_W]));
 
   a_done_no_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -752,7 +853,7 @@ module bdl_ctx
 
   a_idle_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == CTX_IDLE) |-> operands_zero && !claimed_q && !job_active_q);
+    (state_q == CTX_IDLE) |-> operands_zero && !claimed_q && !job_active_q && !hash_done_i);
 
   a_desc_empty_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -28,6 +28,8 @@ module bdl_ctx_intake
     input  bdl_opnd_beat_t                            opnd_i,
     input  logic                                      records_done_i,
     input  key_t           [KeySelects-1:0]           key_data_i,
+    input  logic                                      digest_load_i,
+    input  key_t                                      digest_i,
     // Batch rows
     /* verilator lint_off UNUSEDSIGNAL */  // the port alternates on phase bit 0
     input  phase_t                                    phase_i,
@@ -137,6 +139,11 @@ module bdl_ctx_intake
             opl_q[key_sel_i[k].scalar] <= key_data_i[k][FE_W-1:0];
           end
         end
+      end
+      // A HASH digest becomes the 64-byte operand of the reduction
+      if (digest_load_i) begin
+        opl_q[0] <= digest_i[FE_W-1:0];
+        opl_q[1] <= digest_i[KEY_W-1:FE_W];
       end
     end
   end
@@ -398,6 +405,10 @@ module bdl_ctx_intake
     rho_take |-> (32'(rho_scalar_q) < 32'(blinded_scalars(
       mode_i, num_bases_i
   ))));
+
+  a_digest_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    digest_load_i |-> !key_load_i && !beat_take && (mode_i == MODE_HASH));
 
   a_wipe_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

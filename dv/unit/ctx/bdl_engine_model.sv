@@ -79,6 +79,7 @@ module bdl_engine
   int unsigned        aborts;
   int unsigned        bad_starts;
   int unsigned        param_changes;
+  mode_e              snap_mode;
   fe_t         [ 7:0] snap_opl;
   fe_t         [ 7:0] snap_oph;
   fe_t                snap_pt;
@@ -158,6 +159,7 @@ module bdl_engine
       clears         <= 0;
       aborts         <= 0;
       bad_starts     <= 0;
+      snap_mode      <= MODE_COMMIT2;
       snap_opl       <= '0;
       snap_oph       <= '0;
       snap_pt        <= '0;
@@ -169,6 +171,7 @@ module bdl_engine
         running        <= 1'b1;
         count          <= 1;
         starts         <= starts + 1;
+        snap_mode      <= mode_i;
         snap_opl       <= opl_i;
         snap_oph       <= oph_i;
         snap_pt        <= pt_i;

@@ -1,5 +1,6 @@
 rtl/bdl_pkg.sv
 rtl/bdl_ctx_intake.sv
+rtl/bdl_ctx_hash.sv
 rtl/bdl_ctx.sv
 dv/unit/ctx/bdl_engine_model.sv
 dv/unit/ctx/tb_ctx.sv

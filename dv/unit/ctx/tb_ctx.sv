@@ -84,6 +84,20 @@ module tb_ctx;
   logic mask_fault;
   logic batch_req;
   logic batch_grant;
+  bdl_key_res_t key_res;
+  logic key_busy;
+  logic key_end;
+  logic key_write;
+  logic key_intact;
+  logic key_written;
+  logic key_fault;
+  logic hash_start;
+  bdl_hash_job_t hash_job;
+  logic hash_clear;
+  logic hash_work;
+  logic hash_done;
+  key_t hash_digest;
+  logic hash_fault;
 
   bdl_ctx #(
       .Cfg  (BDL_CFG_DEFAULT),
@@ -108,6 +122,20 @@ module tb_ctx;
       .key_slot_o     (key_slot),
       .key_data_i     (key_data),
       .key_valid_i    (key_valid),
+      .key_res_o      (key_res),
+      .key_busy_i     (key_busy),
+      .key_end_o      (key_end),
+      .key_write_o    (key_write),
+      .key_intact_i   (key_intact),
+      .key_written_i  (key_written),
+      .key_fault_i    (key_fault),
+      .hash_start_o   (hash_start),
+      .hash_job_o     (hash_job),
+      .hash_clear_o   (hash_clear),
+      .hash_work_i    (hash_work),
+      .hash_done_i    (hash_done),
+      .hash_digest_i  (hash_digest),
+      .hash_fault_i   (hash_fault),
       .claim_o        (claim),
       .claim_i        (claim_answer),
       .release_o      (release_req),
@@ -190,6 +218,96 @@ module tb_ctx;
     end else if (!entropy_valid || entropy_taken) begin
       entropy_valid <= entropy_on && ($urandom_range(0, 3) != 0);
       entropy       <= $urandom;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Hash unit and key-slot reservation
+  // --------------------------------------------------------------------------
+  // The unit works 50 cycles per block, with a gap before each block, and
+  // holds its digest until cleared. The reservation answers by the knobs.
+  localparam int unsigned BlockCycles = 50;
+
+  int hash_gap_max;
+  int hash_fault_after;
+  bit res_busy_knob;
+  bit res_cancel_knob;
+  int res_fault_after;
+  key_t hash_value;
+
+  bit h_active;
+  int h_left;
+  int h_run;
+  int h_wait;
+  int h_since;
+  bit r_held;
+
+  assign key_busy = key_res.valid && res_busy_knob;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_active = 1'b0;
+      h_left   = 0;
+      h_run    = 0;
+      h_wait   = 0;
+      h_since  = 0;
+      hash_work   <= 1'b0;
+      hash_done   <= 1'b0;
+      hash_digest <= '0;
+      hash_fault  <= 1'b0;
+    end else begin
+      hash_fault <= 1'b0;
+      if (hash_clear) begin
+        h_active = 1'b0;
+        h_run    = 0;
+        hash_work   <= 1'b0;
+        hash_done   <= 1'b0;
+        hash_digest <= '0;
+      end else if (hash_start) begin
+        h_active = 1'b1;
+        h_left   = int'(hash_blocks(hash_job.prefix, hash_job.msg_len));
+        h_run    = 0;
+        h_wait   = $urandom_range(0, hash_gap_max);
+        h_since  = 0;
+        hash_work   <= 1'b0;
+        hash_done   <= 1'b0;
+        hash_digest <= '0;
+      end else if (h_active) begin
+        h_since++;
+        if (hash_fault_after != 0 && h_since == hash_fault_after) hash_fault <= 1'b1;
+        if (h_run > 0) begin
+          hash_work <= 1'b1;
+          h_run--;
+          if (h_run == 0) h_left--;
+        end else if (h_left > 0) begin
+          hash_work <= 1'b0;
+          if (h_wait > 0) begin
+            h_wait--;
+          end else begin
+            h_run  = BlockCycles;
+            h_wait = $urandom_range(0, hash_gap_max);
+          end
+        end else begin
+          hash_work   <= 1'b0;
+          hash_done   <= 1'b1;
+          hash_digest <= hash_value;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_held = 1'b0;
+      key_intact  <= 1'b0;
+      key_written <= 1'b0;
+      key_fault   <= 1'b0;
+    end else begin
+      key_written <= key_write && r_held && key_intact && !res_cancel_knob;
+      key_fault   <= key_res.valid && !key_busy && (res_fault_after != 0);
+      if (key_res.valid && !key_busy) r_held = 1'b1;
+      else if (key_write || key_end) r_held = 1'b0;
+      key_intact <= r_held && !res_cancel_knob;
     end
   end
 
@@ -892,6 +1010,12 @@ module tb_ctx;
     dut.u_engine.mask_fault_at    = 0;
     dut.u_engine.mask_bad_bases   = '0;
     for (int slot = 0; slot < MAX_SLOTS; slot++) slot_masks[slot] = random_masks();
+    hash_gap_max                  = $urandom_range(0, 6);
+    hash_fault_after              = 0;
+    res_busy_knob                 = 1'b0;
+    res_cancel_knob               = 1'b0;
+    res_fault_after               = 0;
+    for (int w = 0; w < KEY_W / 32; w++) hash_value[32*w+:32] = $urandom;
   endtask
 
   task automatic random_job(input mode_e mode);
@@ -1349,6 +1473,274 @@ module tb_ctx;
   endtask
 
   // --------------------------------------------------------------------------
+  // HASH jobs
+  // --------------------------------------------------------------------------
+  int n_hash_start;
+  int n_hash_clear;
+  int n_key_res;
+  int n_key_write;
+  int n_key_end;
+  bdl_hash_job_t last_hash_job;
+  bdl_key_res_t last_key_res;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (hash_start) begin
+        n_hash_start++;
+        last_hash_job = hash_job;
+      end
+      if (hash_clear) n_hash_clear++;
+      if (key_res.valid) begin
+        n_key_res++;
+        last_key_res = key_res;
+      end
+      if (key_write) n_key_write++;
+      if (key_end) n_key_end++;
+    end
+  end
+
+  task automatic random_hash_job();
+    bit dest;
+    int pick;
+    job_desc           = '0;
+    job_desc.mode      = MODE_HASH;
+    job_desc.curve     = curve_e'($urandom_range(0, 1));
+    job_desc.num_bases = BASES_W'(1);
+    job_desc.tag       = 16'($urandom);
+    dest               = $urandom_range(0, 1);
+    if (dest) job_desc.key_sel[1] = '{en: 1'b1, slot: 3'($urandom), scalar: 3'd0};
+    if (dest && $urandom_range(0, 1))
+      job_desc.key_sel[0] = '{en: 1'b1, slot: 3'($urandom), scalar: 3'($urandom_range(0, 1))};
+    pick = $urandom_range(0, 4);
+    job_desc.msg_len = (pick == 0) ? 16'd0 : (pick == 1) ? 16'($urandom_range(1, 128)) :
+        (pick == 2) ? 16'(128 * $urandom_range(1, 4)) : 16'($urandom_range(129, 2000));
+    job_desc.person = {$urandom, $urandom, $urandom, $urandom};
+    default_knobs();
+  endtask
+
+  task automatic drive_hash_opnd();
+    while (!job_over && n_fetch == job_fetch_base) @(negedge clk);
+    if (job_over) return;
+    repeat ($urandom_range(1, 60)) @(negedge clk);
+    if (abort_sent || job_over) return;
+    opnd_done = 1'b1;
+    opnd_err  = (job_err_after >= 0);
+    @(negedge clk);
+    opnd_done = 1'b0;
+    opnd_err  = 1'b0;
+  endtask
+
+  task automatic run_hash_job();
+    bit dest;
+    bit prefix_bad;
+    bit reserve;
+    bit complete;
+    bit faulty;
+    bit early_abort;
+    bit exp_start;
+    bit exp_write;
+    bit exp_end;
+    int blocks;
+    prefix_e prefix;
+    status_e exp_code;
+    logic [31:0] exp_cycles;
+    fe_t [7:0] exp_opl;
+    fe_t exp_z;
+    int base_start;
+    int base_done;
+    int base_fault;
+    int base_claim;
+    int base_entropy;
+    int base_hash_start;
+    int base_hash_clear;
+    int base_key_res;
+    int base_key_write;
+    int base_key_end;
+    int base_kill;
+
+    job_over        = 1'b0;
+    abort_sent      = 1'b0;
+    job_fetch_base  = n_fetch;
+    base_start      = n_start;
+    base_done       = n_done;
+    base_fault      = n_fault;
+    base_claim      = n_claim;
+    base_entropy    = n_entropy;
+    base_hash_start = n_hash_start;
+    base_hash_clear = n_hash_clear;
+    base_key_res    = n_key_res;
+    base_key_write  = n_key_write;
+    base_key_end    = n_key_end;
+    base_kill       = n_kill;
+    entropy_log.delete();
+
+    fork
+      drive_desc();
+      drive_hash_opnd();
+      take_done();
+      inject_abort();
+    join
+    jobs_run++;
+
+    // Expected outcome, in the order of the specification's checks
+    dest        = job_desc.key_sel[1].en;
+    prefix_bad  = job_desc.key_sel[0].en && !keys_valid[job_desc.key_sel[0].slot];
+    prefix      = !job_desc.key_sel[0].en ? PREFIX_NONE :
+        job_desc.key_sel[0].scalar[0] ? PREFIX_64 : PREFIX_32;
+    blocks      = int'(hash_blocks(prefix, job_desc.msg_len));
+    faulty      = (hash_fault_after != 0) || (res_fault_after != 0 && dest);
+    early_abort = job_abort_at inside {AT_FETCH, AT_ENTROPY, AT_ALIGN, AT_RUN};
+    reserve     = dest && job_abort_at != AT_START && !prefix_bad;
+    complete    = job_abort_at != AT_START && !prefix_bad && !(dest && res_busy_knob) &&
+        !early_abort && job_err_after < 0 && !faulty;
+    exp_start   = !dest && (complete || job_abort_at == AT_RUN) && !prefix_bad &&
+        job_abort_at != AT_START && job_err_after < 0 && !faulty;
+    exp_write   = dest && complete;
+    exp_end     = reserve && !res_busy_knob &&
+        (!exp_write || job_abort_at inside {AT_ZERO, AT_DONE});
+    if (job_abort_at == AT_START) exp_code = ST_ABORTED;
+    else if (prefix_bad) exp_code = ST_KEY;
+    else if (dest && res_busy_knob) exp_code = ST_BUSY;
+    else if (early_abort) exp_code = ST_ABORTED;
+    else if (job_err_after >= 0) exp_code = ST_BUS_ERR;
+    else if (faulty) exp_code = ST_FAULT;
+    else if (job_abort_at != AT_NONE) exp_code = ST_ABORTED;
+    else if (dest && res_cancel_knob) exp_code = ST_KEY;
+    else exp_code = ST_OK;
+    exp_cycles = !complete ? 32'd0 : dest ? 32'(BlockCycles * blocks) :
+        32'(BlockCycles * blocks + int'(dut.u_engine.latency));
+
+    if (n_done != base_done + 1) fail($sformatf("HASH: %0d done handshakes", n_done - base_done));
+    if (last_done.code != exp_code)
+      fail($sformatf("HASH (%0d bytes, prefix %s, dest %0d) ended with %s, expected %s (abort %s)",
+                     job_desc.msg_len, prefix.name(), dest, last_done.code.name(), exp_code.name(),
+                     job_abort_at.name()));
+    if (last_done.cycles != exp_cycles)
+      fail($sformatf("HASH %s: cycles %0d, expected %0d", last_done.code.name(), last_done.cycles,
+                     exp_cycles));
+    if (last_done.has_result != (exp_code == ST_OK && !dest)) fail("HASH has_result wrong");
+    if (last_done.index != 8'd0) fail("HASH status index not zero");
+
+    // Hash unit
+    if (n_hash_start != base_hash_start + 1) fail("HASH unit not started once");
+    if (n_hash_clear != base_hash_clear + 1) fail("HASH unit not cleared once");
+    if (last_hash_job.person != job_desc.person || last_hash_job.msg_len != job_desc.msg_len ||
+        last_hash_job.prefix != prefix || last_hash_job.prefix_key != '0)
+      fail("HASH unit job wrong");
+    if (h_active || hash_done || hash_digest != '0) fail("HASH unit not idle after the job");
+
+    // Reservation
+    if (n_key_res != base_key_res + int'(reserve))
+      fail($sformatf("%0d reservation requests, expected %0d", n_key_res - base_key_res, reserve));
+    if (reserve && (last_key_res.dest != job_desc.key_sel[1].slot ||
+                    last_key_res.prefix_en != job_desc.key_sel[0].en ||
+                    (job_desc.key_sel[0].en && last_key_res.prefix != job_desc.key_sel[0].slot)))
+      fail("reservation request fields wrong");
+    if (n_key_write != base_key_write + int'(exp_write))
+      fail($sformatf("%0d digest writes, expected %0d", n_key_write - base_key_write, exp_write));
+    if (n_key_end != base_key_end + int'(exp_end))
+      fail($sformatf("%0d reservation ends, expected %0d (abort %s)", n_key_end - base_key_end,
+                     exp_end, job_abort_at.name()));
+
+    // Reduction of the digest, entropy, claims and clearing
+    if (n_start != base_start + int'(exp_start)) fail("HASH engine start count wrong");
+    if (exp_start) begin
+      exp_opl    = '0;
+      exp_opl[0] = hash_value[255:0];
+      exp_opl[1] = hash_value[511:256];
+      exp_z      = (entropy_log.size() > 0) ? FE_W'(entropy_log[0] | 32'd1) : '0;
+      if (dut.u_engine.snap_mode != MODE_REDUCE) fail("HASH digest not reduced as REDUCE");
+      if (dut.u_engine.snap_opl != exp_opl) fail("HASH digest not in the operand buffer");
+      if (dut.u_engine.snap_oph != '0 || dut.u_engine.snap_pt != '0) fail("HASH operands wrong");
+      if (dut.u_engine.snap_z != exp_z) fail("HASH entropy word wrong");
+      if (exp_code == ST_OK && last_done_result != model_result(exp_opl, '0, '0, exp_z))
+        fail("HASH result wrong");
+    end
+    if (complete && n_entropy != base_entropy + 1)
+      fail($sformatf("HASH took %0d entropy words", n_entropy - base_entropy));
+    if (n_claim != base_claim) fail("HASH claimed a table slot");
+    if (n_fault != base_fault + int'(faulty && reserve || hash_fault_after != 0))
+      fail($sformatf("HASH: %0d fault pulses", n_fault - base_fault));
+    if (n_kill != base_kill + int'(ZeroCycles)) fail("HASH clearing length wrong");
+  endtask
+
+  task automatic test_hash();
+    abort_at_e points[6] = '{AT_START, AT_FETCH, AT_ENTROPY, AT_RUN, AT_ZERO, AT_DONE};
+    load_keys();
+
+    // Both outputs, every prefix kind, lengths at the block edges
+    for (int j = 0; j < 30; j++) begin
+      random_hash_job();
+      run_hash_job();
+    end
+
+    // The prefix slot is checked, the destination is not
+    random_hash_job();
+    keys_valid[3] = 1'b0;
+    keys_valid[4] = 1'b0;
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd3, scalar: 3'd0};
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd5, scalar: 3'd0};
+    run_hash_job();
+    random_hash_job();
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd6, scalar: 3'd1};
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd4, scalar: 3'd0};
+    run_hash_job();
+    load_keys();
+
+    // The other context holds the destination
+    random_hash_job();
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd2, scalar: 3'd0};
+    res_busy_knob = 1'b1;
+    run_hash_job();
+
+    // A cancelled reservation runs to its end and ends with KEY
+    for (int j = 0; j < 2; j++) begin
+      random_hash_job();
+      job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd1, scalar: 3'd0};
+      res_cancel_knob = 1'b1;
+      run_hash_job();
+    end
+
+    // Bus error, unit fault and reservation fault
+    for (int j = 0; j < 2; j++) begin
+      random_hash_job();
+      job_err_after = 0;
+      run_hash_job();
+      random_hash_job();
+      hash_fault_after = 3;
+      run_hash_job();
+    end
+    random_hash_job();
+    job_desc.key_sel[1] = '{en: 1'b1, slot: 3'd7, scalar: 3'd0};
+    res_fault_after = 1;
+    run_hash_job();
+
+    // Aborts in every phase, to memory and to a key slot
+    foreach (points[p]) begin
+      for (int d = 0; d < 2; d++) begin
+        random_hash_job();
+        job_desc.key_sel    = '0;
+        if (d == 1) job_desc.key_sel[1] = '{en: 1'b1, slot: 3'($urandom), scalar: 3'd0};
+        if (d == 1 && points[p] == AT_RUN) continue;
+        job_abort_at = points[p];
+        unique case (points[p])
+          AT_FETCH: job_abort_delay = $urandom_range(0, 30);
+          AT_RUN:   job_abort_delay = $urandom_range(0, dut.u_engine.latency - 2);
+          AT_ZERO:  job_abort_delay = $urandom_range(0, ZeroCycles - 1);
+          AT_DONE: begin
+            job_abort_delay = $urandom_range(0, 3);
+            job_done_delay  = job_abort_delay + 2;
+          end
+          default:  job_abort_delay = 0;
+        endcase
+        if (points[p] == AT_ENTROPY) entropy_on = 1'b0;
+        run_hash_job();
+        entropy_on = 1'b1;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Main sequence and watchdog
   // --------------------------------------------------------------------------
   initial begin
@@ -1369,6 +1761,12 @@ module tb_ctx;
     result_clear      = 1'b0;
     entropy_on        = 1'b1;
     claim_answer      = CLAIM_OK;
+    hash_gap_max      = 0;
+    hash_fault_after  = 0;
+    res_busy_knob     = 1'b0;
+    res_cancel_knob   = 1'b0;
+    res_fault_after   = 0;
+    hash_value        = '0;
     load_keys();
     repeat (ResetCycles) @(negedge clk);
     rst_n = 1'b1;
@@ -1386,6 +1784,7 @@ module tb_ctx;
     test_batch();
     test_illegal_state();
     test_reset();
+    test_hash();
 
     repeat (10) @(negedge clk);
     $display("%0d jobs run", jobs_run);
