@@ -12,7 +12,7 @@
 bind bdl_ctx bdl_zero_ctx_chk u_zero_ctx_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .completion_i((state_q == CTX_RUN) && eng_done),
+    .completion_i(((state_q == CTX_RUN) && eng_done) || hash_complete),
     .abort_i     (abort_i),
     .job_active_i(job_active_q),
     .done_take_i (done_take),
