@@ -25,11 +25,20 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Lint: every shipped build with Verilator and slang
 # ----------------------------------------------------------------------------
+# A unit that the top does not instantiate yet is dropped by the tops' runs,
+# so it is linted and elaborated on its own.
+LONE_UNITS := bdl_hash
+
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(PNR_SRC) --top-module $(PNR_TOP)
 	$(SLANG) -q -f $(RTL_F) --top $(TOP)
 	$(SLANG) -q -f $(RTL_F) $(PNR_SRC) --top $(PNR_TOP)
+	@for unit in $(LONE_UNITS); do \
+	  echo "lint: $$unit alone"; \
+	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $$unit || exit 1; \
+	  $(SLANG) -q -f $(RTL_F) --top $$unit || exit 1; \
+	done
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -175,7 +184,7 @@ synth-pnr:
 # ----------------------------------------------------------------------------
 # Layout of the two-slot build, unit by unit
 # ----------------------------------------------------------------------------
-PNR_UNITS  ?= mul comb ctx rom bus keyslot csr sched fault rstsync glue
+PNR_UNITS  ?= mul comb ctx rom bus keyslot csr sched fault rstsync glue hash
 PNR_CFG    := Cfg=bdl_pkg::BDL_CFG_PNR
 
 pnr_top_mul      := bdl_mont_mul
@@ -189,12 +198,14 @@ pnr_top_sched    := bdl_slot_sched
 pnr_top_fault    := bdl_fault
 pnr_top_rstsync  := bdl_rst_sync
 pnr_top_glue     := bdl_glue
+pnr_top_hash     := bdl_hash
 
 pnr_params_mul   := $(PNR_CFG)
 pnr_params_comb  := $(PNR_CFG)
 pnr_params_ctx   := $(PNR_CFG) CtxId=0
 pnr_params_bus   := $(PNR_CFG)
 pnr_params_csr   := $(PNR_CFG)
+pnr_params_hash  := $(PNR_CFG)
 
 pnr:
 	@for unit in $(PNR_UNITS); do \

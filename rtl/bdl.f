@@ -25,5 +25,6 @@ rtl/bdl_axi_mgr.sv
 rtl/bdl_bus.sv
 rtl/bdl_ctx_intake.sv
 rtl/bdl_ctx.sv
+rtl/bdl_hash.sv
 rtl/bdl_glue.sv
 rtl/bdl_ecp_top.sv
