@@ -1,0 +1,3 @@
+rtl/bdl_pkg.sv
+rtl/bdl_hash.sv
+dv/unit/hash/tb_hash.sv
