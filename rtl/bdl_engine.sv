@@ -69,7 +69,7 @@ module bdl_engine
   localparam int unsigned GroupIdxW = $clog2(SPREAD_GROUPS);
   localparam int unsigned GroupLenW = 3;
   localparam int unsigned TbIdxW = 5;
-  localparam int unsigned ParamW = 9;
+  localparam int unsigned ParamW = 7;
   localparam int unsigned WindowW = 6;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
 
@@ -157,6 +157,22 @@ module bdl_engine
   assign batch_index = batch_base + base_idx_t'(alu.imm[8:7]);
 
   // --------------------------------------------------------------------------
+  // Curve of the running job
+  // --------------------------------------------------------------------------
+  // The operand network and the modulus select take the curve from a register
+  // of their own, loaded at the start. The job register fans out over the
+  // whole context, and its curve bit came too late for the multiplier port.
+  curve_e run_curve_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_curve_q <= CURVE_ED25519;
+    end else if (start_i) begin
+      run_curve_q <= curve_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Register bank and ALU
   // --------------------------------------------------------------------------
   fe_t mul_a;
@@ -198,7 +214,7 @@ module bdl_engine
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (clear_i),
-      .curve_i   (curve_i),
+      .curve_i   (run_curve_q),
       .issue_i   (issue_i),
       .mul_i     (mul),
       .alu_i     (alu),
@@ -225,7 +241,7 @@ module bdl_engine
   always_comb begin
     mul_o         = '0;
     mul_o.valid   = sb.valid && mul.en;
-    mul_o.mod_sel = mod_sel(mul.order, curve_i);
+    mul_o.mod_sel = mod_sel(mul.order, run_curve_q);
     mul_o.a       = mul_a;
     mul_o.b       = mul_b;
     mul_o.tag.ctx = CtxId;
@@ -330,33 +346,33 @@ module bdl_engine
       .Cfg  (Cfg),
       .CtxId(CtxId)
   ) u_memop (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .phase_i     (phase_i),
-      .req_i       (issue_mem),
-      .write_i     (mem_write),
-      .amode_i     (amode),
-      .param_i     (alu.imm[ParamW-1:0]),
-      .slots_i     (slots_i),
-      .base_i      (comb_base),
-      .batch_base_i(batch_base),
-      .window_i    (column[WindowW-1:0]),
-      .comb_idx_i  (comb_pos),
-      .digit_i     (digit0),
-      .tb_row_i    (tb_row),
-      .tb_quad_i   (tb_quad),
-      .wdata_i     (alu_a),
-      .eb_cur_i    (eb_cur),
-      .ram_req_o   (ram_req_o),
-      .ram_rsp_i   (ram_rsp_i),
-      .eb_we_o     (eb_we),
-      .eb_half_o   (eb_half),
-      .eb_coord_o  (eb_coord),
-      .eb_data_o   (eb_data),
-      .ram_busy_o  (ram_busy_o),
-      .eb_busy_o   (eb_busy_o),
-      .fault_o     (mem_fault)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .phase_i   (phase_i),
+      .req_i     (issue_mem),
+      .write_i   (mem_write),
+      .amode_i   (amode),
+      .param_i   (alu.imm[ParamW-1:0]),
+      .slots_i   (slots_i),
+      .base_i    (comb_base),
+      .record_i  (batch_index),
+      .window_i  (column[WindowW-1:0]),
+      .comb_idx_i(comb_pos),
+      .digit_i   (digit0),
+      .tb_row_i  (tb_row),
+      .tb_quad_i (tb_quad),
+      .wdata_i   (alu_a),
+      .eb_cur_i  (eb_cur),
+      .ram_req_o (ram_req_o),
+      .ram_rsp_i (ram_rsp_i),
+      .eb_we_o   (eb_we),
+      .eb_half_o (eb_half),
+      .eb_coord_o(eb_coord),
+      .eb_data_o (eb_data),
+      .ram_busy_o(ram_busy_o),
+      .eb_busy_o (eb_busy_o),
+      .fault_o   (mem_fault)
   );
 
   // --------------------------------------------------------------------------
@@ -435,6 +451,10 @@ module bdl_engine
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_run_curve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> run_curve_q == curve_i)
+  else $error("curve register out of step with the job");
+
   a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> result_q == '0 && !verdict_q && !mismatch_q && first_index_q == '1)
