@@ -355,6 +355,8 @@ module bdl_ring_fetch
       opnd_err_q      <= 1'b0;
       opnd_done_q     <= 1'b0;
       opnd_done_err_q <= 1'b0;
+      claim_q         <= 1'b0;
+      claim_len_q     <= '0;
     end else begin
       opnd_done_q     <= 1'b0;
       opnd_done_err_q <= 1'b0;
