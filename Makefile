@@ -27,7 +27,7 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # A unit that the top does not instantiate yet is dropped by the tops' runs,
 # so it is linted and elaborated on its own.
-LONE_UNITS := bdl_hash
+LONE_UNITS :=
 
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
@@ -128,7 +128,7 @@ elab: elab-run
 # Units whose hierarchy stays, so each is reported with its own cells
 SYN_UNITS  := bdl_mont_mul bdl_frf bdl_alu bdl_pseq bdl_scalar bdl_tbuild \
               bdl_memop bdl_slot_sched bdl_comb bdl_ring bdl_axi_mgr bdl_csr \
-              bdl_keyslot bdl_ucode_rom bdl_ctx
+              bdl_keyslot bdl_ucode_rom bdl_ctx bdl_hash
 SYN_JOBS   ?= $(if $(filter-out 1 2 3 4 5 6,$(JOBS)),6,$(JOBS))
 
 # One recipe for the 8-slot top and the two-slot netlist of the gate-level

@@ -74,10 +74,11 @@ set mul_req_valid    [expr {$ctx_mul_arrive + $operand_gate}]
 set mul_req_arrive   [expr {$mul_req_valid + $wire_delay}]
 
 # Table claim: key slot select, key slot valid bit, key valid gate in the
-# context, slot check in the table unit, context register. The select is a
+# context, slot check in the table unit, context register. A HASH
+# reservation takes the same path through the key slots. The select is a
 # register of the context, whose clock tree is about 1.2 ns deep, so it
 # starts later than early_valid. The key itself only goes to registers of
-# the context and has the rest of the cycle.
+# the context and of its hash unit, and has the rest of the cycle.
 set key_slot_valid   1.75
 set key_read         1.75
 set key_data_read    5.0
@@ -129,6 +130,8 @@ set port_times [dict create \
     key_valid_i     $key_arrive \
     claim_o         $claim_valid \
     claim_i         $answer_arrive \
+    key_res_o       $claim_valid \
+    key_busy_i      $answer_arrive \
     mul_o           $mul_o_valid \
     sb_o            $issue_req_valid \
     eb_busy_o       $issue_req_valid \
@@ -143,7 +146,11 @@ set port_times [dict create \
   bdl_keyslot [list \
     rd_slot_i       $key_slot_arrive \
     rd_data_o       $key_data_valid \
-    rd_valid_o      $key_valid] \
+    rd_valid_o      $key_valid \
+    res_i           $claim_arrive \
+    res_busy_o      $answer_valid] \
+  bdl_hash [list \
+    job_i           $key_data_arrive] \
   bdl_comb [list \
     phase_i         $early_arrive \
     claim_i         $claim_arrive \

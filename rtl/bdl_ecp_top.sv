@@ -76,6 +76,29 @@ module bdl_ecp_top
   fe_t [NUM_CTX-1:0] result;
   logic [NUM_CTX-1:0] result_clear;
   logic [NUM_CTX-1:0] commit;
+  logic [NUM_CTX-1:0] late_abort;
+
+  // Hash units and key-slot reservations
+  logic [NUM_CTX-1:0][HASH_SPACE_W-1:0] hash_space;
+  logic [NUM_CTX-1:0] hash_claim;
+  logic [NUM_CTX-1:0][3:0] hash_claim_len;
+  logic [NUM_CTX-1:0] hash_beat_valid;
+  word_t [NUM_CTX-1:0] hash_beat;
+  logic [NUM_CTX-1:0] hash_start;
+  bdl_hash_job_t [NUM_CTX-1:0] ctx_hash_job;
+  bdl_hash_job_t [NUM_CTX-1:0] hash_job;
+  logic [NUM_CTX-1:0] hash_clear;
+  logic [NUM_CTX-1:0] hash_work;
+  logic [NUM_CTX-1:0] hash_done;
+  key_t [NUM_CTX-1:0] hash_digest;
+  logic [NUM_CTX-1:0] hash_fault;
+  bdl_key_res_t [NUM_CTX-1:0] key_res;
+  logic [NUM_CTX-1:0] key_res_busy;
+  logic [NUM_CTX-1:0] key_res_end;
+  logic [NUM_CTX-1:0] key_res_write;
+  logic [NUM_CTX-1:0] key_res_intact;
+  logic [NUM_CTX-1:0] key_res_written;
+  logic [NUM_CTX-1:0] key_res_fault;
 
   // Claims
   bdl_claim_req_t [NUM_CTX-1:0] claim_req;
@@ -145,15 +168,25 @@ module bdl_ecp_top
   );
 
   bdl_keyslot u_keyslot (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .key_wr_i   (key_wr),
-      .clear_i    (key_clear),
-      .clear_all_i(alarm),
-      .valid_o    (key_valid),
-      .rd_slot_i  (key_rd_slot),
-      .rd_data_o  (key_rd_data),
-      .rd_valid_o (key_rd_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .key_wr_i     (key_wr),
+      .clear_i      (key_clear),
+      .clear_all_i  (alarm),
+      .valid_o      (key_valid),
+      .rd_slot_i    (key_rd_slot),
+      .rd_data_o    (key_rd_data),
+      .rd_valid_o   (key_rd_valid),
+      .res_i        (key_res),
+      .res_busy_o   (key_res_busy),
+      .res_end_i    (key_res_end),
+      .res_write_i  (key_res_write),
+      .res_digest_i (hash_digest),
+      .res_commit_i (commit),
+      .res_abort_i  (late_abort),
+      .res_intact_o (key_res_intact),
+      .res_written_o(key_res_written),
+      .res_fault_o  (key_res_fault)
   );
 
   bdl_fault #(
@@ -177,30 +210,36 @@ module bdl_ecp_top
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
   ) u_bus (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .axi_req_o     (axi_req_o),
-      .axi_rsp_i     (axi_rsp_i),
-      .phase_i       (phase),
-      .ring_cfg_i    (ring_cfg),
-      .ring_sts_o    (ring_sts),
-      .halt_i        (alarm),
-      .desc_valid_o  (desc_valid),
-      .desc_o        (desc),
-      .desc_ready_i  (desc_ready),
-      .fetch_i       (fetch),
-      .opnd_o        (opnd),
-      .opnd_done_o   (opnd_done),
-      .opnd_err_o    (opnd_err),
-      .abort_o       (abort),
-      .done_valid_i  (done_valid),
-      .done_i        (done),
-      .done_ready_o  (done_ready),
-      .result_i      (result),
-      .result_clear_o(result_clear),
-      .commit_o      (commit),
-      .ring_fault_o  (ring_fault),
-      .axi_fault_o   (axi_fault)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i),
+      .phase_i          (phase),
+      .ring_cfg_i       (ring_cfg),
+      .ring_sts_o       (ring_sts),
+      .halt_i           (alarm),
+      .desc_valid_o     (desc_valid),
+      .desc_o           (desc),
+      .desc_ready_i     (desc_ready),
+      .fetch_i          (fetch),
+      .opnd_o           (opnd),
+      .opnd_done_o      (opnd_done),
+      .opnd_err_o       (opnd_err),
+      .abort_o          (abort),
+      .done_valid_i     (done_valid),
+      .done_i           (done),
+      .done_ready_o     (done_ready),
+      .result_i         (result),
+      .result_clear_o   (result_clear),
+      .commit_o         (commit),
+      .late_abort_o     (late_abort),
+      .hash_space_i     (hash_space),
+      .hash_claim_o     (hash_claim),
+      .hash_claim_len_o (hash_claim_len),
+      .hash_beat_valid_o(hash_beat_valid),
+      .hash_beat_o      (hash_beat),
+      .ring_fault_o     (ring_fault),
+      .axi_fault_o      (axi_fault)
   );
 
   // --------------------------------------------------------------------------
@@ -252,6 +291,20 @@ module bdl_ecp_top
       .key_slot_o     (key_rd_slot[1:0]),
       .key_data_i     (key_rd_data[1:0]),
       .key_valid_i    (key_rd_valid[1:0]),
+      .key_res_o      (key_res[0]),
+      .key_busy_i     (key_res_busy[0]),
+      .key_end_o      (key_res_end[0]),
+      .key_write_o    (key_res_write[0]),
+      .key_intact_i   (key_res_intact[0]),
+      .key_written_i  (key_res_written[0]),
+      .key_fault_i    (key_res_fault[0]),
+      .hash_start_o   (hash_start[0]),
+      .hash_job_o     (ctx_hash_job[0]),
+      .hash_clear_o   (hash_clear[0]),
+      .hash_work_i    (hash_work[0]),
+      .hash_done_i    (hash_done[0]),
+      .hash_digest_i  (hash_digest[0]),
+      .hash_fault_i   (hash_fault[0]),
       .claim_o        (claim_req[0]),
       .claim_i        (claim_rsp[0]),
       .release_o      (claim_release[0]),
@@ -304,6 +357,20 @@ module bdl_ecp_top
       .key_slot_o     (key_rd_slot[3:2]),
       .key_data_i     (key_rd_data[3:2]),
       .key_valid_i    (key_rd_valid[3:2]),
+      .key_res_o      (key_res[1]),
+      .key_busy_i     (key_res_busy[1]),
+      .key_end_o      (key_res_end[1]),
+      .key_write_o    (key_res_write[1]),
+      .key_intact_i   (key_res_intact[1]),
+      .key_written_i  (key_res_written[1]),
+      .key_fault_i    (key_res_fault[1]),
+      .hash_start_o   (hash_start[1]),
+      .hash_job_o     (ctx_hash_job[1]),
+      .hash_clear_o   (hash_clear[1]),
+      .hash_work_i    (hash_work[1]),
+      .hash_done_i    (hash_done[1]),
+      .hash_digest_i  (hash_digest[1]),
+      .hash_fault_i   (hash_fault[1]),
       .claim_o        (claim_req[1]),
       .claim_i        (claim_rsp[1]),
       .release_o      (claim_release[1]),
@@ -331,6 +398,61 @@ module bdl_ecp_top
       .rom_illegal_i  (rom_illegal[1]),
       .fault_o        (ctx_fault[1]),
       .mask_fault_o   (mask_fault[1])
+  );
+
+  // --------------------------------------------------------------------------
+  // Hash units
+  // --------------------------------------------------------------------------
+  // The prefix is the key of select 0, read in the start cycle
+  assign hash_job[0] = '{
+          person: ctx_hash_job[0].person,
+          msg_len: ctx_hash_job[0].msg_len,
+          prefix: ctx_hash_job[0].prefix,
+          prefix_key: key_rd_data[0]
+      };
+  assign hash_job[1] = '{
+          person: ctx_hash_job[1].person,
+          msg_len: ctx_hash_job[1].msg_len,
+          prefix: ctx_hash_job[1].prefix,
+          prefix_key: key_rd_data[2]
+      };
+
+  bdl_hash #(
+      .Cfg(Cfg)
+  ) u_hash0 (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .start_i     (hash_start[0]),
+      .job_i       (hash_job[0]),
+      .clear_i     (hash_clear[0]),
+      .beat_valid_i(hash_beat_valid[0]),
+      .beat_i      (hash_beat[0]),
+      .space_o     (hash_space[0]),
+      .claim_i     (hash_claim[0]),
+      .claim_len_i (hash_claim_len[0]),
+      .work_o      (hash_work[0]),
+      .done_o      (hash_done[0]),
+      .digest_o    (hash_digest[0]),
+      .fault_o     (hash_fault[0])
+  );
+
+  bdl_hash #(
+      .Cfg(Cfg)
+  ) u_hash1 (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .start_i     (hash_start[1]),
+      .job_i       (hash_job[1]),
+      .clear_i     (hash_clear[1]),
+      .beat_valid_i(hash_beat_valid[1]),
+      .beat_i      (hash_beat[1]),
+      .space_o     (hash_space[1]),
+      .claim_i     (hash_claim[1]),
+      .claim_len_i (hash_claim_len[1]),
+      .work_o      (hash_work[1]),
+      .done_o      (hash_done[1]),
+      .digest_o    (hash_digest[1]),
+      .fault_o     (hash_fault[1])
   );
 
   bdl_ucode_rom u_rom (

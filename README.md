@@ -116,7 +116,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | Target | What it does |
 |---|---|
 | `make check` | the test command above |
-| `make lint` | Verilator `-Wall` and slang on the 8-slot top, the 2-slot layout wrapper and each unit of `LONE_UNITS` that the top does not instantiate yet (the hash unit) |
+| `make lint` | Verilator `-Wall` and slang on the 8-slot top, the 2-slot layout wrapper and each unit of `LONE_UNITS` that the top does not instantiate yet (none at present) |
 | `make elab` | the synthesis tool reads both builds and each unit of `LONE_UNITS`, and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound and the batch area's single owner, all unbounded, two at a time (`dv/formal/README.rst`) |
@@ -368,12 +368,13 @@ every gate of the build is in one layout.
 | `ctx` | `bdl_ctx`, context 0 | `u_ctx0`, `u_ctx1` | job control and the engine (sequencer, register bank and ALU, scalar unit, table builder, memory-op unit); context 1 differs only in its identifier constant |
 | `rom` | `bdl_ucode_rom` | `u_rom` | combinational, timed against a virtual clock |
 | `bus` | `bdl_bus` | `u_bus` | both descriptor rings with their read sides and the AXI4 manager |
-| `keyslot` | `bdl_keyslot` | `u_keyslot` | eight 512-bit key registers |
+| `keyslot` | `bdl_keyslot` | `u_keyslot` | eight 512-bit key registers and the HASH destination reservations |
 | `csr` | `bdl_csr` | `u_csr` | register port and interrupts |
 | `sched` | `bdl_slot_sched` | `u_sched` | die enlarged to 900 um for its 3,286 pins |
 | `fault` | `bdl_fault` | `u_fault` | smallest core that the power ring allows |
 | `rstsync` | `bdl_rst_sync` | `u_rst_sync` | its reset input stays untimed |
 | `glue` | `bdl_glue` | `u_glue` | the descriptor hand-off check, the entropy arbiter and the fault cause vector, all combinational, on a 200 um die for its 554 pins |
+| `hash` | `bdl_hash` | `u_hash0`, `u_hash1` | BLAKE2b core and block buffers of one context, the same for both |
 
 ### Port budget
 
@@ -414,7 +415,8 @@ budget. The splits are listed below as the time each port is valid
 | microcode lookup | context `rom_addr_o` 3.0, ROM `addr_i` 3.5, ROM `word_o`, `sb_o` and `illegal_o` 8.5 (5.0 ns in the ROM), context `rom_word_i`, `rom_sb_i` and `rom_illegal_i` 9.0, which leaves 3.5 ns to the context's registers |
 | multiplier forwarding | multiplier `rsp_o` 1.5, scheduler `mul_rsp_i` 2.0, scheduler `ctx_rsp_o` 4.5, context `mul_rsp_i` 5.0, context `mul_o` 8.75, scheduler `ctx_mul_i` 9.25, scheduler `mul_req_o` 10.0, multiplier `req_i` 10.5 |
 | table claim | context `key_slot_o` 1.75, key slots `rd_slot_i` 2.25, key slots `rd_valid_o` 4.0, context `key_valid_i` 4.5, context `claim_o` 5.75, table `claim_i` 6.25, table `claim_o` 8.25, context `claim_i` 8.75 |
-| key read | key slots `rd_data_o` 7.25, context `key_data_i` 7.75 |
+| key read | key slots `rd_data_o` 7.25, context `key_data_i` and hash unit `job_i` 7.75 |
+| HASH reservation | context `key_res_o` 5.75, key slots `res_i` 6.25, key slots `res_busy_o` 8.25, context `key_busy_i` 8.75 |
 | issue rule | context `sb_o`, `eb_busy_o` and `ram_busy_o` 3.0, scheduler `sb_i`, `eb_busy_i` and `ram_busy_i` 3.5, scheduler `issue_o` 6.0, context `issue_i` 6.5 |
 | frame phase and abort | scheduler `phase_o` and bus `abort_o` 1.5, every `phase_i` and context `abort_i` 2.0 |
 | glue and ring gate | glue outputs and bus `done_ready_o` 7.5, fault `fault_i` and context `done_ready_i` and `entropy_valid_i` 8.0 |
@@ -435,6 +437,7 @@ register. They are listed below with that delay.
 | `ctx` | `phase_i` | `ram_req_o`, `ram_busy_o` | 0.62 |
 | `ctx` | `abort_i` | `release_o`, `claim_o` | 0.53 |
 | `ctx` | `key_valid_i` | `claim_o` | 0.33 |
+| `ctx` | `abort_i`, `key_valid_i` | `key_res_o` | 0.53 |
 | `sched` | `sb_i` | `mul_req_o`, `issue_o` | 2.74 |
 | `sched` | `eb_busy_i`, `ram_busy_i` | `mul_req_o`, `issue_o` | 2.37 |
 | `sched` | `mul_rsp_i` | `ctx_rsp_o` | 1.00 |
@@ -442,6 +445,7 @@ register. They are listed below with that delay.
 | `comb` | `drop_i` | `claim_o` | 1.62 |
 | `comb` | `claim_i` | `claim_o` | 0.88 |
 | `keyslot` | `rd_slot_i` | `rd_data_o`, `rd_valid_o` | 1.42 |
+| `keyslot` | `res_i` | `res_busy_o` | 0.90 |
 | `bus` | `ring_cfg_i` | `done_ready_o` | 0.53 |
 | `glue` | `desc_i`, `desc_valid_i`, `desc_ready_i` | `fault_o` | 0.81 |
 | `glue` | `entropy_valid_i`, `entropy_ready_i` | `entropy_valid_o`, `entropy_ready_o` | 0.21 |
