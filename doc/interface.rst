@@ -1078,7 +1078,55 @@ Hook                                     Use
                                          for context 1
 ``dut.u_ctx0.u_engine.result_q``,        result buffer of context 0 and 1
 ``dut.u_ctx1.u_engine.result_q``         (256 bits), read only
+``dut.u_hash0``, ``dut.u_hash1``         hash unit of context 0 and 1
+``h_q``, ``v_q``, ``msg_q``,             secrets of a hash unit: chaining
+``buffer_q``, ``t_q``                    value and digest, working vector,
+                                         message words of the next cycle,
+                                         block buffers with the prefix copy,
+                                         byte counter; all zero within 64
+                                         cycles of every job end and abort
+``state_q`` of a hash unit               control state (4 bits, below)
+``dut.u_keyslot.res_q[k]``               HASH reservation record of context
+                                         k (12 bits, below)
+``dut.u_keyslot.res_write_i[k]``         high in the completion cycle of a
+                                         HASH of context k into a key slot
+``dut.u_keyslot.key_q[slot]``,           key and valid bit of a key slot,
+``dut.u_keyslot.valid_q[slot]``          read only
 =======================================  =====================================
+
+A reservation record holds its state in bits 11:8, the destination slot in
+bits 7:5, the prefix enable in bit 4, the prefix slot in bits 3:1 and the
+even parity of bits 7:1 in bit 0. The states are listed below. A record in
+state 0000 holds zeros in bits 7:0. Any other value is illegal. A test that
+forces one sees the alarm rise with the cause of the context (ALARM bit 4
+or 5), a running job of that context end with FAULT, and the record return
+to zero.
+
+=====  ===============================================================
+State  Meaning
+=====  ===============================================================
+0000   no reservation
+0011   reserved, intact
+0101   reserved, cancelled
+0110   digest written, until the commit point or a late abort
+=====  ===============================================================
+
+The control state of a hash unit has the even-weight codes below. A test
+that forces an odd-weight code sees the unit halt and raise its fault, the
+alarm rise with the cause of its context, and a running HASH of that
+context end with FAULT.
+
+=====  ===============================================================
+State  Meaning
+=====  ===============================================================
+0000   idle
+0011   waiting for the bytes of the next block
+0101   set-up of a block
+0110   round cycles
+1001   feed-forward
+1010   digest ready
+1100   halted after an illegal state, until cleared
+=====  ===============================================================
 
 The rows decode by sections 6.3, 6.7 and 11.6. A bit flipped in ``mask_q`` is seen
 by the next job that claims the slot, because a running job checks its own
