@@ -23,6 +23,9 @@ module tb_hash;
   localparam int unsigned SpanLatency = 32;
   localparam int unsigned SpanAllowance = 100;
   localparam int unsigned MaxLength = 65535;
+  localparam int unsigned SlowGapMin = 80;
+  localparam int unsigned SlowGapMax = 95;
+  localparam int unsigned SlowEvery = 3;
 
   // Control state codes of the unit, used to place and check faults
   localparam logic [3:0] StIdle = 4'b0000;
@@ -241,6 +244,16 @@ module tb_hash;
     r.hold_percent = $urandom_range(2) * 20;
     r.line_offset = $urandom_range(LineBeats - 1);
     r.garbage = 1'b1;
+    return r;
+  endfunction
+
+  // Mostly gaps, so the core waits for blocks
+  function automatic reader_t slow_reader();
+    reader_t r;
+    r = random_reader();
+    r.min_latency = MaxLatency;
+    r.max_latency = MaxLatency;
+    r.gap_percent = $urandom_range(SlowGapMax, SlowGapMin);
     return r;
   endfunction
 
@@ -471,10 +484,14 @@ module tb_hash;
   // --------------------------------------------------------------------------
   // Tests
   // --------------------------------------------------------------------------
+  // Every third vector, none of the longest, has a slow reader
   task automatic test_vectors();
     longint unsigned span;
+    reader_t r;
     foreach (vectors[i]) begin
-      run_vector(vectors[i], random_reader(), $sformatf(
+      r = (i % SlowEvery == SlowEvery - 1 && vectors[i].length < MaxLength) ? slow_reader() :
+          random_reader();
+      run_vector(vectors[i], r, $sformatf(
                  "vector %0d (prefix %0d, L %0d)", i, vectors[i].prefix, vectors[i].length), span);
     end
   endtask
