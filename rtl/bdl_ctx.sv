@@ -35,6 +35,22 @@ module bdl_ctx
     output logic           [          1:0][2:0] key_slot_o,
     input  key_t           [          1:0]      key_data_i,
     input  logic           [          1:0]      key_valid_i,
+    // HASH destination reservation
+    output bdl_key_res_t                        key_res_o,
+    input  logic                                key_busy_i,
+    output logic                                key_end_o,
+    output logic                                key_write_o,
+    input  logic                                key_intact_i,
+    input  logic                                key_written_i,
+    input  logic                                key_fault_i,
+    // Hash unit
+    output logic                                hash_start_o,
+    output bdl_hash_job_t                       hash_job_o,
+    output logic                                hash_clear_o,
+    input  logic                                hash_work_i,
+    input  logic                                hash_done_i,
+    input  key_t                                hash_digest_i,
+    input  logic                                hash_fault_i,
     // Slot claims
     output bdl_claim_req_t                      claim_o,
     input  claim_e                              claim_i,
@@ -180,6 +196,7 @@ module bdl_ctx
   fe_t [MAX_BASES-1:0] oph;
   fe_t z_wide;
   bdl_ram_req_t eng_ram_req;
+  mode_e eng_mode_q;
 
   bdl_engine #(
       .Cfg  (Cfg),
@@ -188,7 +205,7 @@ module bdl_ctx
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (eng_start),
-      .mode_i       (job_q.mode),
+      .mode_i       (eng_mode_q),
       .curve_i      (job_q.curve),
       .num_bases_i  (job_q.num_bases),
       .slots_i      (job_q.slots),
@@ -233,6 +250,7 @@ module bdl_ctx
   // --------------------------------------------------------------------------
   // Mode decode
   // --------------------------------------------------------------------------
+  logic hash;
   logic mode_has_point;
   logic mode_has_result;
   logic mode_claims;
@@ -280,21 +298,27 @@ module bdl_ctx
       MODE_BATCH: begin
         mode_has_result = 1'b1;
       end
+      MODE_HASH: begin
+        mode_has_result = ~job_q.key_sel[1].en;
+      end
       default: begin
       end
     endcase
   end
 
+  assign hash = (job_q.mode == MODE_HASH);
+
   // --------------------------------------------------------------------------
   // Key selects
   // --------------------------------------------------------------------------
+  // Select 1 of a HASH names its destination, which need not be valid
   logic key_bad;
 
   always_comb begin
     key_bad = 1'b0;
     for (int k = 0; k < KeySelects; k++) begin
       key_slot_o[k] = job_q.key_sel[k].slot;
-      if (job_q.key_sel[k].en) begin
+      if (job_q.key_sel[k].en && !(hash && (k == 1))) begin
         key_bad = key_bad | ~key_valid_i[k];
       end
     end
@@ -320,6 +344,7 @@ module bdl_ctx
   logic in_start;
   logic shape_bad;
   logic start_ok;
+  logic hash_busy;
 
   assign in_start  = (state_q == CTX_START);
 
@@ -337,7 +362,7 @@ module bdl_ctx
   end
 
   assign start_ok = in_start & ~abort_i & ~shape_bad & ~key_bad
-                  & (~claim_o.valid | (claim_i == CLAIM_OK));
+                  & (~claim_o.valid | (claim_i == CLAIM_OK)) & ~hash_busy;
 
   // --------------------------------------------------------------------------
   // Slot masks
@@ -387,28 +412,37 @@ module bdl_ctx
   logic rows_in;
   logic opnd_ready;
   logic records_done;
+  logic hash_ready;
+  logic hash_complete;
+  logic hash_fault;
+  logic hash_lost;
+  logic [31:0] hash_cycles;
 
-  assign done_take    = (state_q == CTX_DONE) & done_ready_i;
-  assign zero_last    = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
-  assign wipe         = (state_q == CTX_ZERO) | illegal_state;
-  assign mask_wipe    = zero_last | illegal_state;
-  assign opnd_fail    = opnd_done_i & opnd_err_i;
-  assign build_bad    = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
-  assign job_fault    = eng_fault | eng_mask_fault | batch_lost;
-  assign run_fault    = job_fault | (eng_done & build_bad);
+  assign done_take = (state_q == CTX_DONE) & done_ready_i;
+  assign zero_last = (state_q == CTX_ZERO) & (zero_count_q == zero_count_t'(ZeroCycles - 1));
+  assign wipe = (state_q == CTX_ZERO) | illegal_state;
+  assign mask_wipe = zero_last | illegal_state;
+  assign opnd_fail = opnd_done_i & opnd_err_i;
+  assign build_bad = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
+  assign job_fault = eng_fault | eng_mask_fault | batch_lost | hash_fault;
+  assign run_fault = job_fault | (eng_done & build_bad);
 
   // A batch claims the batch area before its records are read, and its
   // operands count as in once every row is written
-  assign batch        = (job_q.mode == MODE_BATCH);
+  assign batch = (job_q.mode == MODE_BATCH);
 
   // The grant only falls under a requesting owner when the table unit's
   // owner register took an illegal code. The job must not go on in an area
   // that the other context may be given next. The loss is registered, so
   // that the grant input reaches no output of the context.
-  assign batch_lost   = batch_lost_q;
-  assign claim_go     = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
+  assign batch_lost = batch_lost_q;
+  assign claim_go = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
   assign records_done = opnd_done_i & ~opnd_err_i;
-  assign opnd_ready   = batch ? rows_in : opnd_in_q;
+  assign opnd_ready = batch ? rows_in : hash ? (hash_ready & ~job_q.key_sel[1].en) : opnd_in_q;
+
+  // A HASH into a key slot completes as soon as its digest is in
+  assign hash_complete = (state_q == CTX_FETCH) & hash_ready & job_q.key_sel[1].en & ~abort_i
+                       & ~job_fault & ~opnd_fail;
 
   always_comb begin
     state_d       = ctx_state_e'(state_q);
@@ -479,7 +513,11 @@ module bdl_ctx
           if (opnd_done_i) begin
             opnd_in_d = 1'b1;
           end
-          if (opnd_ready && entropy_in) begin
+          if (hash_complete) begin
+            state_d  = CTX_ZERO;
+            code_d   = ST_OK;
+            cycles_d = hash_cycles;
+          end else if (opnd_ready && entropy_in) begin
             state_d = CTX_ALIGN;
           end
         end
@@ -512,7 +550,7 @@ module bdl_ctx
           built_ok_d   = (job_q.mode == MODE_BUILD) & eng_build_ok & ~eng_invalid;
         end
         if (eng_done) begin
-          cycles_d = eng_cycles;
+          cycles_d = eng_cycles + hash_cycles;
         end
       end
 
@@ -521,6 +559,8 @@ module bdl_ctx
           code_d = ST_ABORTED;
         end else if (job_fault && (code_q != ST_ABORTED)) begin
           code_d = ST_FAULT;
+        end else if (hash_lost && (code_q == ST_OK)) begin
+          code_d = ST_KEY;
         end
         if (zero_last) begin
           state_d   = job_active_q ? CTX_DONE : CTX_IDLE;
@@ -559,7 +599,7 @@ module bdl_ctx
   end
 
   // Alarm and lost grant, registered
-  assign fault_d = eng_fault | batch_lost | illegal_state
+  assign fault_d = eng_fault | batch_lost | illegal_state | hash_fault
                  | ((state_q == CTX_RUN) & eng_done & build_bad);
   assign batch_lost_d = batch & ~batch_grant_i
                       & ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
@@ -614,6 +654,7 @@ module bdl_ctx
     if (!rst_ni) begin
       job_q      <= '0;
       key_pick_q <= '0;
+      eng_mode_q <= MODE_COMMIT2;
     end else if (desc_valid_i && desc_ready_o) begin
       job_q.mode       <= desc_i.mode;
       job_q.curve      <= desc_i.curve;
@@ -622,6 +663,8 @@ module bdl_ctx
       job_q.slots      <= desc_i.slots;
       job_q.key_sel    <= desc_i.key_sel;
       key_pick_q       <= key_pick(desc_i.key_sel);
+      // A HASH to memory runs the reduction of REDUCE on its digest
+      eng_mode_q       <= (desc_i.mode == MODE_HASH) ? MODE_REDUCE : desc_i.mode;
     end
   end
 
@@ -633,6 +676,7 @@ module bdl_ctx
   // The key copies are taken in every start cycle, not only in one that
   // starts the job. The claim response arrives too late in the cycle for
   // their enables, and a start that fails wipes them in its clearing cycles.
+  // A HASH copies no key here, its prefix goes to the hash unit.
   bdl_ctx_intake #(
       .Cfg  (Cfg),
       .CtxId(CtxId)
@@ -645,12 +689,14 @@ module bdl_ctx
       .key_sel_i      (job_q.key_sel),
       .point_i        (mode_has_point),
       .fetch_i        (state_q == CTX_FETCH),
-      .key_load_i     (in_start),
+      .key_load_i     (in_start & ~hash),
       .wipe_i         (wipe),
       .mask_wipe_i    (mask_wipe),
       .opnd_i         (opnd_i),
       .records_done_i (records_done),
       .key_data_i     (key_data_i),
+      .digest_load_i  (hash & (state_q == CTX_FETCH) & (state_d == CTX_ALIGN)),
+      .digest_i       (hash_digest_i),
       .phase_i        (phase_i),
       .ram_req_o      (intake_ram_req),
       .rows_in_o      (rows_in),
@@ -667,6 +713,45 @@ module bdl_ctx
   );
 
   assign z_wide = FE_W'(z_q);
+
+  // --------------------------------------------------------------------------
+  // HASH control
+  // --------------------------------------------------------------------------
+  bdl_ctx_hash u_hash_ctl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_take_i   (desc_valid_i & desc_ready_o),
+      .desc_msg_len_i(desc_i.msg_len),
+      .desc_person_i (desc_i.person),
+      .hash_i        (hash),
+      .key_sel_i     (job_q.key_sel),
+      .start_i       (in_start),
+      .start_go_i    (~abort_i & ~shape_bad & ~key_bad),
+      .opnd_in_i     (opnd_in_q),
+      .entropy_in_i  (entropy_in),
+      .complete_i    (hash_complete),
+      .zero_first_i  ((state_q == CTX_ZERO) & (zero_count_q == '0)),
+      .ending_i      ((state_q == CTX_ZERO) | (state_q == CTX_DONE)),
+      .abort_i       (abort_i),
+      .busy_o        (hash_busy),
+      .ready_o       (hash_ready),
+      .lost_o        (hash_lost),
+      .cycles_o      (hash_cycles),
+      .fault_o       (hash_fault),
+      .key_res_o     (key_res_o),
+      .key_busy_i    (key_busy_i),
+      .key_end_o     (key_end_o),
+      .key_write_o   (key_write_o),
+      .key_intact_i  (key_intact_i),
+      .key_written_i (key_written_i),
+      .key_fault_i   (key_fault_i),
+      .hash_start_o  (hash_start_o),
+      .hash_job_o    (hash_job_o),
+      .hash_clear_o  (hash_clear_o),
+      .hash_work_i   (hash_work_i),
+      .hash_done_i   (hash_done_i),
+      .hash_fault_i  (hash_fault_i)
+  );
 
   // --------------------------------------------------------------------------
   // Table RAM port
@@ -760,7 +845,24 @@ module bdl_ctx
 
   a_done_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o |-> operands_zero && !claimed_q && !eng_busy);
+    done_valid_o |-> operands_zero && !claimed_q && !eng_busy && !hash_done_i && !hash_work_i);
+
+  // HASH into a key slot: no result, and the write only after an OK end
+  a_hash_no_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && hash && job_q.key_sel[1].en |-> !done_o.has_result);
+
+  a_hash_write_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    key_write_o |-> hash && (state_q == CTX_ZERO) && (code_q == ST_OK));
+
+  a_hash_busy_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hash_busy |-> in_start && hash);
+
+  a_hash_digest_in :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_start && hash |-> hash_done_i && (opl_q[0] == hash_digest_i[FE_W-1:0]) &&
+                          (opl_q[1] == hash_digest_i[KEY_W-1:FE_W]));
 
   a_done_no_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -784,7 +886,7 @@ module bdl_ctx
 
   a_idle_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == CTX_IDLE) |-> operands_zero && !claimed_q && !job_active_q);
+    (state_q == CTX_IDLE) |-> operands_zero && !claimed_q && !job_active_q && !hash_done_i);
 
   a_desc_empty_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
