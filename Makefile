@@ -26,7 +26,8 @@ all: lint test elab
 # Lint: every shipped build with Verilator and slang
 # ----------------------------------------------------------------------------
 # A unit that the top does not instantiate yet is dropped by the tops' runs,
-# so it is linted and elaborated on its own.
+# so it is linted and elaborated on its own. Lint reads it with the package
+# alone, since the other packages' constants would count as unused.
 LONE_UNITS := bdl_hash
 
 lint:
@@ -36,8 +37,8 @@ lint:
 	$(SLANG) -q -f $(RTL_F) $(PNR_SRC) --top $(PNR_TOP)
 	@for unit in $(LONE_UNITS); do \
 	  echo "lint: $$unit alone"; \
-	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $$unit || exit 1; \
-	  $(SLANG) -q -f $(RTL_F) --top $$unit || exit 1; \
+	  $(VERILATOR) --lint-only -Wall rtl/bdl_pkg.sv rtl/$$unit.sv --top-module $$unit || exit 1; \
+	  $(SLANG) -q rtl/bdl_pkg.sv rtl/$$unit.sv --top $$unit || exit 1; \
 	done
 
 # ----------------------------------------------------------------------------
