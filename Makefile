@@ -36,8 +36,8 @@ lint:
 	$(SLANG) -q -f $(RTL_F) $(PNR_SRC) --top $(PNR_TOP)
 	@for unit in $(LONE_UNITS); do \
 	  echo "lint: $$unit alone"; \
-	  $(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $$unit || exit 1; \
-	  $(SLANG) -q -f $(RTL_F) --top $$unit || exit 1; \
+	  $(VERILATOR) --lint-only -Wall rtl/bdl_pkg.sv rtl/$$unit.sv --top-module $$unit || exit 1; \
+	  $(SLANG) -q rtl/bdl_pkg.sv rtl/$$unit.sv --top $$unit || exit 1; \
 	done
 
 # ----------------------------------------------------------------------------
