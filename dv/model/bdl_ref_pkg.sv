@@ -770,6 +770,177 @@ package bdl_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // BLAKE2b-512
+  // --------------------------------------------------------------------------
+  // The parameter block is the one of BLAKE2 as its authors publish it, since
+  // RFC 7693 leaves the personalization zero: digest length 64, key length 0,
+  // fanout 1, depth 1, zero salt, and the personalization in bytes 48 to 63.
+  typedef logic [7:0] byte_q_t[$];
+  typedef logic [7:0][63:0] blake_hash_t;
+  typedef logic [15:0][63:0] blake_block_t;
+
+  typedef struct packed {
+    wide_t digest;  // byte k at [8k+7:8k]
+    fe_t   scalar;
+  } hash_expect_t;
+
+  localparam int unsigned BLAKE_BLOCK_BYTES = 128;
+  localparam int unsigned BLAKE_ROUNDS      = 12;
+  localparam logic [63:0] BLAKE_PARAM_0     = 64'h0000_0000_0101_0040;
+
+  localparam blake_hash_t BLAKE_IV = {
+    64'h5be0cd19137e2179,
+    64'h1f83d9abfb41bd6b,
+    64'h9b05688c2b3e6c1f,
+    64'h510e527fade682d1,
+    64'ha54ff53a5f1d36f1,
+    64'h3c6ef372fe94f82b,
+    64'hbb67ae8584caa73b,
+    64'h6a09e667f3bcc908
+  };
+
+  // Row r of σ, entry j in nibble j
+  localparam logic [9:0][63:0] BLAKE_SIGMA = {
+    64'h0dc3e9bf5167482a,
+    64'h5a417d2c803b9ef6,
+    64'ha2684f05931ce7bd,
+    64'hb8293670a4def15c,
+    64'h91ef57d438b0a6c2,
+    64'hd386cb1efa427509,
+    64'h8f04a562ebcd1397,
+    64'h491763eadf250c8b,
+    64'h357b20c16df984ae,
+    64'hfedcba9876543210
+  };
+
+  // Words a, b, c, d of each G step (a in the low nibble): columns, then diagonals
+  localparam logic [7:0][15:0] BLAKE_LANES = {
+    16'he943,
+    16'hd872,
+    16'hcb61,
+    16'hfa50,
+    16'hfb73,
+    16'hea62,
+    16'hd951,
+    16'hc840
+  };
+
+  function automatic logic [63:0] rotr64(input logic [63:0] x, input int unsigned n);
+    /*verilator no_inline_task*/
+    return (x >> n) | (x << (64 - n));
+  endfunction
+
+  // Words a, b, c, d at [0] to [3]
+  function automatic logic [3:0][63:0] blake2b_g(input logic [3:0][63:0] w_in,
+                                                 input logic [63:0] x, input logic [63:0] y);
+    /*verilator no_inline_task*/
+    logic [3:0][63:0] w = w_in;
+    w[0] = w[0] + w[1] + x;
+    w[3] = rotr64(w[3] ^ w[0], 32);
+    w[2] = w[2] + w[3];
+    w[1] = rotr64(w[1] ^ w[2], 24);
+    w[0] = w[0] + w[1] + y;
+    w[3] = rotr64(w[3] ^ w[0], 16);
+    w[2] = w[2] + w[3];
+    w[1] = rotr64(w[1] ^ w[2], 63);
+    return w;
+  endfunction
+
+  function automatic blake_hash_t blake2b_compress(input blake_hash_t h, input blake_block_t m,
+                                                   input logic [127:0] count, input logic last);
+    /*verilator no_inline_task*/
+    logic [15:0][63:0] v;
+    logic [3:0][63:0] w;
+    logic [63:0] sigma;
+    logic [15:0] lane;
+    blake_hash_t h_out;
+
+    v = {BLAKE_IV, h};
+    v[12] = v[12] ^ count[63:0];
+    v[13] = v[13] ^ count[127:64];
+    if (last) v[14] = ~v[14];
+
+    for (int unsigned r = 0; r < BLAKE_ROUNDS; r++) begin
+      sigma = BLAKE_SIGMA[r%10];
+      for (int unsigned i = 0; i < 8; i++) begin
+        lane = BLAKE_LANES[i];
+        for (int unsigned k = 0; k < 4; k++) w[k] = v[lane[4*k+:4]];
+        w = blake2b_g(w, m[sigma[8*i+:4]], m[sigma[8*i+4+:4]]);
+        for (int unsigned k = 0; k < 4; k++) v[lane[4*k+:4]] = w[k];
+      end
+    end
+
+    for (int unsigned i = 0; i < 8; i++) h_out[i] = h[i] ^ v[i] ^ v[i+8];
+    return h_out;
+  endfunction
+
+  // Blocks of a message of size bytes, one for the empty message
+  function automatic int unsigned blake2b_blocks(input int unsigned size);
+    /*verilator no_inline_task*/
+    return (size == 0) ? 1 : (size + BLAKE_BLOCK_BYTES - 1) / BLAKE_BLOCK_BYTES;
+  endfunction
+
+  // Digest as a 512-bit little-endian number; person byte k at [8k+7:8k]
+  function automatic wide_t blake2b_512(input byte_q_t data, input logic [127:0] person);
+    /*verilator no_inline_task*/
+    blake_hash_t h = BLAKE_IV;
+    logic [1023:0] block;
+    int unsigned size = data.size();
+    int unsigned blocks = blake2b_blocks(size);
+    int unsigned first;
+    logic [127:0] count;
+
+    h[0] = h[0] ^ BLAKE_PARAM_0;
+    h[6] = h[6] ^ person[63:0];
+    h[7] = h[7] ^ person[127:64];
+
+    for (int unsigned b = 0; b < blocks; b++) begin
+      first = b * BLAKE_BLOCK_BYTES;
+      block = '0;
+      for (int unsigned k = 0; k < BLAKE_BLOCK_BYTES && first + k < size; k++) begin
+        block[8*k+:8] = data[first+k];
+      end
+      count = (b == blocks - 1) ? 128'(size) : 128'(first + BLAKE_BLOCK_BYTES);
+      h = blake2b_compress(h, block, count, b == blocks - 1);
+    end
+    return wide_t'(h);
+  endfunction
+
+  // Message rule of the vector file: byte i is
+  // (seed byte (i mod 4) + 131 i + 7 (i >> 8)) mod 256
+  function automatic byte_q_t hash_message(input logic [31:0] seed, input int unsigned length);
+    /*verilator no_inline_task*/
+    byte_q_t msg;
+    for (int unsigned i = 0; i < length; i++) begin
+      msg.push_back(8'(32'(seed[8*(i%4)+:8]) + 131 * i + 7 * (i >> 8)));
+    end
+    return msg;
+  endfunction
+
+  function automatic int unsigned prefix_bytes(input prefix_e prefix);
+    /*verilator no_inline_task*/
+    unique case (prefix)
+      PREFIX_32: return 32;
+      PREFIX_64: return 64;
+      default:   return 0;
+    endcase
+  endfunction
+
+  // Digest of the key prefix and the message, and the digest reduced mod l
+  function automatic hash_expect_t expect_hash(input curve_e c, input prefix_e prefix,
+                                               input key_t key, input byte_q_t msg,
+                                               input logic [127:0] person);
+    /*verilator no_inline_task*/
+    hash_expect_t res;
+    byte_q_t data;
+    for (int unsigned k = 0; k < prefix_bytes(prefix); k++) data.push_back(key[8*k+:8]);
+    foreach (msg[i]) data.push_back(msg[i]);
+    res.digest = blake2b_512(data, person);
+    res.scalar = reduce_wide(c, res.digest);
+    return res;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Entropy and blinding
   // --------------------------------------------------------------------------
   function automatic rho_t blind_factor(input curve_e c, input rho_t raw);
@@ -1653,7 +1824,92 @@ package bdl_ref_pkg;
     return errors;
   endfunction
 
-  // Stops the run before any test trusts a wrong constant or recoding
+  // Hex text of the vector file gives byte 0 first
+  function automatic wide_t text_bytes(input logic [511:0] text, input int unsigned bytes);
+    /*verilator no_inline_task*/
+    wide_t value = '0;
+    for (int unsigned i = 0; i < bytes; i++) value[8*i+:8] = text[8*(bytes-1-i)+:8];
+    return value;
+  endfunction
+
+  // Digests, reductions and block counts against hashlib's vectors
+  function automatic int unsigned check_blake2b();
+    /*verilator no_inline_task*/
+    string path = "dv/tests/cases/blake2b_vectors.txt";
+    string line;
+    int fd;
+    int unsigned errors = 0;
+    int unsigned count = 0;
+    int unsigned prefix_len;
+    int unsigned length;
+    int unsigned blocks;
+    logic [127:0] person_text;
+    logic [511:0] key_text;
+    logic [31:0] seed;
+    logic [511:0] digest_text;
+    logic [255:0] ed25519_text;
+    logic [255:0] jubjub_text;
+    prefix_e prefix;
+    key_t key;
+    logic [127:0] person;
+    wide_t digest;
+    hash_expect_t res;
+
+    void'($value$plusargs("blake2b_vectors=%s", path));
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("MODEL cannot open %s", path);
+      return 1;
+    end
+
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %h %h %h %h %h %h", prefix_len, length, person_text, key_text, seed,
+                  digest_text, ed25519_text, jubjub_text) != 8 ||
+          !(prefix_len inside {0, 32, 64}) || length > 65535) begin
+        $display("MODEL bad BLAKE2b vector line: %s", line);
+        errors++;
+        continue;
+      end
+      prefix = (prefix_len == 64) ? PREFIX_64 : (prefix_len == 32) ? PREFIX_32 : PREFIX_NONE;
+      key    = text_bytes(key_text, 64);
+      person = 128'(text_bytes(512'(person_text), 16));
+      digest = text_bytes(digest_text, 64);
+
+      res = expect_hash(CURVE_ED25519, prefix, key, hash_message(seed, length), person);
+      if (res.digest != digest) begin
+        $display("MODEL BLAKE2b vector %0d (prefix %0d, L %0d): digest %h", count, prefix_len,
+                 length, res.digest);
+        errors++;
+      end
+      if (wide_t'(res.scalar) != text_bytes(512'(ed25519_text), 32)) begin
+        $display("MODEL BLAKE2b vector %0d: digest mod l of Ed25519 disagrees", count);
+        errors++;
+      end
+      if (wide_t'(reduce_wide(CURVE_JUBJUB, res.digest)) != text_bytes(512'(jubjub_text), 32)) begin
+        $display("MODEL BLAKE2b vector %0d: digest mod l of Jubjub disagrees", count);
+        errors++;
+      end
+      blocks = 32'(hash_blocks(prefix, 16'(length)));
+      if (blocks != blake2b_blocks(prefix_len + length)) begin
+        $display("MODEL BLAKE2b vector %0d: the package counts %0d blocks", count, blocks);
+        errors++;
+      end
+      count++;
+    end
+    $fclose(fd);
+
+    if (count == 0) begin
+      $display("MODEL %s holds no vectors", path);
+      errors++;
+    end
+    $display("MODEL %0d BLAKE2b vectors read", count);
+    return errors;
+  endfunction
+
+  // Stops the run before any test trusts a wrong constant, recoding or digest
   task automatic check_constants();
     /*verilator no_inline_task*/
     int unsigned errors;
@@ -1673,6 +1929,9 @@ package bdl_ref_pkg;
     errors = check_batch_curve("Ed25519", CURVE_ED25519) + check_batch_curve("Jubjub", CURVE_JUBJUB);
     if (errors != 0) $fatal(1, "MODEL batch check failed with %0d errors", errors);
     $display("MODEL batch digits and torsion checked");
+    errors = check_blake2b();
+    if (errors != 0) $fatal(1, "MODEL BLAKE2b check failed with %0d errors", errors);
+    $display("MODEL BLAKE2b digests checked");
   endtask
 
 endpackage

@@ -1,0 +1,3 @@
+rtl/bdl_pkg.sv
+dv/model/bdl_ref_pkg.sv
+dv/unit/model/tb_model.sv
