@@ -25,20 +25,11 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Lint: every shipped build with Verilator and slang
 # ----------------------------------------------------------------------------
-# A unit that the top does not instantiate yet is dropped by the tops' runs,
-# so it is linted and elaborated on its own.
-LONE_UNITS :=
-
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) $(PNR_SRC) --top-module $(PNR_TOP)
 	$(SLANG) -q -f $(RTL_F) --top $(TOP)
 	$(SLANG) -q -f $(RTL_F) $(PNR_SRC) --top $(PNR_TOP)
-	@for unit in $(LONE_UNITS); do \
-	  echo "lint: $$unit alone"; \
-	  $(VERILATOR) --lint-only -Wall rtl/bdl_pkg.sv rtl/$$unit.sv --top-module $$unit || exit 1; \
-	  $(SLANG) -q rtl/bdl_pkg.sv rtl/$$unit.sv --top $$unit || exit 1; \
-	done
 
 # ----------------------------------------------------------------------------
 # Tests

@@ -116,8 +116,8 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | Target | What it does |
 |---|---|
 | `make check` | the test command above |
-| `make lint` | Verilator `-Wall` and slang on the 8-slot top, the 2-slot layout wrapper and each unit of `LONE_UNITS` that the top does not instantiate yet (none at present) |
-| `make elab` | the synthesis tool reads both builds and each unit of `LONE_UNITS`, and refuses latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the 8-slot top and the 2-slot layout wrapper |
+| `make elab` | the synthesis tool reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound and the batch area's single owner, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
