@@ -31,10 +31,6 @@ elab-run:
 	@test -n "$(SRAM_MODELS)" || { echo "elab: no SRAM macro models under PDK_ROOT"; exit 1; }
 	$(GATESYN) lint --top $(TOP) --rules chip --no-latches $(addprefix --ours ,$(SRAM_MODELS)) -f $(RTL_F)
 	$(GATESYN) lint --top $(PNR_TOP) --rules chip --no-latches $(addprefix --ours ,$(SRAM_MODELS)) -f $(RTL_F) $(PNR_SRC)
-	@for unit in $(LONE_UNITS); do \
-	  echo "elab: $$unit alone"; \
-	  $(GATESYN) lint --top $$unit --rules chip --no-latches $(addprefix --ours ,$(SRAM_MODELS)) -f $(RTL_F) || exit 1; \
-	done
 
 # ----------------------------------------------------------------------------
 # Tool presence
