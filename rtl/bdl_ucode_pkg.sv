@@ -6,12 +6,12 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 6288;
+  localparam int unsigned UCODE_DEPTH = 7542;
   localparam int unsigned UCODE_AW = 13;
 
   // l windows per group of the VARMUL spread
   localparam int unsigned L_GROUP_ED25519 = 3;
-  localparam int unsigned L_GROUP_JUBJUB = 4;
+  localparam int unsigned L_GROUP_JUBJUB = 3;
 
   localparam logic [UCODE_AW-1:0] ENTRY_NONE = 13'd0;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_ED25519 = 13'd1;
@@ -21,13 +21,13 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 13'd11;
   localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 13'd47;
   localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 13'd20;
-  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 13'd58;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 13'd56;
   localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 13'd29;
-  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 13'd67;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 13'd65;
   localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 13'd34;
-  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 13'd72;
-  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 13'd4017;
-  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 13'd4029;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 13'd70;
+  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 13'd5271;
+  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 13'd5283;
 
   function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,
                                                 input bdl_pkg::curve_e curve);

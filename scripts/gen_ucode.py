@@ -27,10 +27,11 @@ STEADY_RUNS = 3
 # l windows of each curve (Ed25519, Jubjub) that run under the final
 # inversion. The others are spread over the k chain in SPREAD_GROUPS groups
 # of equal size, so the count is L_WINDOWS less a multiple of the group
-# count. Jubjub keeps every window in the spread, because its p - 2 has no
-# long run of ones to loop over and an unrolled inversion with the windows
-# beside it does not fit the ROM.
-L_TAIL = (16, 0)
+# count. Ed25519 loops over equal steps of its inversion, and Jubjub, whose
+# p - 2 has no long run of ones, unrolls its chain beside the windows. With
+# 32 windows either tail would be bound by the l chain and grow by more than
+# the spread saves.
+L_TAIL = (16, 16)
 
 ALU = sim.ALU
 CTL = sim.CTL
@@ -112,10 +113,11 @@ def make_word(ops):
 class Scheduler:
     """Orders a straight-line block for in-order issue and pairs fields."""
 
-    def __init__(self, ops, timing, slack=0):
+    def __init__(self, ops, timing, slack=0, guard=False):
         self.ops = ops
         self.timing = timing
         self.slack = slack
+        self.guard = guard
         n = len(ops)
         self.preds = [dict() for _ in range(n)]
         self.succs = [dict() for _ in range(n)]
@@ -170,6 +172,23 @@ class Scheduler:
                 timing.commit(word, timing.earliest(word))
             words.append(word)
 
+    def _delays_critical(self, state, group, t):
+        """Whether issuing group in cycle t delays the ready op of the longest path."""
+        timing, done, remaining = state
+        ready = [j for j in remaining if j not in group and all(i in done for i in self.preds[j])]
+        if not ready:
+            return False
+        critical = max(ready, key=lambda j: self.prio[j])
+        if max(self.prio[k] for k in group) >= self.prio[critical]:
+            return False
+        word = make_word([self.ops[critical]])
+        trial = copy.copy(timing)
+        trial.ready = dict(timing.ready)
+        trial.slot_last = list(timing.slot_last)
+        trial.half_ready = list(timing.half_ready)
+        trial.commit(make_word([self.ops[k] for k in group]), t)
+        return trial.earliest(word) > timing.earliest(word)
+
     def _ranked(self, state):
         """Ready ops by earliest issue, then by critical path."""
         timing, done, remaining = state
@@ -199,6 +218,8 @@ class Scheduler:
             t_pair = timing.earliest(word)
             if self.ops[j].blind and t_pair < timing.blind_ready:
                 continue
+            if self.guard and self._delays_critical(state, [chosen, j], t_pair):
+                continue
             # An ALU field may wait a few cycles for a multiply to share its
             # word, which keeps the ROM small at almost no cost in cycles.
             wait = self.slack if self.ops[chosen].kind == "alu" else 0
@@ -222,7 +243,14 @@ class Scheduler:
         state = (self.timing, set(), list(range(len(self.ops))))
         words = []
         while state[2]:
-            t_best, _, chosen = self._ranked(state)[0]
+            ranked = self._ranked(state)
+            t_best, _, chosen = ranked[0]
+            if self.guard:
+                # A field off the longest path must not take the slot or
+                # the issue cycle that the next op of that path waits for.
+                t_best, _, chosen = next((item for item in ranked
+                                          if not self._delays_critical(state, [item[2]], item[0])),
+                                         ranked[0])
             self._step(state, words, chosen, t_best)
         return words
 
@@ -253,6 +281,7 @@ class Asm:
         self.timing = sim.Timing()
         self.timing.blind_ready = 0
         self.slack = SLACK
+        self.guard = False
         self.halves = HALVES
         self.half = 0
         self.barrier = 0
@@ -420,7 +449,7 @@ class Asm:
     # control
     def flush(self):
         if self.block:
-            self.words.extend(Scheduler(self.block, self.timing, self.slack).run())
+            self.words.extend(Scheduler(self.block, self.timing, self.slack, self.guard).run())
             self.block = []
 
     def flush_steady(self, rounds=STEADY_ROUNDS):
@@ -1005,7 +1034,7 @@ def tables(a):
             {"read": k_read, "add": k_add, "store": k_store}[kind](arg)
 
 
-SPREAD_SHIFT = (((0.0, 0.0), (0.5, 0.5)), ((0.0, 0.0), (0.0, 0.0)))
+SPREAD_SHIFT = (((0.0, 0.0), (0.5, 0.5)), ((0.0, 0.0), (0.0, 0.25)))
 
 PLAN = ([("l", (TBL + 8, False, TBL + 12)), ("store", 0), ("read", 1), ("add", 1), ("read", 2),
          ("l", (None, False, TBL + 24)), ("store", 1), ("add", 2), ("read", 3),
@@ -1201,10 +1230,13 @@ def tail_inversion(a, curve):
 
     Ed25519 has p - 2 = (2^250 - 1) 2^5 + 11, so the chain is a(start)
     followed by one step a(n + step) = a(n)^(2^step) a(step) per l window,
-    with start + windows * step = 250.
+    with start + windows * step = 250. Jubjub's chain is unrolled.
     """
+    if curve.index:
+        tail_chain(a, curve)
+        return
     windows = L_TAIL[curve.index]
-    assert curve.index == 0 and curve.p - 2 == ((1 << 250) - 1 << 5) + 11
+    assert curve.p - 2 == ((1 << 250) - 1 << 5) + 11
     step = 249 // windows
     start = 250 - step * windows
     square, eleven = TAIL_REGS[:2]
@@ -1225,6 +1257,98 @@ def tail_inversion(a, curve):
     a.endl(2)
     a.sqr(acc, acc, 5)
     a.mul(4, acc, eleven)
+
+
+# Powers of z that the Jubjub tail multiplies in, chosen by trying sets of
+# five that fit TAIL_REGS beside the running power. The odd powers cover the
+# short runs of p - 2 and z^(2^15 - 1) its runs of 15, 31 and 32 ones. The
+# running power then takes 254 squarings and 46 multiplies, 300 dependent
+# products against 313 for the 4-bit windows of the lone inversion.
+JJ_POWERS = (1, 3, 5, 29, (1 << 15) - 1)
+
+
+def power_windows(exponent, powers):
+    """Fewest windows of exponent with values in powers: (squarings before, value)."""
+    bits = bin(exponent)[2:]
+    n = len(bits)
+    best = [(0, None)] * (n + 1)
+    for i in range(n - 1, -1, -1):
+        if bits[i] == "0":
+            best[i] = (best[i + 1][0], None)
+            continue
+        best[i] = min((1 + best[i + width][0], width) for width in range(1, n - i + 1)
+                      if bits[i + width - 1] == "1" and int(bits[i:i + width], 2) in powers)
+    out = []
+    i = squarings = 0
+    while i < n:
+        width = best[i][1]
+        if width is None:
+            squarings += 1
+            i += 1
+            continue
+        out.append((squarings + width if out else 0, int(bits[i:i + width], 2)))
+        squarings = 0
+        i += width
+    return out, squarings
+
+
+def tail_chain(a, curve):
+    """r4 = r2^(p-2) unrolled, with the l windows of the tail spread along it.
+
+    The running power stays in r4, and the powers of z are built beside it.
+    The whole tail is one block, scheduled so that no l field takes the slot
+    or the cycle that the next product of the chain waits for, and the chain
+    keeps its dependent latency.
+    """
+    windows = L_TAIL[curve.index]
+    a.guard = True
+    z, third, fifth, power29, run15 = 2, 3, 10, 11, 14
+    acc = 4
+    exponent = curve.p - 2
+    runs, last = power_windows(exponent, JJ_POWERS)
+    where = {1: z, 3: third, 5: fifth, 29: power29, (1 << 15) - 1: run15}
+    assert set(where) == set(JJ_POWERS) and runs[0][0] == 0
+    assert sorted(list(where.values()) + [acc]) == sorted((z,) + TAIL_REGS)
+
+    # chain as a list of products
+    chain = []
+    source = where[runs[0][1]]
+    for squarings, value in runs[1:]:
+        for _ in range(squarings):
+            chain.append((acc, source, source))
+            source = acc
+        chain.append((acc, acc, where[value]))
+    for _ in range(last):
+        chain.append((acc, acc, acc))
+
+    # Odd powers, then z^29 = (z^3)^8 z^5 and z^(2^15 - 1) by steps of two
+    # ones. The chain starts from z, so the square of z is its first product.
+    assert chain[0] == (acc, z, z)
+    a.mul(*chain.pop(0))
+    a.mul(third, acc, z)
+    a.mul(fifth, third, acc)
+    a.mul(power29, third, third)
+    a.mul(power29, power29, power29)
+    a.mul(power29, power29, power29)
+    a.mul(power29, power29, fifth)
+    a.mul(run15, third, third)
+    a.mul(run15, run15, z)
+    for _ in range(6):
+        a.mul(run15, run15, run15)
+        a.mul(run15, run15, run15)
+        a.mul(run15, run15, third)
+
+    # Counters 0 and 2 are zero here, so a window's index is its offset.
+    share = len(chain) / windows
+    done = 0
+    for n in range(windows):
+        l_window(a, B_PT, 1, windows - 1 - n, (12, 13, 15))
+        stop = round(share * (n + 1))
+        for dst, first, second in chain[done:stop]:
+            a.mul(dst, first, second)
+        done = stop
+    a.flush()
+    a.guard = False
 
 
 def vtable(a):
@@ -2252,8 +2376,10 @@ def schedule_report():
         if any(not all(adds) for _, _, adds in l_segments(curve)):
             rows.append(("group, no l adds", tag, lambda a, c=curve: group(a, c, (False,) * 4)))
         tail = L_TAIL[curve.index]
-        if tail:
+        if tail and curve.index == 0:
             rows.append(("tail step", tag, lambda a, t=tail: tail_step(a, 10, 11, 249 // t, 0)))
+        elif tail:
+            rows.append(("tail", tag, lambda a, c=curve: tail_chain(a, c)))
     for name, tag, emit in rows:
         print("%-18s %-8s %8d" % (name, tag, schedule_cycles(emit)))
     print()
