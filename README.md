@@ -163,9 +163,9 @@ over 64 cycles. The longest gap seen was 29 cycles.
 | COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,405 | at most 11,000 |
 | COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,405 | at most 11,000 |
 | COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,286 | 10,413 | at most 11,000 |
-| VARMUL compute cycles | 35,421 | 35,648 | |
-| VARMUL span, idle | 35,460 | 35,687 | at most 36,000 |
-| VARMUL span, random AXI backpressure, other context running jobs | 35,490 | 35,697 | at most 36,000 |
+| VARMUL compute cycles | 35,421 | 34,290 | |
+| VARMUL span, idle | 35,460 | 34,329 | at most 36,000 |
+| VARMUL span, random AXI backpressure, other context running jobs | 35,490 | 34,343 | at most 36,000 |
 | abort to aborted status written (test `timing`) | 12 | 12 | at most 64 |
 | abort while the scalars are blinded, to idle | 16 | 22 | at most 64 |
 
@@ -230,20 +230,22 @@ blinding in the scalar unit.
 | COMMITN, 1 base | 8,838 | 9,151 |
 | COMMITN, 2 bases | 11,952 | 11,881 |
 | COMMITN, 8 bases | 30,630 | 28,255 |
-| VARMUL | 35,421 | 35,648 |
+| VARMUL | 35,421 | 34,290 |
 | VALIDATE | 20,310 | 21,762 |
-| BUILD | 67,319 | 67,497 |
+| BUILD | 67,319 | 67,495 |
 
 The lone point schedules, inversions, square roots and VARMUL pieces take
 the cycles below, from the first issue to the last result, as printed by the
 same model (`python3 scripts/gen_ucode.py --check`, table `schedule`).
 Inside the job routines they overlap with other work, so a job is not the
 sum of them. VARMUL runs 16 spread groups. A group is six k windows and
-three l windows on Ed25519, five k and four l windows on Jubjub. Ed25519
+three l windows on Ed25519, five k and three l windows on Jubjub. Ed25519
 then runs its last 16 l windows as 16 tail steps of its final inversion,
 where each step raises the running power to 2^15 and multiplies it by
-z^(2^15 - 1) beside one l window. Jubjub's inversion has no such run of
-equal steps and runs alone, as in release 1.1. The split is described in
+z^(2^15 - 1) beside one l window. Jubjub's p - 2 has no such run of equal
+steps, so its final inversion is one unrolled chain of 300 products, and
+its last 16 l windows are placed at equal shares of that chain, in gaps
+that never delay the chain's next product. The split is described in
 `doc/microcode.rst`.
 
 | Schedule | Ed25519 | Jubjub |
@@ -253,8 +255,9 @@ equal steps and runs alone, as in release 1.1. The split is described in
 | full addition with a cached entry (add) | 47 | 47 |
 | one k window, alone | 226 | 226 |
 | k and l tables of P | 842 | 842 |
-| spread group of VARMUL | 1,559 | 1,413 |
+| spread group of VARMUL | 1,559 | 1,338 |
 | tail step of VARMUL (inversion step and l window) | 294 | |
+| tail of VARMUL (unrolled inversion and 16 l windows) | | 5,419 |
 | inversion by the fixed addition chain | 4,770 | 5,563 |
 | square root of u/v | 4,864 | 6,318 |
 
@@ -306,8 +309,9 @@ context's intake (`bdl_ctx_intake`) in the context controller.
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
 grew from about 2,400 to 4,012 words with the hardened routines, to 4,017
-words with the VARMUL tail of release 1.1.1 and to 6,288 words with BATCH,
-whose address is now 13 bits wide. The batch area adds 1,664 rows to the
+words with the VARMUL tail of release 1.1.1, to 6,288 words with BATCH,
+whose address is 13 bits wide, and to 7,542 words with the unrolled Jubjub
+inversion under the l tail of release 1.2.1. The batch area adds 1,664 rows to the
 table RAM, built from two 2048x64 and one 1024x64 macro per 64-bit lane and
 one 4096x8 macro for the parity bits, which is why the table unit grew by
 1.6 mm2. The ten worst endpoints, as `make synth` prints them, all lie in
@@ -772,15 +776,14 @@ Each item below is a limit of this release, with its reason. None of them
 corrupts data or hangs a job in normal operation.
 
 - VARMUL meets its target on both curves, but not the architecture's
-  estimate of about 33,200 cycles on Ed25519 and 32,200 on Jubjub. Each l
-  window in a spread group still adds about 75 cycles, because a doubling
-  issues four products at once and holds every slot of the context, and the
-  in-order schedule finds few gaps for the l chain. Moving 32 windows to
-  the tail would cost more than it saves. Jubjub runs no l window under its
-  inversion, because its p - 2 has no long run of ones to split into equal
-  loop steps and the unrolled chain (about 1,100 words) did not fit the ROM
-  of release 1.1. The ROM now holds 6,288 of 8,192 words, so it would fit,
-  but this release did not change VARMUL (`doc/microcode.rst`).
+  estimate of about 33,200 cycles on Ed25519 and 32,200 on Jubjub (35,421
+  and 34,290 compute cycles). Each l window in a spread group still adds
+  about 75 cycles, because a doubling issues four products at once and
+  holds every slot of the context, and the in-order schedule finds few gaps
+  for the l chain. Moving 32 windows to the tail would cost more than it
+  saves on either curve (on Jubjub the tail would take about 2,460 cycles
+  more and the spread save about 1,170). The ROM holds 7,542 of 8,192
+  words, so little room is left for longer routines (`doc/microcode.rst`).
 - BATCH stays below the 300,000-cycle limit for 64 bases but misses the
   architecture's budget: 261,274 cycles on Ed25519 against about 250,000,
   and 297,209 on Jubjub against about 275,000 (section Cycles). The first
