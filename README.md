@@ -311,7 +311,7 @@ so the sequencer loads the mask without decoding it after the lookup. It
 grew from about 2,400 to 4,012 words with the hardened routines, to 4,017
 words with the VARMUL tail of release 1.1.1, to 6,288 words with BATCH,
 whose address is 13 bits wide, and to 7,542 words with the unrolled Jubjub
-inversion under the l tail of release 1.2.1. The batch area adds 1,664 rows to the
+inversion under the l tail. The batch area adds 1,664 rows to the
 table RAM, built from two 2048x64 and one 1024x64 macro per 64-bit lane and
 one 4096x8 macro for the parity bits, which is why the table unit grew by
 1.6 mm2. The ten worst endpoints, as `make synth` prints them, all lie in
