@@ -19,6 +19,8 @@ bind bdl_ctx bdl_zero_ctx_chk u_zero_ctx_chk (
     .eng_clear_i (eng_clear),
     .eng_start_i (eng_start),
     .eng_load_i  (mask_load),
+    .hash_clear_i(hash_clear_o),
+    .hash_start_i(hash_start_o),
     .idle_i      (done_valid_o || desc_ready_o),
     .opl_i       (opl_q),
     .pt_i        (pt_q),

@@ -4,11 +4,11 @@
 
 // A job end or an abort must reach, within ZEROIZE_MAX cycles, a cycle in
 // which the context is idle or offers its done, the operand buffer, the key
-// copies, the Z word, the rho words and the mask word are zero and the engine
-// has been cleared since its last start or mask load. The result buffer must
-// be zero too, except after a clean end with a result, which the buffer holds
-// until the ring has written it. The engine proof shows that a cleared engine
-// holds only zeros.
+// copies, the Z word, the rho words and the mask word are zero, the engine
+// has been cleared since its last start or mask load and the hash unit since
+// its last start. The result buffer must be zero too, except after a clean end
+// with a result, which the buffer holds until the ring has written it. The
+// engine and hash unit proofs show that a cleared unit holds only zeros.
 module bdl_zero_ctx_chk
   import bdl_pkg::*;
 (
@@ -23,6 +23,8 @@ module bdl_zero_ctx_chk
     input logic eng_clear_i,
     input logic eng_start_i,
     input logic eng_load_i,
+    input logic hash_clear_i,
+    input logic hash_start_i,
     input logic idle_i,
 
     // Secret registers
@@ -53,6 +55,21 @@ module bdl_zero_ctx_chk
       eng_clean_q <= 1'b0;
     end else if (eng_clear_i) begin
       eng_clean_q <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Hash unit cleared since its last start
+  // --------------------------------------------------------------------------
+  logic hash_clean_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hash_clean_q <= 1'b1;
+    end else if (hash_start_i) begin
+      hash_clean_q <= 1'b0;
+    end else if (hash_clear_i) begin
+      hash_clean_q <= 1'b1;
     end
   end
 
@@ -98,8 +115,9 @@ module bdl_zero_ctx_chk
   assign result_zero = (result_i == '0);
 `endif
 
-  assign zero_strict = idle_i && eng_clean_q && operands_zero && result_zero;
-  assign zero_held   = idle_i && eng_clean_q && operands_zero && (result_zero || has_result_i);
+  assign zero_strict = idle_i && eng_clean_q && hash_clean_q && operands_zero && result_zero;
+  assign zero_held   = idle_i && eng_clean_q && hash_clean_q && operands_zero &&
+      (result_zero || has_result_i);
 
 `ifdef FORMAL
   // --------------------------------------------------------------------------

@@ -17,3 +17,5 @@ dv/formal/bdl_zero_mgr_chk.sv
 dv/formal/bdl_zero_mgr_bind.sv
 dv/formal/bdl_batch_own_chk.sv
 dv/formal/bdl_batch_own_bind.sv
+dv/formal/bdl_zero_hash_chk.sv
+dv/formal/bdl_zero_hash_bind.sv
