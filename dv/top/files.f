@@ -19,3 +19,5 @@ dv/formal/bdl_batch_own_chk.sv
 dv/formal/bdl_batch_own_bind.sv
 dv/formal/bdl_zero_hash_chk.sv
 dv/formal/bdl_zero_hash_bind.sv
+dv/formal/bdl_key_res_chk.sv
+dv/formal/bdl_key_res_bind.sv

@@ -5,3 +5,5 @@ rtl/bdl_keyslot.sv
 rtl/bdl_csr.sv
 dv/common/bdl_axil_host.sv
 dv/unit/csr/tb_csr.sv
+dv/formal/bdl_key_res_chk.sv
+dv/formal/bdl_key_res_bind.sv
