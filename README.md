@@ -119,7 +119,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make lint` | Verilator `-Wall` and slang on the 8-slot top, the 2-slot layout wrapper and each unit of `LONE_UNITS` that the top does not instantiate yet (none at present) |
 | `make elab` | the synthesis tool reads both builds and each unit of `LONE_UNITS`, and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
-| `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound and the batch area's single owner, all unbounded, two at a time (`dv/formal/README.rst`) |
+| `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
 | `make mutants` | the 54 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
@@ -665,7 +665,7 @@ worked around in the testbench: a struct member as a target of `$sscanf` was
 not written, and a suspending task called with a concatenated name, a job by
 reference and an output argument crashed in a free.
 
-`make formal` proves the seven properties below with SymbiYosys, each also bound
+`make formal` proves the nine properties below with SymbiYosys, each also bound
 into the simulation as concurrent assertions (`dv/formal/README.rst` gives
 the abstractions and the lemmas). Every proof is unbounded, and an undecided
 proof fails the target. The ring proofs run at the full ring, tag and
@@ -683,10 +683,12 @@ solver time, two at a time on one core beside the other work.
 | `slot_iso` | context 0 issues in the same cycles whatever context 1 does | k-induction, depth 2 |
 | `ring_order` | descriptor reads in ring order, one offer a descriptor, CONS equal to the last CONS write taken plus the status writes with OKAY since, no transfer in flight while a ring reports idle, for both rings | k-induction, depth 2 |
 | `ring_status` | one status write per descriptor read, to its status address, with its tag and a legal code, and ABORTED exactly when the abort came before the commit point | k-induction, depth 2 |
-| `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words and mask word zero within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
+| `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words and mask word zero, and its engine and hash unit cleared, within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
 | `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
+| `zero_hash` | a cleared hash unit holds only zeros (block buffers with the prefix copy, chaining value, working vector, message words, byte counts, digest) until its next start | k-induction, depth 2 |
 | `zero_mgr` | the AXI4 manager's data registers are zero whenever they hold no beat | abc pdr |
 | `batch_own` | the batch area is never granted to both contexts, a grant follows a request and ends the cycle after it drops, a lone request on a free area is granted the next cycle, a tie goes to the context not granted last, and a wait is bounded by the other context's hold | k-induction, depth 2 |
+| `key_res` | no key slot is reserved by both contexts, a cancelled reservation never writes, a digest is written exactly when an intact reservation completes, and the records stay legal | k-induction, depth 2 (bitwuzla) |
 
 `make mutants` applies each of the 54 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
