@@ -53,7 +53,8 @@ UNITS = {
                                 "rtl/bdl_axi_mgr.sv"], "bus"),
     "csr":        ("control",  ["rtl/bdl_csr.sv", "rtl/bdl_keyslot.sv", "rtl/bdl_fault.sv"], "csr"),
     "comb":       ("control",  ["rtl/bdl_comb.sv"], "comb"),
-    "ctx":        ("control",  ["rtl/bdl_ctx.sv", "rtl/bdl_ctx_intake.sv"], "ctx"),
+    "ctx":        ("control",  ["rtl/bdl_ctx.sv", "rtl/bdl_ctx_intake.sv",
+                                "rtl/bdl_ctx_hash.sv"], "ctx"),
     "memop":      ("control",  ["rtl/bdl_memop.sv", "rtl/bdl_tbuild.sv"], "memop"),
     "engine":     ("control",  ["rtl/bdl_engine.sv"], "top_hard_rows"),
     "glue":       ("control",  ["rtl/bdl_glue.sv"], "top_group_faults"),
@@ -61,6 +62,7 @@ UNITS = {
                                 "rtl/bdl_csa_tree.sv"], "mont_mul"),
     "frf":        ("datapath", ["rtl/bdl_frf.sv", "rtl/bdl_alu.sv"], "frf"),
     "scalar":     ("datapath", ["rtl/bdl_scalar.sv"], "scalar"),
+    "hash":       ("datapath", ["rtl/bdl_hash.sv"], "hash"),
 }
 
 # Fixed operator list, tried in this order on the right-hand side of a line
