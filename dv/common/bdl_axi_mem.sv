@@ -11,6 +11,9 @@
 //   set_seed(seed)                          reseed the stall generator
 //   set_stalls(ar, aw, w, r, b)             stall chance per channel, percent
 //   set_holds(ar, aw, w, r, b)              hold a channel idle while 1
+//   set_latency(cycles)                     take the first beat of a read
+//                                           burst no earlier than cycles
+//                                           edges after its AR handshake
 //   add_error(write, lo, hi, resp, sticky)  answer resp for bursts touching
 //                                           bytes lo..hi (one-shot unless
 //                                           sticky)
@@ -48,6 +51,7 @@ module bdl_axi_mem #(
     int unsigned len;
     int unsigned beat;
     logic [1:0]  resp;
+    longint unsigned due;
   } burst_t;
 
   typedef struct {
@@ -83,6 +87,8 @@ module bdl_axi_mem #(
   bit                hold_b = 1'b0;
   bit                reseed = 1'b0;
   int unsigned       seed_value = 0;
+  int unsigned       read_latency = 0;
+  longint unsigned   edges = 0;
   int unsigned       reads_out = 0;
   int unsigned       reads_peak = 0;
   int unsigned       violations = 0;
@@ -132,6 +138,10 @@ module bdl_axi_mem #(
     hold_w  = w;
     hold_r  = r;
     hold_b  = b;
+  endtask
+
+  task automatic set_latency(input int unsigned cycles);
+    read_latency = cycles;
   endtask
 
   task automatic add_error(input bit write, input logic [63:0] lo, input logic [63:0] hi,
@@ -255,6 +265,7 @@ module bdl_axi_mem #(
         void'($urandom(seed_value));
         reseed = 1'b0;
       end
+      edges++;
       step_read();
       step_write();
     end
@@ -292,6 +303,8 @@ module bdl_axi_mem #(
       burst.len  = axi_req_i.ar.len;
       burst.beat = 0;
       burst.resp = burst_resp(1'b0, burst.addr, burst.len);
+      // A beat offered at this edge is taken at the next one
+      burst.due  = edges + longint'((read_latency > 1) ? read_latency - 1 : 0);
       rd_q[axi_req_i.ar.id].push_back(burst);
       reads_out++;
       if (reads_out > reads_peak) reads_peak = reads_out;
@@ -301,7 +314,7 @@ module bdl_axi_mem #(
     // Next R beat from a random ID
     if (!r_busy) begin
       for (int i = 0; i < NumIds; i++) begin
-        if (rd_q[i].size() != 0) ids.push_back(i);
+        if (rd_q[i].size() != 0 && rd_q[i][0].due <= edges) ids.push_back(i);
       end
       if ((ids.size() != 0) && !hold_r && pass(stall_r)) begin
         id        = ids[$urandom_range(ids.size()-1)];
@@ -376,6 +389,7 @@ module bdl_axi_mem #(
       burst.len  = axi_req_i.aw.len;
       burst.beat = 0;
       burst.resp = burst_resp(1'b1, burst.addr, burst.len);
+      burst.due  = edges;
       wr_q.push_back(burst);
       wr_id_q.push_back(axi_req_i.aw.id);
     end

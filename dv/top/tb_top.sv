@@ -29,6 +29,12 @@ module tb_top;
   localparam logic [63:0] BatchSpacing = 64'h0000_2000;
   localparam int unsigned BatchPlaces = 8;
 
+  // HASH messages: 256 KiB per context, 68 KiB apart by ring index modulo 3
+  localparam logic [63:0] HashArea = 64'h0020_0000;
+  localparam logic [63:0] HashStride = 64'h0004_0000;
+  localparam logic [63:0] HashSpacing = 64'h0001_1000;
+  localparam int unsigned HashPlaces = 3;
+
   localparam logic [63:0] Poison = 64'hdead_beef_0bad_f00d;
 
   localparam longint Commit2Target = 11000;
@@ -188,6 +194,10 @@ module tb_top;
     return addr >= BatchArea && addr < BatchArea + 2 * BatchStride;
   endfunction
 
+  function automatic bit in_hash_area(input logic [63:0] addr);
+    return addr >= HashArea && addr < HashArea + 2 * HashStride;
+  endfunction
+
   function automatic xfer_t classify(input logic [63:0] addr, input bit write);
     xfer_t x;
     x.addr = addr;
@@ -202,6 +212,9 @@ module tb_top;
     end else if (!write && in_batch_area(addr)) begin
       x.kind = XFER_OPND;
       x.ctx  = (addr >= BatchArea + BatchStride) ? 1 : 0;
+    end else if (!write && in_hash_area(addr)) begin
+      x.kind = XFER_OPND;
+      x.ctx  = (addr >= HashArea + HashStride) ? 1 : 0;
     end else if (write && area_ctx(addr, ResultArea, 64'h1000) >= 0) begin
       x.kind = XFER_RESULT;
       x.ctx  = area_ctx(addr, ResultArea, 64'h1000);
@@ -253,13 +266,15 @@ module tb_top;
             fail($sformatf("context %0d has %0d reads outstanding", x.ctx, context_reads[x.ctx]));
           end
         end
-        if (in_batch_area(axi_req.ar.addr)) begin
+        if (in_batch_area(axi_req.ar.addr) || in_hash_area(axi_req.ar.addr)) begin
           if (int'(axi_req.ar.len) + 1 > RecordBurstBeats ||
               int'(axi_req.ar.addr[5:0]) + 8 * (int'(axi_req.ar.len) + 1) > 64) begin
-            fail($sformatf("record read of %0d beats at %h", int'(axi_req.ar.len) + 1,
-                           axi_req.ar.addr));
+            fail($sformatf("record or message read of %0d beats at %h",
+                           int'(axi_req.ar.len) + 1, axi_req.ar.addr));
           end
-          record_reads.push_back('{cycle: cycle, ctx: x.ctx, addr: axi_req.ar.addr});
+          if (in_batch_area(axi_req.ar.addr)) begin
+            record_reads.push_back('{cycle: cycle, ctx: x.ctx, addr: axi_req.ar.addr});
+          end
         end
       end
       if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r_last) begin
@@ -461,6 +476,7 @@ module tb_top;
   `include "test_varmul_mask_fault.svh"
   `include "test_spans.svh"
   `include "test_batch_common.svh"
+  `include "test_hash_common.svh"
 `undef TB_TOP_MODULE_ITEMS
 
   // A force inside a class method becomes a plain assignment in the Verilator
@@ -591,6 +607,12 @@ module tb_top;
     longint       span;
     batch_records_t recs;
     logic [7:0]   exp_index;
+    int unsigned  msg_len;
+    logic [31:0]  msg_seed;
+    logic [127:0] person;
+    logic [63:0]  msg_offset;
+    bit           cancel;
+    wide_t        digest;
   } job_t;
 
   static function automatic logic [63:0] ring_addr(input int k, input logic [15:0] idx);
@@ -603,6 +625,10 @@ module tb_top;
 
   static function automatic logic [63:0] batch_opnd_addr(input int k, input logic [15:0] idx);
     return BatchArea + BatchStride * k + BatchSpacing * 64'(idx % BatchPlaces);
+  endfunction
+
+  static function automatic logic [63:0] hash_msg_addr(input int k, input logic [15:0] idx);
+    return HashArea + HashStride * k + HashSpacing * 64'(idx % HashPlaces);
   endfunction
 
   static function automatic logic [63:0] default_result_addr(input int k, input logic [15:0] idx);
@@ -649,6 +675,12 @@ module tb_top;
     j.span          = 0;
     j.recs          = '{default: '0};
     j.exp_index     = '0;
+    j.msg_len       = 0;
+    j.msg_seed      = '0;
+    j.person        = '0;
+    j.msg_offset    = '0;
+    j.cancel        = 1'b0;
+    j.digest        = '0;
     return j;
   endfunction
 
@@ -689,6 +721,31 @@ module tb_top;
     return j;
   endfunction
 
+  // Descriptor bytes as staged: the HASH length and personalization, then
+  // the bits that a test flips
+  static function automatic desc_raw_t job_desc_raw(input job_t j);
+    desc_raw_t raw = encode_desc(j.desc);
+    if (j.desc.mode == MODE_HASH) begin
+      raw[160+:16]  = 16'(j.msg_len);
+      raw[384+:128] = j.person;
+    end
+    return raw ^ j.raw_xor;
+  endfunction
+
+  // The message of a HASH job from its seed, with the bytes of its last beat
+  // past the end set, so that a design that hashes them fails
+  static task automatic stage_message(input job_t j);
+    byte_q_t msg = hash_message(j.msg_seed, j.msg_len);
+    logic [63:0] word;
+    for (int b = 0; b < (int'(j.msg_len) + 7) / 8; b++) begin
+      word = {$urandom(), $urandom()} | 64'h0101_0101_0101_0101;
+      for (int i = 0; i < 8; i++) begin
+        if (8 * b + i < int'(j.msg_len)) word[8*i+:8] = msg[8*b+i];
+      end
+      u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), word);
+    end
+  endtask
+
   // Writes operands, poisons the result area, clears the status word and
   // places the descriptor at PROD, without ringing
   static task automatic stage(inout job_t j);
@@ -698,6 +755,7 @@ module tb_top;
     j.idx = prod[k];
     if (!j.fixed_addr) begin
       j.desc.opnd_addr   = (j.desc.mode == MODE_BATCH) ? batch_opnd_addr(k, j.idx) :
+          (j.desc.mode == MODE_HASH) ? hash_msg_addr(k, j.idx) + j.msg_offset :
           default_opnd_addr(k, j.idx);
       j.desc.result_addr = default_result_addr(k, j.idx);
       j.desc.status_addr = default_status_addr(k, j.idx);
@@ -708,6 +766,8 @@ module tb_top;
       for (int b = 0; b < beats; b++) begin
         u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.recs[b/RECORD_BEATS][64*(b%RECORD_BEATS)+:64]);
       end
+    end else if (j.desc.mode == MODE_HASH) begin
+      stage_message(j);
     end else begin
       beats = 32;
       for (int b = 0; b < beats; b++)
@@ -715,7 +775,7 @@ module tb_top;
     end
     for (int b = 0; b < 4; b++) u_mem.write_word(j.desc.result_addr + 64'(8 * b), Poison);
     u_mem.write_word(j.desc.status_addr, '0);
-    raw = encode_desc(j.desc) ^ j.raw_xor;
+    raw = job_desc_raw(j);
     for (int b = 0; b < DESC_BEATS; b++)
       u_mem.write_word(ring_addr(k, j.idx) + 64'(8 * b), raw[64*b+:64]);
     prod[k] = prod[k] + 16'd1;
@@ -771,11 +831,90 @@ module tb_top;
     j.span = last_span[j.ctx];
   endtask
 
+  static function automatic int unsigned hash_prefix_bytes(input job_t j);
+    if (!j.desc.key_sel[0].en) return 0;
+    return (j.desc.key_sel[0].scalar == 3'd1) ? 64 : 32;
+  endfunction
+
+  static function automatic int unsigned hash_job_blocks(input job_t j);
+    int unsigned total = hash_prefix_bytes(j) + j.msg_len;
+    return (total == 0) ? 1 : (total + 127) / 128;
+  endfunction
+
   static function automatic string cycle_key(input job_t j);
     int n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BATCH}) ?
         int'(j.desc.num_bases) : 1;
+    if (j.desc.mode == MODE_HASH) begin
+      return $sformatf("HASH_%s_%s_%0d", j.desc.curve.name(), j.desc.key_sel[1].en ? "KEY" : "SCALAR",
+                       hash_job_blocks(j));
+    end
     return $sformatf("%s_%s_%0d", j.desc.mode.name(), j.desc.curve.name(), n);
   endfunction
+
+  // --------------------------------------------------------------------------
+  // HASH expectation
+  // --------------------------------------------------------------------------
+  // Descriptor checks of the interface specification on the staged bytes
+  static function automatic bit hash_desc_refused(input job_t j);
+    desc_raw_t raw = job_desc_raw(j);
+    logic [7:0] prefix_sel = raw[128+:8];
+    logic [7:0] dest_sel = raw[144+:8];
+    if (raw[7:0] != MODE_HASH || raw[15:8] > 8'd1) return 1'b1;
+    if (raw[16+:16] != '0 || raw[48+:16] != '0 || raw[64+:64] != '0) return 1'b1;
+    if (prefix_sel[6:3] != '0 || dest_sel[6:3] != '0) return 1'b1;
+    if (raw[136+:8] > 8'd1 || (!prefix_sel[7] && raw[136+:8] != '0)) return 1'b1;
+    if (raw[152+:8] != '0 || raw[176+:16] != '0) return 1'b1;
+    if (prefix_sel[7] && !dest_sel[7]) return 1'b1;
+    if (raw[194:192] != '0) return 1'b1;
+    if (!dest_sel[7] && raw[260:256] != '0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Status and result from the descriptor, the key model and the reference
+  // model's BLAKE2b; a test sets BUSY and cancelled reservations itself
+  static function automatic job_expect_t hash_expect(inout job_t j);
+    job_expect_t exp = '{code: ST_OK, has_result: 1'b0, result: '0};
+    prefix_e prefix = PREFIX_NONE;
+    key_t prefix_key = '0;
+    hash_expect_t res;
+    if (hash_desc_refused(j)) begin
+      exp.code = ST_BAD_DESC;
+      return exp;
+    end
+    if (j.desc.key_sel[0].en) begin
+      if (!key_valid[j.desc.key_sel[0].slot]) begin
+        exp.code = ST_KEY;
+        return exp;
+      end
+      prefix = (hash_prefix_bytes(j) == 64) ? PREFIX_64 : PREFIX_32;
+      prefix_key = keys[j.desc.key_sel[0].slot];
+    end
+    res = expect_hash(j.desc.curve, prefix, prefix_key, hash_message(j.msg_seed, j.msg_len),
+                      j.person);
+    j.digest = res.digest;
+    if (j.cancel) begin
+      exp.code = ST_KEY;
+    end else if (!j.desc.key_sel[1].en) begin
+      exp.has_result = 1'b1;
+      exp.result = res.scalar;
+    end
+    return exp;
+  endfunction
+
+  // The destination after the job: the digest on OK, cleared by every other
+  // end that followed the reservation
+  static task automatic hash_update_keys(input job_t j);
+    int d = int'(j.desc.key_sel[1].slot);
+    if (!j.desc.key_sel[1].en || j.exp.code inside {ST_BAD_DESC, ST_BUSY}) return;
+    if (j.exp.code == ST_KEY && !j.cancel) return;
+    if (j.exp.code == ST_OK) begin
+      keys[d] = key_t'(j.digest);
+      key_valid[d] = 1'b1;
+    end else begin
+      keys[d] = '0;
+      key_valid[d] = 1'b0;
+    end
+  endtask
 
   // Equal counts for every job of one mode, curve and base count. A batch
   // computes on its base count rounded up to a multiple of four.
@@ -784,6 +923,16 @@ module tb_top;
     if (j.desc.mode == MODE_BATCH) begin
       key = $sformatf("BATCH_%s_padded_%0d", j.desc.curve.name(),
                       4 * ((int'(j.desc.num_bases) + 3) / 4));
+    end
+    // A cancelled HASH reservation runs the whole schedule
+    if (j.desc.mode == MODE_HASH && j.cancel && j.sw.code == ST_KEY) begin
+      if (ref_cycles.exists(key) && ref_cycles[key] != j.sw.cycles) begin
+        fail($sformatf("%s cancelled took %0d cycles, an earlier job took %0d", key, j.sw.cycles,
+                       ref_cycles[key]));
+      end
+      if (j.sw.cycles == 0) fail($sformatf("%s cancelled reports no cycles", key));
+      ref_cycles[key] = j.sw.cycles;
+      return;
     end
     if (j.sw.code inside {ST_KEY, ST_SLOT, ST_BUSY}) begin
       if (j.sw.cycles != 0)
@@ -807,6 +956,9 @@ module tb_top;
     logic [7:0] index;
     if (j.custom_expect) begin
       exp = j.exp;
+    end else if (j.desc.mode == MODE_HASH) begin
+      exp = hash_expect(j);
+      j.exp = exp;
     end else if (j.desc.mode == MODE_BATCH) begin
       batch = expect_batch(j.desc, j.recs);
       exp = '{code: batch.code, has_result: batch.has_result, result: batch.result};
@@ -859,6 +1011,7 @@ module tb_top;
            ));
     end
     check_cycles(j);
+    if (j.desc.mode == MODE_HASH) hash_update_keys(j);
     if (j.desc.mode == MODE_BUILD && j.sw.code != ST_BAD_DESC && j.sw.code != ST_KEY &&
         j.sw.code != ST_BUSY && j.sw.code != ST_SLOT) begin
       slots[j.desc.build_slot].ready = (j.sw.code == ST_OK);
@@ -2092,6 +2245,8 @@ module tb_top;
   `include "test_batch_claims.svh"
   `include "test_batch_abort.svh"
   `include "test_batch_faults.svh"
+  `include "test_hash_common.svh"
+  `include "test_hash_model.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2152,6 +2307,7 @@ module tb_top;
       "batch_claims":     test_batch_claims();
       "batch_abort":      test_batch_abort();
       "batch_faults":     test_batch_faults();
+      "hash_model":       test_hash_model();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -2209,6 +2365,7 @@ module tb_top;
 
     u_mem.set_stalls(0, 0, 0, 0, 0);
     u_mem.set_holds(0, 0, 0, 0, 0);
+    u_mem.set_latency(0);
     u_mem.clear_errors();
     u_entropy.set_max_gap(8);
     u_entropy.set_word_limit(-1);

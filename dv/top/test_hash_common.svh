@@ -1,0 +1,267 @@
+// ============================================================================
+// test_hash_common.svh : shared steps of the HASH tests
+// ============================================================================
+
+`ifdef TB_TOP_MODULE_ITEMS
+  // --------------------------------------------------------------------------
+  // Message reads
+  // --------------------------------------------------------------------------
+  // Every message read request with its context and cycle, and the count and
+  // last cycle of the message beats taken by each context
+  typedef struct {
+    longint unsigned cycle;
+    int              ctx;
+    logic [63:0]     addr;
+    int unsigned     beats;
+  } hash_read_t;
+
+  typedef struct {
+    bit hash;
+    int ctx;
+  } hash_tag_t;
+
+  hash_read_t      hash_reads     [$];
+  hash_tag_t       hash_rd_tags   [16][$];
+  int unsigned     hash_beats     [2];
+  longint unsigned hash_last_beat [2];
+  longint unsigned alarm_rise = 0;
+  logic            alarm_seen = 1'b0;
+
+  always @(posedge clk) begin
+    hash_tag_t tag;
+    if (!rst_n) begin
+      for (int id = 0; id < 16; id++) hash_rd_tags[id].delete();
+      alarm_seen = 1'b0;
+    end else begin
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        tag.hash = in_hash_area(axi_req.ar.addr);
+        tag.ctx  = (axi_req.ar.addr >= HashArea + HashStride) ? 1 : 0;
+        hash_rd_tags[axi_req.ar.id].push_back(tag);
+        if (tag.hash) begin
+          hash_reads.push_back('{cycle: cycle, ctx: tag.ctx, addr: axi_req.ar.addr,
+                                 beats: int'(axi_req.ar.len) + 1});
+        end
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && hash_rd_tags[axi_rsp.r_id].size() != 0) begin
+        tag = hash_rd_tags[axi_rsp.r_id][0];
+        if (tag.hash) begin
+          hash_beats[tag.ctx]++;
+          hash_last_beat[tag.ctx] = cycle;
+        end
+        if (axi_rsp.r_last) void'(hash_rd_tags[axi_rsp.r_id].pop_front());
+      end
+      if (alarm && !alarm_seen) alarm_rise = cycle;
+      alarm_seen = alarm;
+    end
+  end
+`else
+
+  // --------------------------------------------------------------------------
+  // Jobs
+  // --------------------------------------------------------------------------
+  localparam int unsigned HashBlockCycles = 50;
+  localparam longint HashOneBlockScalarTarget = 150;
+  localparam longint HashOneBlockKeyTarget = 60;
+  localparam longint HashLongTarget = 27000;
+  localparam longint HashSpanMargin = 100;
+  localparam int unsigned HashMaxLen = 65535;
+
+  // Personalization text, character 0 in byte 0
+  static function automatic logic [127:0] person_text(input string text);
+    logic [127:0] value = '0;
+    for (int i = 0; i < 16 && i < text.len(); i++) value[8*i+:8] = text[i];
+    return value;
+  endfunction
+
+  static function automatic logic [127:0] rand_person();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // A message at a random 8-byte offset of its place
+  static function automatic job_t job_hash(input int k, input curve_e curve, input int unsigned len,
+                                           input logic [127:0] person);
+    job_t j = new_job(k, MODE_HASH, curve);
+    j.msg_len    = len;
+    j.msg_seed   = $urandom();
+    j.person     = person;
+    j.msg_offset = 64'(8 * $urandom_range(0, 15));
+    return j;
+  endfunction
+
+  static function automatic void hash_set_prefix(inout job_t j, input int slot,
+                                                 input int unsigned bytes);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(slot), scalar: (bytes == 64) ? 3'd1 : 3'd0};
+  endfunction
+
+  static function automatic void hash_set_dest(inout job_t j, input int slot);
+    j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(slot), scalar: 3'd0};
+  endfunction
+
+  static function automatic string hash_label(input job_t j);
+    return $sformatf("hash_%s_%s_%0d", curve_label(j.desc.curve),
+                     j.desc.key_sel[1].en ? "key" : "scalar", hash_job_blocks(j));
+  endfunction
+
+  static function automatic int unsigned hash_count(input job_t j);
+    string key = cycle_key(j);
+    return ref_cycles.exists(key) ? ref_cycles[key] : 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Message reads
+  // --------------------------------------------------------------------------
+  static function automatic int unsigned hash_reads_between(input int k, input longint unsigned from,
+                                                            input longint unsigned to);
+    int unsigned count = 0;
+    foreach (hash_reads[i]) begin
+      if (hash_reads[i].ctx == k && hash_reads[i].cycle > from && hash_reads[i].cycle <= to) count++;
+    end
+    return count;
+  endfunction
+
+  static function automatic longint unsigned hash_last_read(input int k);
+    longint unsigned at = 0;
+    foreach (hash_reads[i]) if (hash_reads[i].ctx == k) at = hash_reads[i].cycle;
+    return at;
+  endfunction
+
+  // Message bytes read by a job, each word exactly once and nothing around it
+  static task automatic hash_check_words(input job_t j, input string what);
+    int unsigned count;
+    int unsigned beats = (j.msg_len + 7) / 8;
+    for (int b = -1; b <= int'(beats); b++) begin
+      u_mem.get_read_count(j.desc.opnd_addr + 64'(8 * b), count);
+      if (b >= 0 && b < int'(beats) && count != 1) begin
+        fail($sformatf("%s: message word %0d read %0d times", what, b, count));
+      end
+      if ((b < 0 || b >= int'(beats)) && count != 0) begin
+        fail($sformatf("%s: word %0d outside the message read", what, b));
+      end
+    end
+  endtask
+
+  static task automatic hash_expect_unread(input job_t j, input string what);
+    if (logged(j.desc.opnd_addr & ~64'h7, j.desc.opnd_addr + 64'(j.msg_len) + 64'd8, 1'b0)) begin
+      fail($sformatf("%s: message read", what));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Key slots
+  // --------------------------------------------------------------------------
+  // Table slot and curve of the COMMITN that reads a key slot back
+  static int     hash_probe_slot = 0;
+  static curve_e hash_probe_curve = CURVE_JUBJUB;
+
+  static task automatic hash_probe_setup(input curve_e curve, input int slot);
+    hash_probe_curve = curve;
+    hash_probe_slot  = slot;
+  endtask
+
+  // KEY_VALID of the slot against the key model, then a COMMITN with a key
+  // select of the slot: KEY when it is not valid, the model's commitment of
+  // the key when it is
+  static task automatic hash_slot_check(input int k, input int slot, input string what);
+    logic [31:0] value;
+    job_t j;
+    reg_read(REG_KEY_VALID, value);
+    if (value[slot] !== key_valid[slot]) begin
+      fail($sformatf("%s: KEY_VALID[%0d] reads %b, expected %b", what, slot, value[slot],
+                     key_valid[slot]));
+    end
+    j = job_commitn(k, hash_probe_curve, 1, slot_list(hash_probe_slot), scalar_list(rand_fe(), 1));
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(slot), scalar: 3'd0};
+    submit(j);
+    wait_status(j);
+    if (j.sw.code != (key_valid[slot] ? ST_OK : ST_KEY)) begin
+      fail($sformatf("%s: a job naming key slot %0d ended with %s, the slot %s", what, slot,
+                     j.sw.code.name(), key_valid[slot] ? "valid" : "not valid"));
+    end
+    check_job(j);
+  endtask
+
+  // The slot must read not valid, and a job naming it must end with KEY
+  static task automatic hash_slot_gone(input int k, input int slot, input string what);
+    if (key_valid[slot]) fail($sformatf("%s: key model holds slot %0d valid", what, slot));
+    hash_slot_check(k, slot, what);
+  endtask
+
+  // The key model forgets every slot, as the alarm does
+  static function automatic void hash_keys_cleared();
+    for (int i = 0; i < NUM_KEYS; i++) begin
+      key_valid[i] = 1'b0;
+      keys[i] = '0;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Compute counts
+  // --------------------------------------------------------------------------
+  // The count of a key output is 50 cycles per block, and a scalar output
+  // adds a constant of the curve
+  static int unsigned hash_reduce_part[curve_e];
+
+  static task automatic hash_check_count(input job_t j);
+    int unsigned blocks = hash_job_blocks(j);
+    int unsigned part;
+    if (!(j.sw.code == ST_OK || (j.sw.code == ST_KEY && j.cancel))) return;
+    if (j.sw.cycles < HashBlockCycles * blocks) begin
+      fail($sformatf("%s: %0d cycles for %0d blocks", hash_label(j), j.sw.cycles, blocks));
+    end
+    part = j.sw.cycles - HashBlockCycles * blocks;
+    if (j.desc.key_sel[1].en) begin
+      if (part != 0) begin
+        fail($sformatf("%s: %0d cycles, not %0d per block", hash_label(j), j.sw.cycles,
+                       HashBlockCycles));
+      end
+    end else if (hash_reduce_part.exists(j.desc.curve)) begin
+      if (hash_reduce_part[j.desc.curve] != part) begin
+        fail($sformatf("%s: %0d cycles past the blocks, an earlier scalar HASH %0d", hash_label(j),
+                       part, hash_reduce_part[j.desc.curve]));
+      end
+    end else begin
+      hash_reduce_part[j.desc.curve] = part;
+    end
+  endtask
+
+  static task automatic run_hash(inout job_t j);
+    run_job(j);
+    hash_check_count(j);
+  endtask
+
+  static task automatic finish_hash(inout job_t j);
+    wait_status(j);
+    check_job(j);
+    hash_check_count(j);
+  endtask
+
+  // Jobs of both contexts with the count check
+  static task automatic hash_run_queued();
+    run_queued();
+    for (int k = 0; k < 2; k++) begin
+      foreach (queue_jobs[k][i]) begin
+        if (queue_jobs[k][i].desc.mode == MODE_HASH) hash_check_count(queue_jobs[k][i]);
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Alarm
+  // --------------------------------------------------------------------------
+  // An illegal state of ring 1, which must be idle: the alarm rises and the
+  // ring halts with FAULT
+  static task automatic hash_raise_alarm();
+    logic [31:0] value;
+    force_illegal(TARGET_RING1);
+    repeat (4) @(posedge clk);
+    expect_alarm(1'b1);
+    hash_keys_cleared();
+  endtask
+
+  static task automatic hash_clear_alarm();
+    clear_alarm();
+    expect_alarm(1'b0);
+    reg_write(REG_IRQ_STATUS, 32'h1f);
+    ring_restart(1);
+  endtask
+`endif
