@@ -902,11 +902,12 @@ module tb_top;
   endfunction
 
   // The destination after the job: the digest on OK, cleared by every other
-  // end that followed the reservation
+  // end that followed the reservation. After a cancelled reservation the
+  // slot holds what the host's events left, which the test models itself.
   static task automatic hash_update_keys(input job_t j);
     int d = int'(j.desc.key_sel[1].slot);
     if (!j.desc.key_sel[1].en || j.exp.code inside {ST_BAD_DESC, ST_BUSY}) return;
-    if (j.exp.code == ST_KEY && !j.cancel) return;
+    if (j.exp.code == ST_KEY) return;
     if (j.exp.code == ST_OK) begin
       keys[d] = key_t'(j.digest);
       key_valid[d] = 1'b1;
@@ -2247,6 +2248,9 @@ module tb_top;
   `include "test_batch_faults.svh"
   `include "test_hash_common.svh"
   `include "test_hash_model.svh"
+  `include "test_hash_meet.svh"
+  `include "test_hash_keys.svh"
+  `include "test_hash_errors.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2308,6 +2312,8 @@ module tb_top;
       "batch_abort":      test_batch_abort();
       "batch_faults":     test_batch_faults();
       "hash_model":       test_hash_model();
+      "hash_keys":        test_hash_keys();
+      "hash_errors":      test_hash_errors();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -66,6 +66,11 @@
   localparam longint HashSpanMargin = 100;
   localparam int unsigned HashMaxLen = 65535;
 
+  // Key slots of the reservation tests
+  localparam int KeysPrefix = 1;
+  localparam int KeysDest = 2;
+  localparam int KeysOther = 3;
+
   // Personalization text, character 0 in byte 0
   static function automatic logic [127:0] person_text(input string text);
     logic [127:0] value = '0;
@@ -184,6 +189,33 @@
   static task automatic hash_slot_gone(input int k, input int slot, input string what);
     if (key_valid[slot]) fail($sformatf("%s: key model holds slot %0d valid", what, slot));
     hash_slot_check(k, slot, what);
+  endtask
+
+  // The key model at a job's start: the destination is cleared and reserved
+  static function automatic void hash_reserved(input job_t j);
+    if (j.desc.key_sel[1].en) begin
+      key_valid[j.desc.key_sel[1].slot] = 1'b0;
+      keys[j.desc.key_sel[1].slot] = '0;
+    end
+  endfunction
+
+  // Words first to first + count - 1 of a key, each of which clears the
+  // valid bit; the caller models a write that completes a key
+  static task automatic key_words(input int slot, input key_t key, input int first, input int count);
+    for (int w = first; w < first + count; w++) begin
+      reg_write(REG_KEY_BASE + REG_KEY_STRIDE * 12'(slot) + 12'(4 * w), key[32*w+:32]);
+    end
+    key_valid[slot] = 1'b0;
+    keys[slot] = '0;
+  endtask
+
+  // A HASH of context k started from its doorbell and seen accepted
+  static task automatic hash_start(inout job_t j, input int unsigned after = 0);
+    longint unsigned last_accept = desc_accept[j.ctx];
+    submit(j);
+    wait_accept(j.ctx, last_accept);
+    hash_reserved(j);
+    repeat (after) @(posedge clk);
   endtask
 
   // The key model forgets every slot, as the alarm does
