@@ -14,7 +14,8 @@ module bdl_cover
     input bdl_axi_req_t  axi_req_i,
     input bdl_axi_rsp_t  axi_rsp_i,
     input logic          entropy_valid_i,
-    input logic          entropy_ready_i
+    input logic          entropy_ready_i,
+    input logic          alarm_i
 );
 
   // ==========================================================================
@@ -48,6 +49,19 @@ module bdl_cover
     logic  ctx;
   } tag_t;
 
+  typedef enum logic [1:0] {
+    PREFIX_LEN_NONE,
+    PREFIX_LEN_32,
+    PREFIX_LEN_64
+  } prefix_len_e;
+
+  typedef enum logic [1:0] {
+    CANCEL_HOST_WORD,
+    CANCEL_CLEAR_DEST,
+    CANCEL_CLEAR_PREFIX,
+    CANCEL_ALARM
+  } cancel_e;
+
   // ==========================================================================
   // Register snooping
   // ==========================================================================
@@ -75,6 +89,8 @@ module bdl_cover
   logic        status_open  [2];
   logic [15:0] cons_count   [2];
   logic        batch_waited [2];
+  logic [3:0]  hash_cancels [2];
+  logic        alarm_q;
 
   tag_t        rd_tags      [16][$];
   tag_t        wr_tags      [16][$];
@@ -157,6 +173,11 @@ module bdl_cover
   logic [1:0] cov_compute;
   int unsigned cov_bases;
   logic       cov_wait;
+  logic       cov_to_key;
+  prefix_len_e cov_prefix;
+  logic       cov_empty;
+  logic       cov_full_blocks;
+  cancel_e    cov_cancel;
 
   // ==========================================================================
   // Covergroups
@@ -170,6 +191,7 @@ module bdl_cover
       bins reduce = {MODE_REDUCE};
       bins validate = {MODE_VALIDATE};
       bins batch = {MODE_BATCH};
+      bins hash = {MODE_HASH};
     }
     cp_curve: coverpoint cov_curve {
       bins ed25519 = {CURVE_ED25519};
@@ -333,6 +355,48 @@ module bdl_cover
     }
   endgroup
 
+  // HASH jobs that end with OK: curve, output kind, prefix length, the
+  // empty message and a message of whole blocks
+  covergroup cg_hash;
+    cp_curve: coverpoint cov_curve {
+      bins ed25519 = {CURVE_ED25519};
+      bins jubjub = {CURVE_JUBJUB};
+    }
+    cp_kind: coverpoint cov_to_key {
+      bins scalar = {1'b0};
+      bins key_slot = {1'b1};
+    }
+    x_curve_kind: cross cp_curve, cp_kind;
+    cp_prefix: coverpoint cov_prefix {
+      bins none = {PREFIX_LEN_NONE};
+      bins bytes32 = {PREFIX_LEN_32};
+      bins bytes64 = {PREFIX_LEN_64};
+    }
+    cp_empty: coverpoint cov_empty {
+      bins empty = {1'b1};
+    }
+    cp_full_blocks: coverpoint cov_full_blocks {
+      bins whole_blocks = {1'b1};
+    }
+  endgroup
+
+  // Events that cancelled a HASH reservation, sampled when the job ends
+  // with KEY after its schedule, and a HASH that met a reservation
+  covergroup cg_hash_cancel;
+    cp_cancel: coverpoint cov_cancel {
+      bins host_word = {CANCEL_HOST_WORD};
+      bins clear_dest = {CANCEL_CLEAR_DEST};
+      bins clear_prefix = {CANCEL_CLEAR_PREFIX};
+      bins alarm = {CANCEL_ALARM};
+    }
+  endgroup
+
+  covergroup cg_hash_busy;
+    cp_busy: coverpoint cov_code {
+      bins busy = {ST_BUSY};
+    }
+  endgroup
+
   cg_mode_curve  mode_curve_cov = new;
   cg_status_code status_code_cov = new;
   cg_abort_state abort_state_cov = new;
@@ -345,6 +409,9 @@ module bdl_cover
   cg_hardened    hardened_cov = new;
   cg_entropy_stall entropy_stall_cov = new;
   cg_batch       batch_cov = new;
+  cg_hash        hash_cov = new;
+  cg_hash_cancel hash_cancel_cov = new;
+  cg_hash_busy   hash_busy_cov = new;
 
   // ==========================================================================
   // Sampling
@@ -371,6 +438,25 @@ module bdl_cover
       batch_cov.sample();
     end
 
+    if (mode == MODE_HASH) begin
+      cov_to_key      = raw[151];
+      cov_prefix      = !raw[135] ? PREFIX_LEN_NONE : raw[136] ? PREFIX_LEN_64 : PREFIX_LEN_32;
+      cov_empty       = raw[175:160] == '0;
+      cov_full_blocks = raw[175:160] != '0 && raw[166:160] == '0;
+      if (code == ST_OK) hash_cov.sample();
+      if (code == ST_BUSY) hash_busy_cov.sample();
+      if (code == ST_KEY && status_data[k][63:32] != '0) begin
+        for (int c = 0; c < 4; c++) begin
+          if (hash_cancels[k][c]) begin
+            cov_cancel = cancel_e'(c);
+            hash_cancel_cov.sample();
+          end
+        end
+      end
+      hash_cancels[k] = '0;
+      return;
+    end
+
     if (mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD} && code != ST_KEY) begin
       cov_claim = (code == ST_SLOT) ? OUTCOME_SLOT : (code == ST_BUSY) ? OUTCOME_BUSY : OUTCOME_OK;
       slot_claim_cov.sample();
@@ -393,10 +479,27 @@ module bdl_cover
     end
   endtask
 
+  // A HASH of context k that holds a destination
+  function automatic logic hash_reserving(input int k);
+    return job_active[k] && desc_raw[k][7:0] == MODE_HASH && desc_raw[k][151];
+  endfunction
+
   task automatic register_write(input logic [11:0] offset, input logic [31:0] data,
                                 input logic [3:0] strb);
     int k;
     logic [11:0] reg_offset;
+    for (int c = 0; c < 2; c++) begin
+      if (!hash_reserving(c) || strb != 4'hf) continue;
+      if (offset >= REG_KEY_BASE && offset[11:6] == REG_KEY_BASE[11:6] + 6'(desc_raw[c][146:144])) begin
+        hash_cancels[c][CANCEL_HOST_WORD] = 1'b1;
+      end
+      if (offset == REG_KEY_CLEAR && data[desc_raw[c][146:144]]) begin
+        hash_cancels[c][CANCEL_CLEAR_DEST] = 1'b1;
+      end
+      if (offset == REG_KEY_CLEAR && desc_raw[c][135] && data[desc_raw[c][130:128]]) begin
+        hash_cancels[c][CANCEL_CLEAR_PREFIX] = 1'b1;
+      end
+    end
     if (offset >= REG_CTX_BASE && offset < REG_CTX_BASE + 2 * REG_CTX_STRIDE) begin
       k = int'(offset[6]);
       reg_offset = offset & 12'h03f;
@@ -436,7 +539,9 @@ module bdl_cover
       status_open[k]   = 1'b0;
       cons_count[k]    = '0;
       batch_waited[k]  = 1'b0;
+      hash_cancels[k]  = '0;
     end
+    alarm_q = 1'b0;
     for (int id = 0; id < 16; id++) begin
       rd_tags[id].delete();
       wr_tags[id].delete();
@@ -525,6 +630,10 @@ module bdl_cover
               opnd_seen[t.ctx]     = 0;
               opnd_expected[t.ctx] = int'(opnd_beats(mode_e'(desc_raw[t.ctx][7:0]),
                                                      desc_raw[t.ctx][22:16]));
+              if (desc_raw[t.ctx][7:0] == MODE_HASH) begin
+                opnd_expected[t.ctx] = (int'(desc_raw[t.ctx][175:160]) + 7) / 8;
+              end
+              hash_cancels[t.ctx]  = '0;
               batch_waited[t.ctx]  = desc_raw[t.ctx][7:0] == MODE_BATCH &&
                   job_active[1-t.ctx] && desc_raw[1-t.ctx][7:0] == MODE_BATCH;
             end
@@ -565,6 +674,12 @@ module bdl_cover
           end
         end
       end
+
+      // The alarm rising while a HASH holds a destination
+      if (alarm_i && !alarm_q) begin
+        for (int c = 0; c < 2; c++) if (hash_reserving(c)) hash_cancels[c][CANCEL_ALARM] = 1'b1;
+      end
+      alarm_q = alarm_i;
 
       // Both contexts at work
       for (int k = 0; k < 2; k++) begin

@@ -134,7 +134,8 @@ module tb_top;
       .axi_req_i (axi_req),
       .axi_rsp_i (axi_rsp),
       .entropy_valid_i(entropy_valid),
-      .entropy_ready_i(entropy_ready)
+      .entropy_ready_i(entropy_ready),
+      .alarm_i   (alarm)
   );
 
   `include "bdl_tb_control.svh"
@@ -2251,6 +2252,7 @@ module tb_top;
   `include "test_hash_meet.svh"
   `include "test_hash_keys.svh"
   `include "test_hash_errors.svh"
+  `include "test_hash_span.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2314,6 +2316,7 @@ module tb_top;
       "hash_model":       test_hash_model();
       "hash_keys":        test_hash_keys();
       "hash_errors":      test_hash_errors();
+      "hash_span":        test_hash_span();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -389,8 +389,8 @@
   // All meetings
   // --------------------------------------------------------------------------
   static task automatic keys_meetings();
+    meet_event_e ev;
     meet_point_t point;
-    int late[meet_event_e];
     int alarm_start;
     int alarm_end;
     int other;
@@ -410,11 +410,12 @@
     measured("hash_start_after_accept_ctx0", meet_start[0]);
     measured("hash_start_after_accept_ctx1", meet_start[1]);
     for (int e = MEET_DEST_WORD; e <= MEET_CLEAR_PREFIX; e++) begin
-      if (meet_event_e'(e) == MEET_PREFIX_WORD) continue;
-      meet_sweep(0, meet_event_e'(e), 1'b0, MeetStartFirst, MeetStartLast, other);
+      ev = meet_event_e'(e);
+      if (ev == MEET_PREFIX_WORD) continue;
+      meet_sweep(0, ev, 1'b0, MeetStartFirst, MeetStartLast, other);
       if (other != meet_start[0]) begin
-        fail($sformatf("%s at start: late from offset %0d, the prefix copy from %0d",
-                       meet_event_e'(e).name(), other, meet_start[0]));
+        fail($sformatf("%s at start: late from offset %0d, the prefix copy from %0d", ev.name(),
+                       other, meet_start[0]));
       end
     end
 
@@ -430,10 +431,11 @@
     measured("hash_completion_before_status_offer", 1 - meet_end);
     if (meet_end > 0) fail($sformatf("completion cycle at or after the status offer (%0d)", meet_end));
     for (int e = MEET_CLEAR_DEST; e <= MEET_CLEAR_PREFIX; e++) begin
-      meet_sweep(0, meet_event_e'(e), 1'b1, MeetEndFirst, MeetEndLast, other);
+      ev = meet_event_e'(e);
+      meet_sweep(0, ev, 1'b1, MeetEndFirst, MeetEndLast, other);
       if (other != meet_end) begin
         fail($sformatf("%s at completion: late from offset %0d, a destination word from %0d",
-                       meet_event_e'(e).name(), other, meet_end));
+                       ev.name(), other, meet_end));
       end
     end
 

@@ -49,7 +49,11 @@
   static longint unsigned measured_accepts  [$];
   static longint unsigned measured_dones    [$];
 
-  // VARMUL, COMMIT2, COMMITN and REDUCE in turn, on the two slots of the curve
+  // Key slot that the background HASH jobs write
+  localparam int BackgroundKey = 7;
+
+  // VARMUL, COMMIT2, COMMITN, REDUCE and HASH in turn, on the two slots of
+  // the curve; the HASH goes to a scalar or to a key slot
   static function automatic job_t background_job(input int unsigned step);
     job_t            j;
     fe_t  [7:0]      s;
@@ -59,14 +63,22 @@
 
     for (int i = 0; i < MAX_BASES; i++) s[i] = rand_fe();
     for (int i = 0; i < count; i++) bases[i] = 3'(first + $urandom_range(0, 1));
-    unique case (step % 4)
+    unique case (step % 5)
       0: begin
         j = job_point(1, MODE_VARMUL, background_curve, compress(rand_point(background_curve)),
                       s[0]);
       end
       1: j = job_commit(1, background_curve, 2, slot_list(first, first + 1), s);
       2: j = job_commitn(1, background_curve, count, bases, s);
-      default: j = job_reduce(1, background_curve, rand_wide());
+      3: j = job_reduce(1, background_curve, rand_wide());
+      default: begin
+        j = new_job(1, MODE_HASH, background_curve);
+        j.msg_len = $urandom_range(0, 2048);
+        j.msg_seed = $urandom();
+        j.person = {$urandom(), $urandom(), $urandom(), $urandom()};
+        j.msg_offset = 64'(8 * $urandom_range(0, 15));
+        if (step % 2 == 0) j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(BackgroundKey), scalar: 3'd0};
+      end
     endcase
     return j;
   endfunction
