@@ -139,6 +139,15 @@
     end
     u_entropy.set_max_gap(8);
 
+    // Abort after the completion cycle, while the status request waits
+    // behind the other context's result write: the digest is taken back
+    for (int k = 0; k < 2; k++) begin
+      key_write(KeysDest, rand_wide());
+      j = errors_job(k, curve_e'(k), 1'b1, 200);
+      status_req_abort(k, j, 1'b0);
+      hash_slot_gone(k, KeysDest, "abort between completion and commit point");
+    end
+
     // Reset in the middle of the stream, then an access in the first cycle
     key_write(KeysDest, rand_wide());
     j = errors_job(0, CURVE_ED25519, 1'b1, ErrorsLongLen);

@@ -332,6 +332,20 @@
       check_keys_intact(key_valid);
     end
 
+    // Context 0 ends at its start with an invalid prefix, so context 1
+    // reserves the destination whatever the order
+    key_clear(8'(1 << KeysOther));
+    for (int run = 0; run < 6; run++) begin
+      j0 = meet_job(0, KeysOther, KeysDest);
+      j1 = meet_job(1, -1, KeysDest);
+      meet_pair(j0, j1, delta);
+      what = $sformatf("context 0 ending at its start, starts %0d apart", delta);
+      hits[$sformatf("busy after KEY %0d", delta)] = 1;
+      meet_expect(j0, ST_KEY, what);
+      meet_expect(j1, ST_OK, what);
+      check_keys_intact(key_valid);
+    end
+
     // Context 1 starts with a prefix select of the slot that context 0
     // reserves: the old key when it starts first or in the same cycle
     for (int run = 0; run < 12; run++) begin
