@@ -26,5 +26,6 @@ rtl/bdl_bus.sv
 rtl/bdl_ctx_intake.sv
 rtl/bdl_ctx_hash.sv
 rtl/bdl_ctx.sv
+rtl/bdl_hash.sv
 rtl/bdl_glue.sv
 rtl/bdl_ecp_top.sv

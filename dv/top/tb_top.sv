@@ -478,6 +478,7 @@ module tb_top;
   `include "test_spans.svh"
   `include "test_batch_common.svh"
   `include "test_hash_common.svh"
+  `include "test_done_fault.svh"
 `undef TB_TOP_MODULE_ITEMS
 
   // A force inside a class method becomes a plain assignment in the Verilator
@@ -489,7 +490,8 @@ module tb_top;
     FORCE_ILLEGAL_STATE,
     FORCE_SLOT_ILLEGAL,
     FORCE_MASK_BIT,
-    FORCE_VAR_MASK_BIT
+    FORCE_VAR_MASK_BIT,
+    FORCE_DONE_FAULT
   } force_kind_e;
 
   force_kind_e force_kind;
@@ -505,6 +507,7 @@ module tb_top;
         FORCE_ILLEGAL_STATE: apply_force_illegal(illegal_target_e'(force_args[0]));
         FORCE_SLOT_ILLEGAL:  apply_force_slot_illegal(force_args[0]);
         FORCE_MASK_BIT:      apply_flip_mask_bit(force_args[0], force_args[1]);
+        FORCE_DONE_FAULT:    apply_done_fault(force_args[0]);
         default:             apply_flip_var_mask_bit(force_args[0], force_args[1]);
       endcase
       force_pending = 1'b0;
@@ -2253,6 +2256,7 @@ module tb_top;
   `include "test_hash_keys.svh"
   `include "test_hash_errors.svh"
   `include "test_hash_span.svh"
+  `include "test_done_fault.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2317,6 +2321,7 @@ module tb_top;
       "hash_keys":        test_hash_keys();
       "hash_errors":      test_hash_errors();
       "hash_span":        test_hash_span();
+      "done_fault":       test_done_fault();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
