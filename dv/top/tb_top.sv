@@ -491,7 +491,9 @@ module tb_top;
     FORCE_SLOT_ILLEGAL,
     FORCE_MASK_BIT,
     FORCE_VAR_MASK_BIT,
-    FORCE_DONE_FAULT
+    FORCE_DONE_FAULT,
+    FORCE_HASH_STATE,
+    FORCE_RESERVATION
   } force_kind_e;
 
   force_kind_e force_kind;
@@ -508,6 +510,8 @@ module tb_top;
         FORCE_SLOT_ILLEGAL:  apply_force_slot_illegal(force_args[0]);
         FORCE_MASK_BIT:      apply_flip_mask_bit(force_args[0], force_args[1]);
         FORCE_DONE_FAULT:    apply_done_fault(force_args[0]);
+        FORCE_HASH_STATE:    apply_force_hash_state(force_args[0]);
+        FORCE_RESERVATION:   apply_force_reservation(force_args[0]);
         default:             apply_flip_var_mask_bit(force_args[0], force_args[1]);
       endcase
       force_pending = 1'b0;

@@ -54,6 +54,53 @@
       alarm_seen = alarm;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Hash unit secrets
+  // --------------------------------------------------------------------------
+  // The first cycle of the current run of cycles in which every secret of a
+  // hash unit is zero
+  logic            hash_zero       [2] = '{1'b0, 1'b0};
+  longint unsigned hash_zero_since [2] = '{0, 0};
+
+  always @(posedge clk) begin
+    logic zero[2];
+    zero[0] = dut.u_hash0.h_q == '0 && dut.u_hash0.v_q == '0 && dut.u_hash0.msg_q == '0 &&
+        dut.u_hash0.buffer_q == '0 && dut.u_hash0.t_q == '0;
+    zero[1] = dut.u_hash1.h_q == '0 && dut.u_hash1.v_q == '0 && dut.u_hash1.msg_q == '0 &&
+        dut.u_hash1.buffer_q == '0 && dut.u_hash1.t_q == '0;
+    for (int k = 0; k < 2; k++) begin
+      if (zero[k] && !hash_zero[k]) hash_zero_since[k] = cycle;
+      hash_zero[k] = zero[k];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Forced illegal states
+  // --------------------------------------------------------------------------
+  // An odd-weight control code of a hash unit, and a reservation record in
+  // state 0001, each for one clock edge
+  task automatic apply_force_hash_state(input int k);
+    @(negedge clk);
+    if (k == 0) begin
+      force dut.u_hash0.state_q = 4'b0111;
+      #1 release dut.u_hash0.state_q;
+    end else begin
+      force dut.u_hash1.state_q = 4'b0111;
+      #1 release dut.u_hash1.state_q;
+    end
+  endtask
+
+  task automatic apply_force_reservation(input int k);
+    @(negedge clk);
+    if (k == 0) begin
+      force dut.u_keyslot.res_q[0] = 12'b0001_0000_0000;
+      #1 release dut.u_keyslot.res_q[0];
+    end else begin
+      force dut.u_keyslot.res_q[1] = 12'b0001_0000_0000;
+      #1 release dut.u_keyslot.res_q[1];
+    end
+  endtask
 `else
 
   // --------------------------------------------------------------------------
@@ -145,10 +192,29 @@
     end
   endtask
 
+  // No message read of the job's context from its accept on
   static task automatic hash_expect_unread(input job_t j, input string what);
-    if (logged(j.desc.opnd_addr & ~64'h7, j.desc.opnd_addr + 64'(j.msg_len) + 64'd8, 1'b0)) begin
-      fail($sformatf("%s: message read", what));
+    longint unsigned accept = status_done[j.ctx] - longint'(j.span);
+    foreach (hash_reads[i]) begin
+      if (hash_reads[i].ctx == int'(j.ctx) && hash_reads[i].cycle >= accept) begin
+        fail($sformatf("%s: message read at %h", what, hash_reads[i].addr));
+      end
     end
+  endtask
+
+  // Every secret of the context's hash unit zero from at most 64 cycles
+  // after the given cycle on
+  static task automatic hash_secrets_zero(input int k, input longint unsigned since,
+                                          input string what);
+    while (cycle < since + AbortTarget) @(posedge clk);
+    @(negedge clk);
+    if (!hash_zero[k]) fail($sformatf("%s: hash unit %0d holds secrets", what, k));
+    if (hash_zero_since[k] > since + AbortTarget) begin
+      fail($sformatf("%s: hash unit %0d zero only %0d cycles after", what, k,
+                     hash_zero_since[k] - since));
+    end
+    measured($sformatf("hash_zero_%s_ctx%0d", what, k),
+             (hash_zero_since[k] > since) ? longint'(hash_zero_since[k] - since) : 0);
   endtask
 
   // --------------------------------------------------------------------------

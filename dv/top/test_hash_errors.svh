@@ -8,14 +8,6 @@
   localparam int unsigned ErrorsLen = 1000;
   localparam int unsigned ErrorsLongLen = 16384;
 
-  // Checks of the test access that the interface specification does not
-  // name yet; each one ends the test after the others have run
-  static string hash_pending[$];
-
-  static task automatic hash_secrets_zero(input int k, input string what);
-    hash_pending.push_back($sformatf("hash unit secrets of context %0d zero after %s", k, what));
-  endtask
-
   // A HASH to a scalar or to the destination key slot, which holds a valid
   // key before the job
   static function automatic job_t errors_job(input int k, input curve_e curve, input bit to_key,
@@ -41,13 +33,52 @@
   // --------------------------------------------------------------------------
   // Illegal states
   // --------------------------------------------------------------------------
-  // An illegal state of the hash unit's control and of a key-slot
-  // reservation, each in the middle of a job: FAULT, the alarm with the
-  // context's cause, and no result or key written. The state registers are
-  // not named by the test access yet.
+  // An illegal code of the hash unit's control and of a reservation record,
+  // each in the middle of a long job of each context: FAULT, the alarm with
+  // the cause of the context alone, no result or key, the record back to
+  // zero and the unit's secrets cleared; once the alarm is cleared the
+  // context runs a HASH to a key slot again
   static task automatic errors_illegal();
-    hash_pending.push_back("an illegal state forced in the hash unit: FAULT, alarm, no write");
-    hash_pending.push_back("an illegal state forced in a key-slot reservation: FAULT, alarm, no key");
+    job_t j;
+    logic [31:0] value;
+    string what;
+    for (int t = 0; t < 2; t++) begin
+      for (int k = 0; k < 2; k++) begin
+        what = $sformatf("illegal %s of context %0d", (t == 0) ? "hash unit state" :
+                         "reservation record", k);
+        key_write(KeysDest, rand_wide());
+        j = errors_job(k, curve_e'(k), t == 1 || k == 1, ErrorsLongLen);
+        hash_start(j, 800);
+        force_request((t == 0) ? FORCE_HASH_STATE : FORCE_RESERVATION, k);
+        $display("INFO %s forced at cycle %0d, accept at %0d", what, cycle, desc_accept[k]);
+        j.custom_expect = 1'b1;
+        j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+        wait_status(j);
+        $display("INFO %s: status offered at cycle %0d", what, status_offer[k]);
+        check_job(j);
+        if (logged(j.desc.result_addr, j.desc.result_addr + 32, 1'b1)) begin
+          fail($sformatf("%s: result written", what));
+        end
+        expect_alarm(1'b1);
+        reg_read(REG_ALARM, value);
+        if (value[12:4] != FAULT_W'(1 << (FAULT_CTX0 + k))) begin
+          fail($sformatf("%s: ALARM reads %h", what, value));
+        end
+        if (dut.u_keyslot.res_q[k] !== '0) begin
+          fail($sformatf("%s: reservation record %h", what, dut.u_keyslot.res_q[k]));
+        end
+        hash_keys_cleared();
+        check_keys_intact(8'd0);
+        hash_secrets_zero(k, status_offer[k], $sformatf("fault_%0d", t));
+        clear_alarm();
+        expect_alarm(1'b0);
+        reg_write(REG_IRQ_STATUS, 32'h1f);
+        j = errors_job(k, curve_e'(k), 1'b1, 300);
+        run_hash(j);
+        reg_read(REG_KEY_VALID, value);
+        if (!value[KeysDest]) fail($sformatf("%s: no digest after the alarm was cleared", what));
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -87,6 +118,7 @@
       submit(j);
       wait_status(j);
       errors_no_write(j, ST_BUS_ERR, what);
+      hash_secrets_zero(j.ctx, status_offer[j.ctx], "bus_error");
       reg_read(ctx_reg(j.ctx, CTX_STATUS), value);
       if (value[1]) fail($sformatf("%s: ring halted", what));
     end
@@ -108,7 +140,7 @@
       at = abort_cycle[k];
       repeat (100) @(posedge clk);
       if (hash_reads_between(k, at + 8, cycle) != 0) fail("message read after the abort");
-      hash_secrets_zero(k, "an abort in the stream");
+      hash_secrets_zero(k, abort_cycle[k], "abort_stream");
       if (j.desc.key_sel[1].en) hash_slot_gone(1 - k, KeysDest, "abort in the stream");
     end
 
@@ -135,7 +167,7 @@
           ((phase == 0) ? reduce + HashBlockCycles / 2 : reduce / 2);
       while (cycle < at) @(posedge clk);
       abort_checked(j, (phase == 0) ? "hash_final_block" : "hash_reduce");
-      hash_secrets_zero(0, (phase == 0) ? "an abort in the final block" : "an abort in REDUCE");
+      hash_secrets_zero(0, abort_cycle[0], (phase == 0) ? "abort_final_block" : "abort_reduce");
     end
     u_entropy.set_max_gap(8);
 
@@ -185,10 +217,5 @@
 
     errors_illegal();
     expect_alarm(1'b0);
-    if (hash_pending.size() != 0) begin
-      foreach (hash_pending[i]) $display("INFO PENDING %s", hash_pending[i]);
-      fail($sformatf("%0d checks wait for the hash unit's test access, the first: %s",
-                     hash_pending.size(), hash_pending[0]));
-    end
   endtask
 
