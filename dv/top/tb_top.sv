@@ -839,6 +839,13 @@ module tb_top;
     j.span = last_span[j.ctx];
   endtask
 
+  // One of two texts; a conditional between string literals of different
+  // lengths pads the shorter one in Verilator
+  static function automatic string pick_text(input bit cond, input string when_true,
+                                             input string when_false);
+    return cond ? when_true : when_false;
+  endfunction
+
   static function automatic int unsigned hash_prefix_bytes(input job_t j);
     if (!j.desc.key_sel[0].en) return 0;
     return (j.desc.key_sel[0].scalar == 3'd1) ? 64 : 32;
@@ -853,8 +860,8 @@ module tb_top;
     int n = (j.desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BATCH}) ?
         int'(j.desc.num_bases) : 1;
     if (j.desc.mode == MODE_HASH) begin
-      return $sformatf("HASH_%s_%s_%0d", j.desc.curve.name(), j.desc.key_sel[1].en ? "KEY" : "SCALAR",
-                       hash_job_blocks(j));
+      return $sformatf("HASH_%s_%s_%0d", j.desc.curve.name(),
+                       pick_text(j.desc.key_sel[1].en, "KEY", "SCALAR"), hash_job_blocks(j));
     end
     return $sformatf("%s_%s_%0d", j.desc.mode.name(), j.desc.curve.name(), n);
   endfunction

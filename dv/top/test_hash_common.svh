@@ -151,7 +151,7 @@
 
   static function automatic string hash_label(input job_t j);
     return $sformatf("hash_%s_%s_%0d", curve_label(j.desc.curve),
-                     j.desc.key_sel[1].en ? "key" : "scalar", hash_job_blocks(j));
+                     pick_text(j.desc.key_sel[1].en, "key", "scalar"), hash_job_blocks(j));
   endfunction
 
   static function automatic int unsigned hash_count(input job_t j);
@@ -246,7 +246,7 @@
     wait_status(j);
     if (j.sw.code != (key_valid[slot] ? ST_OK : ST_KEY)) begin
       fail($sformatf("%s: a job naming key slot %0d ended with %s, the slot %s", what, slot,
-                     j.sw.code.name(), key_valid[slot] ? "valid" : "not valid"));
+                     j.sw.code.name(), pick_text(key_valid[slot], "valid", "not valid")));
     end
     check_job(j);
   endtask

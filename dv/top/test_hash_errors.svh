@@ -44,8 +44,8 @@
     string what;
     for (int t = 0; t < 2; t++) begin
       for (int k = 0; k < 2; k++) begin
-        what = $sformatf("illegal %s of context %0d", (t == 0) ? "hash unit state" :
-                         "reservation record", k);
+        what = $sformatf("illegal %s of context %0d", pick_text(t == 0, "hash unit state",
+                         "reservation record"), k);
         key_write(KeysDest, rand_wide());
         j = errors_job(k, curve_e'(k), t == 1 || k == 1, ErrorsLongLen);
         hash_start(j, 800);
@@ -110,7 +110,7 @@
       key_write(KeysDest, rand_wide());
       j = errors_job(c % 2, curve_e'(c / 3), c % 3 != 1, ErrorsLen);
       j.msg_offset = 64'(8 * $urandom_range(0, 7));
-      what = $sformatf("%s on message beat %0d of context %0d", (c % 2 == 0) ? "SLVERR" : "DECERR",
+      what = $sformatf("%s on message beat %0d of context %0d", pick_text(c % 2 == 0, "SLVERR", "DECERR"),
                        beat, j.ctx);
       u_mem.add_error(1'b0, hash_msg_addr(j.ctx, prod[j.ctx]) + j.msg_offset + 64'(8 * beat),
                       hash_msg_addr(j.ctx, prod[j.ctx]) + j.msg_offset + 64'(8 * beat) + 64'd7,
@@ -166,8 +166,8 @@
       at = desc_accept[0] + tail - 12 -
           ((phase == 0) ? reduce + HashBlockCycles / 2 : reduce / 2);
       while (cycle < at) @(posedge clk);
-      abort_checked(j, (phase == 0) ? "hash_final_block" : "hash_reduce");
-      hash_secrets_zero(0, abort_cycle[0], (phase == 0) ? "abort_final_block" : "abort_reduce");
+      abort_checked(j, pick_text(phase == 0, "hash_final_block", "hash_reduce"));
+      hash_secrets_zero(0, abort_cycle[0], pick_text(phase == 0, "abort_final_block", "abort_reduce"));
     end
     u_entropy.set_max_gap(8);
 

@@ -172,7 +172,7 @@
     end
     early_key0 = j.sw.code == ST_KEY && j.sw.cycles == 0;
     what = $sformatf("%s %s at offset %0d ended with %s and %0d cycles", ev.name(),
-                     at_end ? "at completion" : "at start", point.offset, j.sw.code.name(),
+                     pick_text(at_end, "at completion", "at start"), point.offset, j.sw.code.name(),
                      j.sw.cycles);
     unique case (ev)
       MEET_NONE: begin
@@ -238,7 +238,7 @@
     end
     if (first_late == 1000 || last_early == -1000) begin
       fail($sformatf("%s: the sweep saw only %s outcomes", what,
-                     (first_late == 1000) ? "early" : "late"));
+                     pick_text(first_late == 1000, "early", "late")));
     end
     if (last_early >= first_late) begin
       fail($sformatf("%s: an early outcome at offset %0d and a late one at %0d", what, last_early,
@@ -263,8 +263,8 @@
       meet_run(k, ev, at_end, base + longint'(offset) - lead, point);
       points.push_back(point);
     end
-    meet_threshold(points, $sformatf("context %0d %s %s", k, ev.name(), at_end ? "at completion" :
-                                     "at start"), first_late);
+    meet_threshold(points, $sformatf("context %0d %s %s", k, ev.name(), pick_text(at_end, "at completion",
+                                     "at start")), first_late);
   endtask
 
   // --------------------------------------------------------------------------
