@@ -61,6 +61,8 @@
     // COMMIT2 in context 0 while context 1 streams a 65,535-byte message,
     // under random backpressure
     share_common_slots();
+    hash_probe_setup(CURVE_ED25519, 0);
+    hash_slot_check(1, KeysDest, "digest of the 65,535-byte message with a prefix");
     for (int ci = 0; ci < 2; ci++) begin
       curve = curve_e'(ci);
       name = curve_label(curve);
