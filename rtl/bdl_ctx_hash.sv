@@ -203,6 +203,16 @@ module bdl_ctx_hash
       key_write_o
   ));
 
+  // Register invariants of the digest write
+  a_check_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_q == $past(write_q));
+
+  a_undone_wrote :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) undone_q |-> wrote_q);
+
+  a_end_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_q |-> $past(reserved_q || wrote_q));
+
   a_done_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hash_done_i |-> !hash_work_i);
 `endif

@@ -531,7 +531,9 @@ module bdl_hash
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign space_o  = space_q;
+  // An idle, done or halted unit offers no space, so the ring reads no
+  // further message for a job that has ended
+  assign space_o  = active ? space_q : '0;
   assign work_o   = work_q;
   assign done_o   = done_q;
   assign fault_o  = fault_q;
@@ -583,12 +585,19 @@ module bdl_hash
       claim_i |-> (claim_len_i != '0) && (claim_len_i <= 4'd8))
   else $error("claim length outside 1 to 8");
 
-  // A claim that meets a fault or the halt after it is harmless
+  // A claim reaches the unit a cycle after its read was granted, so it can
+  // meet the clear of the cycle before, or a fault and the halt after it
   a_claim_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      claim_i |-> (active || fault || (state_q == HASH_HALT)) &&
-      (space_t'(claim_len_i) <= space_q))
+      claim_i |-> ((active || fault || (state_q == HASH_HALT)) &&
+      (space_t'(claim_len_i) <= space_q)) || $past(
+      clear_i
+  ))
   else $error("read claimed past the free buffer space");
+
+  a_space_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !active |-> space_o == '0)
+  else $error("space offered outside a job");
 
   a_beat_claimed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

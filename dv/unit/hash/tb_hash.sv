@@ -332,7 +332,7 @@ module tb_hash;
   // --------------------------------------------------------------------------
   // Follows the buffer from the edges alone: claims, beats and the end of each
   // 50-cycle block. space_o after an edge must be 48 less the stored and the
-  // claimed beats.
+  // claimed beats while the job runs, and 0 once its last block is done.
   bit job_live = 1'b0;
   int unsigned mon_blocks = 0;
   int unsigned mon_prefix_beats = 0;
@@ -382,9 +382,10 @@ module tb_hash;
 
   always @(negedge clk_i) begin
     if (rst_ni) begin
+      // Once the last block is done the unit offers no space
       if (job_live) begin
-        check(int'(space_o) == exp_space, $sformatf("space_o %0d, expected %0d", space_o, exp_space
-              ));
+        check(int'(space_o) == ((mon_done_blocks == mon_blocks) ? 0 : exp_space), $sformatf(
+              "space_o %0d, expected %0d", space_o, exp_space));
       end
       if (!done_o) begin
         check(digest_o == '0, "digest shown before done");
@@ -441,7 +442,7 @@ module tb_hash;
           dut.stored_q == '0 && dut.rd_block_q == '0 && dut.wr_block_q == '0 &&
           dut.wr_word_q == '0,
         $sformatf("%s: counters not zero", what));
-    check(!work_o && !done_o && !fault_o && digest_o == '0 && int'(space_o) == BufBeats, $sformatf(
+    check(!work_o && !done_o && !fault_o && digest_o == '0 && space_o == '0, $sformatf(
           "%s: outputs work %b done %b fault %b space %0d", what, work_o, done_o, fault_o, space_o
           ));
   endtask
