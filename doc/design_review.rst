@@ -410,3 +410,136 @@ listed below in the same form.
        halted. The datasheet states the exception.
      - ``bus`` unit test (CONS writes zero, one and two cycles after an
        illegal state)
+
+6. Review of hash to scalar
+===========================
+
+The HASH mode of release 1.3 was reviewed before design work by a reviewer
+who had only the requirements and the plan. The reviewer worked key-slot
+events, message lengths at the limits, aborts and bus errors in mid-stream
+and the budgets through the mode. Four findings, DR20 to DR23, are listed
+below in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR20
+     - Context 0 hashes the key of slot A into slot B over 65,535 bytes. The
+       host clears every key slot at cycle 1,000, and the completion writes
+       a digest of the wiped key into B and sets it valid about 25,000
+       cycles later. A host that writes words 0 to 7 of B before the
+       completion and 8 to 15 after it leaves B valid with half a digest
+       and half a host key.
+     - high
+     - The destination is reserved, cleared and its record of words written
+       reset when the job starts. A key-window word to it, KEY_CLEAR of it
+       or of the prefix slot, or the alarm cancels the write, and the job
+       ends with KEY. The other context's HASH to a reserved slot ends with
+       BUSY. The completion writes the whole digest, sets the valid bit and
+       clears the word record in one cycle.
+     - top tests ``hash_keys`` (every event before, during, at the start
+       and at the completion of a job, both contexts on one destination,
+       prefix equal to destination, the slot used by a later job),
+       ``hash_errors`` (forced illegal reservation), ``csr`` and ``ctx``
+       unit tests, proof ``key_res``
+   * - DR21
+     - The budget row "up to 128 bytes with prefix to a scalar in memory"
+       names a descriptor that the checks refuse, since a prefix needs a
+       destination, so the figure could never be measured.
+     - low
+     - Two rows: one block without prefix to a scalar in memory (at most
+       150 cycles) and one block with prefix to a key slot (at most 60).
+     - top test ``hash_model`` on both curves (``MEASURED`` lines)
+   * - DR22
+     - A 32-byte prefix shifts every block across three 64-byte lines. With
+       two reads outstanding the third burst waits for the first, so two
+       block buffers filled a block at a time stall the core above about
+       21 cycles of read latency.
+     - low
+     - Three block buffers, and a span budget stated at a read latency of
+       32 cycles.
+     - top test ``hash_span`` (65,535 bytes with a 32-byte prefix at a
+       fixed latency of 32 cycles), ``hash`` unit test (slow readers)
+   * - DR23
+     - RFC 7693 sets the salt and personalization words of the parameter
+       block to zero, so a model built from it alone cannot produce the
+       personalized digests of either wallet.
+     - low
+     - BLAKE2 as published by its authors, with the personalization in
+       parameter bytes 48 to 63.
+     - ``model_check`` (42 digests of Python's ``hashlib.blake2b`` with
+       ``person`` set, ``dv/scripts/gen_blake2b_vectors.py``), ``hash``
+       unit test and top test ``hash_model`` against the same vectors
+
+7. Findings on release 1.2
+==========================
+
+A review of release 1.2 found the faults below in its layout, its
+verification and its code. They are named RG1 to RG6 and listed in the same
+form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RG1
+     - The layout of the context on the final RTL of release 1.2 missed
+       setup at the slow corner by 0.142 ns from the job register to the
+       multiplier request and by 0.094 ns from the table claim response to
+       the key copies, so the release did not pass ``make pnr``.
+     - high
+     - The engine keeps its own curve register for the operand network and
+       the modulus select, and the key-select decode is registered when the
+       job is taken. The key copies load in every start cycle without the
+       claim response in their enable, and a refused start wipes them.
+     - ``make pnr PNR_UNITS=ctx`` (README, section Layout)
+   * - RG2
+     - A context fault in the cycle the ring takes the job's end cleared the
+       result buffer after the ring had taken status OK, so the ring wrote
+       an all-zero result with status OK.
+     - high
+     - The result buffer is cleared in the done state only while the done
+       is held.
+     - top test ``done_fault``
+   * - RG3
+     - The synthesis and gate-level runs of release 1.2 came before its
+       last RTL change, and BATCH ran in no gate-level test.
+     - medium
+     - ``make synth`` and ``make gate`` run on the final RTL, and the
+       gate-level tests gained a four-base BATCH on each curve.
+     - ``make synth``, ``make gate`` (test ``batch4``)
+   * - RG4
+     - The context line and branch where a fault meets a job held in its
+       done state were reached only under some random start states, so the
+       coverage figure depended on the seed.
+     - low
+     - None in the design. A directed test raises the fault in that state.
+     - top test ``done_fault``, ``make coverage``
+   * - RG5
+     - The Jubjub VARMUL span under load was 35,701 cycles against the
+       36,000-cycle target, a margin that any later change to the schedule
+       could use up.
+     - medium
+     - The last 16 Jubjub l windows run beside an unrolled final
+       inversion, as Ed25519's do beside its looped one.
+     - top tests ``varmul_span_jj``, ``varmul``, ``varmul_torsion``,
+       ``python3 scripts/gen_ucode.py --check``
+   * - RG6
+     - The batch record index was summed twice, in the engine and in the
+       memory-op unit, and a sequencer register was read only by an
+       assertion.
+     - low
+     - The engine forms the index once and passes it on, and the register
+       sits under the assertion guard.
+     - ``memop`` unit test, top tests ``batch_model``, ``batch_reject``
