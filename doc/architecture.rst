@@ -64,6 +64,11 @@ Unit                Instances  Role
                                and masks
 ``bdl_fault``       1          fault aggregation and alarm
 ``bdl_ucode_rom``   1          microcode ROM with one read port per context
+``bdl_hash``        2          BLAKE2b-512 core and message buffers of one
+                               context
+``bdl_ctx_hash``    2          HASH job control inside ``bdl_ctx``
+``bdl_glue``        1          descriptor hand-off check, entropy arbiter
+                               and fault causes
 ==================  =========  ================================================
 
 RAMs and the reset synchronizer sit behind the wrappers ``bdl_sram_sp`` and
@@ -294,3 +299,44 @@ after the full schedule, with the lowest rejected index in the status word.
 BATCH does not test lP, because the cofactored verdict is blind to torsion
 components and 64 subgroup tests would cost more than the batch. S is
 therefore defined with c_i mod l (DR16).
+
+8. Hash to scalar
+=================
+
+HASH computes the personalized BLAKE2b-512 digest of an optional key prefix
+and a message of up to 65,535 bytes, and either reduces it modulo l into a
+scalar or writes it into a key slot. Each context has its own hash unit
+beside it at the top level, so the two contexts' timing stays apart without
+a slot pattern, and the unit is laid out on its own.
+
+The core computes one half of the G function on four columns or four
+diagonals per cycle: a = a + b + m, d = (d ^ a) >>> 32 or 16, c = c + d and
+b = (b ^ c) >>> 24 or 63. No cycle holds more than two 64-bit adders in
+series. After each column step the rows of v are rotated so that the
+diagonals stand in the columns, and rotated back after the diagonal step.
+The four message words of a cycle are picked by the round's sigma one cycle
+ahead into registers, so the buffer select stays off the adder path. A block
+takes one set-up cycle, 48 half-step cycles and one feed-forward cycle.
+
+The message streams through a ring of three 128-byte block buffers. The
+prefix is loaded in the start cycle, and the beats follow in message order.
+The unit offers its free space to the ring, and the ring reads only into
+that space, with at most two reads of up to 8 beats outstanding per context
+and no burst across a 64-byte line (DR22). A block starts only when all its
+beats are in, so a stall waits before a block and never inside one, and each
+block costs 50 cycles whatever the bus does. The bytes past the message end
+and the padding of the final block read as zero.
+
+The context's HASH control sits in ``bdl_ctx_hash``. It starts the unit in
+the start cycle, reserves the destination key slot and counts the unit's
+working cycles. Without a destination the digest becomes the 64-byte operand
+of the REDUCE routine, which then runs as in a REDUCE job. With a
+destination the digest goes straight from the unit to the key slots, which
+write it only if no host event has cancelled the reservation since the start
+(DR20). Every job end and abort clears the unit in one cycle.
+
+The key slots keep one reservation record per context, with even-weight
+state codes, so that a flipped bit ends the context's job with FAULT. A
+record holds the destination and the prefix slot, whose KEY_CLEAR also
+cancels the write, and it takes a written digest back when an abort comes
+before the commit point.
