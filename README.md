@@ -40,16 +40,27 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.2 of the block, and the VERSION register reads
-0x0001_0200. The patch number counts releases that fix or verify without a
-new job mode, and the minor number new job modes. Release 1.2 adds the batch
-verification mode BATCH. Its features are listed below.
+This is release 1.3 of the block, and the VERSION register reads
+0x0001_0300. The patch number counts releases that fix or verify without a
+new job mode, and the minor number new job modes. Release 1.3 adds the hash
+mode HASH and mends the findings of the review of release 1.2 (the
+context's layout, a result lost to a fault at the job's end, synthesis and
+gate-level runs of the final RTL, and the Jubjub VARMUL margin). Its
+features are listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
   (COMMITN), variable-base multiplication of a compressed point with
   validation (VARMUL), comb-slot build from a compressed base (BUILD), wide
   reduction of a 512-bit value (REDUCE) and point validation (VALIDATE).
+- Hash to scalar (HASH): the BLAKE2b-512 digest of an optional 32- or
+  64-byte key prefix and a message of up to 65,535 bytes, with a 16-byte
+  personalization in the parameter block (as RedJubjub's H* and Sapling's
+  key expansion use), reduced modulo l into a 32-byte scalar in memory or
+  written whole into a key slot that the job reserves. A host write or
+  KEY_CLEAR of the destination or prefix, or the alarm, cancels the write.
+  Each context has its own hash unit, which takes 50 cycles per 128-byte
+  block and reads the message only into its free buffer space.
 - Batch verification (BATCH) over 1 to 64 records of a compressed point and
   a 256-bit scalar: the encoding of S, the sum of (c_i mod l) P_i, by an
   interleaved product with shared doublings and radix-16 Booth digits, with
@@ -121,7 +132,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 54 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 69 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (see Layout) |
@@ -216,6 +227,31 @@ An abort ended a BATCH within 16 to 32 cycles in every phase (intake,
 decompression, main loop, finish and the wait for the batch area, test
 `batch_abort` and `batch_claims`), against the bound of 64, and the other
 context's waiting batch read its first record 9 to 12 cycles after the abort.
+
+HASH counts 50 cycles per 128-byte block of prefix and message, and the
+58 cycles of the REDUCE routine when the result goes to memory, so its
+compute count is a constant per curve, output kind and block count. The
+figures below are the `MEASURED` lines of `make test
+ONLY=top_hash_model_ed,top_hash_model_jj,top_hash_span,top_hash_span_line`,
+the same on both curves, with the budgets of the architecture. Every count
+showed zero spread over the data, the prefix, random backpressure and both
+contexts. The spans were measured with an idle other context, a memory that
+never stalls and entropy always offered.
+
+| Quantity | Cycles | Budget |
+|---|---|---|
+| one block to a scalar in memory, compute count | 108 | at most 150 |
+| one block with a 64-byte prefix to a key slot, compute count | 50 | at most 60 |
+| 65,535 bytes (512 blocks) to a scalar, compute count | 25,658 | at most 27,000 |
+| 65,535 bytes with a 32-byte prefix (513 blocks) to a key slot, compute count | 25,650 | |
+| span of that job at a read latency of 32 cycles | 25,712 | at most the count plus 100 |
+| span of 8 KiB starting 32 bytes off a 64-byte line to a scalar, latency 32, context 0 / 1 | 3,358 / 3,359 (count 3,258) | at most the count plus 100 |
+| COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH, Ed25519 / Jubjub | 10,284 / 10,412 | at most 11,000 |
+
+The 8 KiB span of context 1 misses its budget by one cycle (Known issues).
+An abort ended a HASH within 18 to 23 cycles in the message stream, the
+final block and the REDUCE routine (test `hash_errors`), and the hash unit
+held only zeros 5 to 8 cycles after the abort.
 
 The compute cycles of every routine are constants. The table below is
 printed by the instruction-level model (`python3 scripts/gen_ucode.py
