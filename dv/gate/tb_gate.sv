@@ -22,6 +22,7 @@ module tb_gate;
   localparam logic [63:0] OpndArea = 64'h0002_0000;
   localparam logic [63:0] ResultArea = 64'h0003_0000;
   localparam logic [63:0] StatusArea = 64'h0003_8000;
+  localparam logic [63:0] HashArea = 64'h0004_0000;
   localparam logic [63:0] ContextStride = 64'h0000_4000;
 
   localparam logic [63:0] Poison = 64'hdead_beef_0bad_f00d;
@@ -30,6 +31,12 @@ module tb_gate;
   localparam longint unsigned WatchdogCycles = 200_000;
   localparam longint unsigned BatchWatchdogCycles = 400_000;
   localparam int unsigned BatchBases = 4;
+
+  // HASH compute count per block, and the REDUCE routine of a scalar output
+  localparam int unsigned HashBlockCycles = 50;
+  localparam int unsigned ReduceCycles = 58;
+  localparam int HashPrefixSlot = 5;
+  localparam int HashDestSlot = 6;
 
   // ==========================================================================
   // Clock, reset and the block
@@ -187,17 +194,27 @@ module tb_gate;
     int unsigned  ctx;
     bdl_desc_t    desc;
     opnd_t        opnd;
+    byte_q_t      msg;
     logic [15:0]  idx;
     status_word_t sw;
     fe_t          result;
+    wide_t        digest;
   } job_t;
 
-  logic        [15:0] prod [        2];
-  slot_model_t        slots[MAX_SLOTS];
+  logic        [15:0] prod      [        2];
+  slot_model_t        slots     [MAX_SLOTS];
+  key_t               keys      [ NUM_KEYS];
+  logic        [ 7:0] key_valid;
 
   function automatic slot_model_t [7:0] slot_array();
     slot_model_t [7:0] a;
     for (int i = 0; i < MAX_SLOTS; i++) a[i] = slots[i];
+    return a;
+  endfunction
+
+  function automatic key_t [7:0] key_array();
+    key_t [7:0] a;
+    for (int i = 0; i < NUM_KEYS; i++) a[i] = keys[i];
     return a;
   endfunction
 
@@ -209,9 +226,15 @@ module tb_gate;
     r[31:24] = 8'(d.build_slot);
     r[47:32] = d.tag;
     for (int k = 0; k < MAX_BASES; k++) r[64+8*k+:8] = 8'(d.slots[k]);
-    r[192+:64] = d.opnd_addr;
-    r[256+:64] = d.result_addr;
-    r[320+:64] = d.status_addr;
+    for (int s = 0; s < 2; s++) begin
+      r[128+16*s+:8] = {d.key_sel[s].en, 4'd0, d.key_sel[s].slot};
+      r[136+16*s+:8] = 8'(d.key_sel[s].scalar);
+    end
+    r[160+:16]  = d.msg_len;
+    r[192+:64]  = d.opnd_addr;
+    r[256+:64]  = d.result_addr;
+    r[320+:64]  = d.status_addr;
+    r[384+:128] = d.person;
     return r;
   endfunction
 
@@ -223,9 +246,11 @@ module tb_gate;
     j.desc.curve = CURVE_ED25519;
     j.desc.tag   = 16'($urandom());
     j.opnd       = '0;
+    j.msg        = {};
     j.idx        = '0;
     j.sw         = '0;
     j.result     = '0;
+    j.digest     = '0;
     return j;
   endfunction
 
@@ -255,6 +280,43 @@ module tb_gate;
     return j;
   endfunction
 
+  // Key select 0 replaces the scalar k of the operands
+  function automatic job_t job_varmul_key(input int k, input fe_t enc, input fe_t scalar,
+                                          input int slot);
+    job_t j = new_job(k, MODE_VARMUL);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(slot), scalar: 3'd0};
+    j.opnd[255:0] = enc;
+    j.opnd[511:256] = scalar;
+    return j;
+  endfunction
+
+  // A message of the model's rule
+  function automatic job_t job_hash(input int k, input curve_e curve, input int unsigned length,
+                                    input logic [127:0] person);
+    job_t j = new_job(k, MODE_HASH);
+    j.desc.curve   = curve;
+    j.desc.msg_len = 16'(length);
+    j.desc.person  = person;
+    j.msg          = hash_message($urandom(), length);
+    return j;
+  endfunction
+
+  // A 32-byte prefix (scalar byte 0) and the destination it needs
+  function automatic void hash_set_keys(inout job_t j, input int prefix_slot, input int dest_slot);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(prefix_slot), scalar: 3'd0};
+    j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(dest_slot), scalar: 3'd0};
+  endfunction
+
+  function automatic int unsigned hash_job_blocks(input job_t j);
+    return int'(hash_blocks(j.desc.key_sel[0].en ? PREFIX_32 : PREFIX_NONE, j.desc.msg_len));
+  endfunction
+
+  function automatic logic [127:0] person_text(input string text);
+    logic [127:0] value = '0;
+    for (int i = 0; i < 16 && i < text.len(); i++) value[8*i+:8] = text[i];
+    return value;
+  endfunction
+
   function automatic batch_records_t batch_records(input opnd_t opnd);
     batch_records_t recs = '{default: '0};
     for (int i = 0; i < BatchBases; i++) recs[i] = opnd[512*i+:512];
@@ -270,6 +332,27 @@ module tb_gate;
     reg_write(ctx_reg(k, CTX_CTRL), 32'd1);
   endtask
 
+  task automatic key_write(input int slot, input key_t key);
+    for (int w = 0; w < 16; w++) begin
+      reg_write(REG_KEY_BASE + REG_KEY_STRIDE * 12'(slot) + 12'(4 * w), key[32*w+:32]);
+    end
+    keys[slot] = key;
+    key_valid[slot] = 1'b1;
+  endtask
+
+  // The message at a random 8-byte offset of its area, with the bytes of its
+  // last beat past the end set, so that a design that hashes them fails
+  task automatic stage_message(input job_t j);
+    logic [63:0] word;
+    for (int b = 0; b < (j.msg.size() + 7) / 8; b++) begin
+      word = {$urandom(), $urandom()} | 64'h0101_0101_0101_0101;
+      for (int i = 0; i < 8; i++) begin
+        if (8 * b + i < j.msg.size()) word[8*i+:8] = j.msg[8*b+i];
+      end
+      u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), word);
+    end
+  endtask
+
   // Operands, a poisoned result, a cleared status word and the descriptor
   task automatic submit(inout job_t j);
     int unsigned k = j.ctx;
@@ -280,8 +363,13 @@ module tb_gate;
     j.desc.opnd_addr = OpndArea + ContextStride * k + 64'd256 * slot_offset;
     j.desc.result_addr = ResultArea + ContextStride * k + 64'd32 * slot_offset;
     j.desc.status_addr = StatusArea + ContextStride * k + 64'd8 * slot_offset;
-    for (int b = 0; b < 32; b++) begin
-      u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.opnd[64*b+:64]);
+    if (j.desc.mode == MODE_HASH) begin
+      j.desc.opnd_addr = HashArea + ContextStride * k + 64'(8 * $urandom_range(0, 15));
+      stage_message(j);
+    end else begin
+      for (int b = 0; b < 32; b++) begin
+        u_mem.write_word(j.desc.opnd_addr + 64'(8 * b), j.opnd[64*b+:64]);
+      end
     end
     for (int b = 0; b < 4; b++) u_mem.write_word(j.desc.result_addr + 64'(8 * b), Poison);
     u_mem.write_word(j.desc.status_addr, '0);
@@ -312,17 +400,45 @@ module tb_gate;
     end
   endtask
 
+  // A HASH whose prefix slot is valid ends OK, with the digest mod l as its
+  // result or the whole digest in the destination slot
+  function automatic job_expect_t hash_expect(inout job_t j);
+    job_expect_t exp = '{code: ST_OK, has_result: 1'b0, result: '0};
+    prefix_e prefix = PREFIX_NONE;
+    key_t prefix_key = '0;
+    hash_expect_t res;
+    if (j.desc.key_sel[0].en) begin
+      if (!key_valid[j.desc.key_sel[0].slot]) begin
+        exp.code = ST_KEY;
+        return exp;
+      end
+      prefix = PREFIX_32;
+      prefix_key = keys[j.desc.key_sel[0].slot];
+    end
+    res = expect_hash(j.desc.curve, prefix, prefix_key, j.msg, j.desc.person);
+    j.digest = res.digest;
+    if (!j.desc.key_sel[1].en) begin
+      exp.has_result = 1'b1;
+      exp.result = res.scalar;
+    end
+    return exp;
+  endfunction
+
   // Status, tag and result against the reference model
-  task automatic check_job(input job_t j);
+  task automatic check_job(inout job_t j);
     job_expect_t exp;
     batch_expect_t batch;
     logic [7:0] index = '0;
+    int unsigned blocks;
+    int unsigned count;
     if (j.desc.mode == MODE_BATCH) begin
       batch = expect_batch(j.desc, batch_records(j.opnd));
       exp   = '{code: batch.code, has_result: batch.has_result, result: batch.result};
       index = batch.index;
+    end else if (j.desc.mode == MODE_HASH) begin
+      exp = hash_expect(j);
     end else begin
-      exp = expect_job(j.desc, j.opnd, '0, '0, slot_array(), NumSlots);
+      exp = expect_job(j.desc, j.opnd, key_array(), key_valid, slot_array(), NumSlots);
     end
     if (j.sw.code != exp.code) begin
       fail($sformatf(
@@ -350,6 +466,23 @@ module tb_gate;
     end
     if (!exp.has_result && j.result != {4{Poison}}) begin
       fail($sformatf("context %0d %s wrote a result", j.ctx, j.desc.mode.name()));
+    end
+    if (j.desc.mode == MODE_HASH && j.sw.code == ST_OK) begin
+      blocks = hash_job_blocks(j);
+      count  = HashBlockCycles * blocks + (j.desc.key_sel[1].en ? 0 : ReduceCycles);
+      if (j.sw.cycles != count) begin
+        fail($sformatf(
+             "context %0d HASH of %0d blocks: %0d compute cycles, expected %0d",
+             j.ctx,
+             blocks,
+             j.sw.cycles,
+             count
+             ));
+      end
+      if (j.desc.key_sel[1].en) begin
+        keys[j.desc.key_sel[1].slot] = key_t'(j.digest);
+        key_valid[j.desc.key_sel[1].slot] = 1'b1;
+      end
     end
     if (j.desc.mode == MODE_BUILD && j.sw.code == ST_OK) begin
       slots[j.desc.build_slot].ready = 1'b1;
@@ -635,6 +768,48 @@ module tb_gate;
     if (alarm !== 1'b0) fail("alarm raised");
   endtask
 
+  // --------------------------------------------------------------------------
+  // hash2: HASH to a scalar and to a key slot, both contexts at once
+  // --------------------------------------------------------------------------
+  task automatic test_hash2();
+    job_t scalar_job, key_job, probe_job;
+    longint unsigned start;
+
+    // A random prefix key, and an old key in the destination that the
+    // digest must replace
+    u_mem.set_stalls(20, 20, 20, 20, 20);
+    key_write(HashPrefixSlot, key_t'(rand_wide()));
+    key_write(HashDestSlot, key_t'(rand_wide()));
+    reg_expect(REG_KEY_VALID, 32'(key_valid));
+
+    // Context 0: 300 bytes in three blocks to a Jubjub scalar. Context 1: a
+    // 32-byte prefix and 129 bytes in two blocks into the destination.
+    scalar_job = job_hash(0, CURVE_JUBJUB, 300, person_text("Zcash_RedJubjubH"));
+    key_job = job_hash(1, CURVE_ED25519, 129, {$urandom(), $urandom(), $urandom(), $urandom()});
+    hash_set_keys(key_job, HashPrefixSlot, HashDestSlot);
+    if (hash_job_blocks(scalar_job) != 3 || hash_job_blocks(key_job) != 2) begin
+      fail("HASH block counts of the test are not 3 and 2");
+    end
+    start = cycle;
+    run_pair(scalar_job, key_job, 20_000);
+    measured("hash2_pair_cycles", cycle - start);
+    measured("hash_jubjub_scalar_3_blocks_compute_cycles", scalar_job.sw.cycles);
+    measured("hash_ed25519_key_2_blocks_compute_cycles", key_job.sw.cycles);
+    reg_expect(REG_KEY_VALID, 32'(key_valid));
+
+    // The digest read back as the key scalar of a VARMUL, whose operand
+    // scalar the key select replaces
+    start = cycle;
+    probe_job = job_varmul_key(1, compress(rand_point(CURVE_ED25519)), rand_fe(), HashDestSlot);
+    submit(probe_job);
+    wait_status(probe_job, 60_000);
+    check_job(probe_job);
+    if (probe_job.sw.code != ST_OK) fail($sformatf("VARMUL ended %s", probe_job.sw.code.name()));
+    measured("varmul_key_cycles", cycle - start);
+    measured("varmul_compute_cycles", probe_job.sw.cycles);
+    if (alarm !== 1'b0) fail("alarm raised");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -652,6 +827,8 @@ module tb_gate;
     prod[0] = '0;
     prod[1] = '0;
     for (int i = 0; i < MAX_SLOTS; i++) slots[i] = '0;
+    for (int i = 0; i < NUM_KEYS; i++) keys[i] = '0;
+    key_valid = '0;
     check_constants();
     if (test_name == "batch4" && !$test$plusargs("watchdog=")) begin
       watchdog_limit = BatchWatchdogCycles;
@@ -673,6 +850,7 @@ module tb_gate;
       unique case (test_name)
         "commit2_ed25519": test_commit2();
         "batch4":          test_batch4();
+        "hash2":           test_hash2();
         default:           fail($sformatf("unknown test %s", test_name));
       endcase
     end
