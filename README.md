@@ -639,32 +639,37 @@ registers.
 
 ## Verification
 
-`make test` runs ten unit testbenches (multiplier, register bank and ALU,
-slot scheduler, sequencer, scalar unit with the blinding, memory-op unit
-with the table builder, register port with key slots and fault unit, table
-RAM with the slot masks, rings with the AXI4 manager, context controller), a
-random run of the slot-isolation miter with its property as concurrent SVA
-(`slot_iso`), and 41 top-level runs that hold 55 top-level tests, listed with
-the review findings they cover in `dv/top/README.rst`. Tests that only need
-READY slots as the ground for their checks run in three groups (`group_spans`,
-`group_faults`, `group_claims`), one run per group, so that the slots built
-for one test serve the next. Each test of a group prints its own PASS line,
-and any test still runs alone with `+test=NAME`. Every run passes, and
-`dv/known_issues.txt` is empty. New in this release are the BATCH tests:
-`batch_model` on each curve (1 to 64 bases against the model, corner
-scalars, every Booth digit from -8 to 8, a torsion base with c = l + 1, the
-batch-area rows after the job), `batch_sig` (Ed25519 signatures of the
-cryptography package folded into batches, OK and MISMATCH),
-`batch_reject` (each kind of rejected base at the first, a middle and the
-last index, and refused descriptors), `batch_claims` (two batches queued in
-each context, alternating grants, an abort of a waiting batch, COMMIT2 and
-VARMUL beside a batch, the COMMIT2 span beside a 64-record intake),
-`batch_abort` (an abort in each phase, then the hand-over) and
-`batch_faults` (flipped batch-area bits, record read errors, records across
-4 KiB). The memory monitor also fails a run when a context has more than two
-reads outstanding or a record read is longer than 8 beats. The signature
-vectors come from `dv/scripts/gen_ed25519_batch.py`
-(`dv/tests/cases/ed25519_batch.txt`). The top-level tests
+`make test` runs eleven unit testbenches (multiplier, register bank and
+ALU, slot scheduler, sequencer, scalar unit with the blinding, memory-op
+unit with the table builder, register port with key slots and fault unit,
+table RAM with the slot masks, rings with the AXI4 manager, context
+controller, hash unit), the self-check of the reference model against its
+vector files (`model_check`), a random run of the slot-isolation miter with
+its property as concurrent SVA (`slot_iso`), and 48 top-level runs, listed
+with the review findings they cover in `dv/top/README.rst`. Tests that only
+need READY slots as the ground for their checks run in three groups
+(`group_spans`, `group_faults`, `group_claims`), one run per group, so that
+the slots built for one test serve the next. Each test of a group prints its
+own PASS line, and any test still runs alone with `+test=NAME`. Every run
+passes except `hash_span_line`, the one entry of `dv/known_issues.txt`. New
+in this release are the HASH tests: the `hash` unit test (every vector of
+`dv/tests/cases/blake2b_vectors.txt` with random beat gaps and slow
+readers, clears in mid-block, a forced illegal state), `hash_model` on each
+curve (every vector to a scalar and to a key slot, a derived key used by
+COMMIT2 and VARMUL, compute counts and their budgets), `hash_keys` (every
+key-slot event of DR20 before, during, at the start and at the completion
+of a job, both contexts on one destination, every refused descriptor),
+`hash_errors` (bus errors on the first, a middle and the last message beat,
+aborts in each phase with the hash unit's secrets checked, forced illegal
+states of the unit and of a reservation, reset in mid-stream),
+`hash_span` (the span of DR22 and the COMMIT2 span beside a 64 KiB stream)
+and `hash_span_line`, and `done_fault` (a fault at a job's end, finding
+RG2). The background loop of `group_spans` also runs HASH jobs. The
+digests come from `dv/scripts/gen_blake2b_vectors.py`, which writes
+Python's `hashlib.blake2b` with the personalization set, and the model's
+BLAKE2b must match every vector before a test trusts it. The memory monitor
+also fails a run when a context has more than two reads outstanding or a
+record or message read is longer than 8 beats. The top-level tests
 are static methods of one class of the testbench (`tb_suite` in
 `dv/top/tb_top.sv`), because Verilator compiles a class method as a function
 of its own, where it inlines a module task into every caller.
@@ -732,15 +737,18 @@ solver time, two at a time on one core beside the other work.
 | `batch_own` | the batch area is never granted to both contexts, a grant follows a request and ends the cycle after it drops, a lone request on a free area is granted the next cycle, a tie goes to the context not granted last, and a wait is bounded by the other context's hold | k-induction, depth 2 |
 | `key_res` | no key slot is reserved by both contexts, a cancelled reservation never writes, a digest is written exactly when an intact reservation completes, and the records stay legal | k-induction, depth 2 (bitwuzla) |
 
-`make mutants` applies each of the 54 one-line faults of
+`make mutants` applies each of the 69 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
 faults, never a switch in the product. The draws of this release added
-twelve rows on the lines changed for BATCH (M52 to M63), six in the context
-controller, three in the memory-op unit and three in the engine's verdicts.
-All are in control logic, because the datapath units changed only in a
-width that no operator of the list applies to. M63, which drops the
-invalid-point verdict, first survived its default test and is killed by
-`validate_invalid`. The outcome of every row is listed in
+sixteen rows on the lines changed since release 1.2 (M64 to M79, without
+M77), eight in control logic (three in the context's HASH control, two in
+the ring's read side, two in the key slots' reservations, one in the
+engine) and eight in datapath units (seven in the hash unit, one in the
+register bank's forwarding). M64 to M66 set registers of the digest write
+at reset and first survived, since each is loaded before it is read. New
+assertions on those registers now kill them. M77 widened a loop of a
+constant function past its array, which does not elaborate, so it left the
+table and M79 was drawn in its place. The outcome of every row is listed in
 `dv/mutants/README.rst`. The ROM and the packages are not among the drawn
 units.
 
