@@ -550,7 +550,7 @@ module bdl_ctx
           built_ok_d   = (job_q.mode == MODE_BUILD) & eng_build_ok & ~eng_invalid;
         end
         if (eng_done) begin
-          cycles_d = eng_cycles + hash_cycles;
+          cycles_d = hash ? hash_cycles : eng_cycles;
         end
       end
 
@@ -733,6 +733,7 @@ module bdl_ctx
       .zero_first_i  ((state_q == CTX_ZERO) & (zero_count_q == '0)),
       .ending_i      ((state_q == CTX_ZERO) | (state_q == CTX_DONE)),
       .abort_i       (abort_i),
+      .eng_tick_i    (eng_start | (eng_busy & ~eng_done)),
       .busy_o        (hash_busy),
       .ready_o       (hash_ready),
       .lost_o        (hash_lost),

@@ -25,6 +25,7 @@ module bdl_ctx_hash
     input  logic                              zero_first_i,
     input  logic                              ending_i,
     input  logic                              abort_i,
+    input  logic                              eng_tick_i,
     output logic                              busy_o,
     output logic                              ready_o,
     output logic                              lost_o,
@@ -111,12 +112,14 @@ module bdl_ctx_hash
   // --------------------------------------------------------------------------
   // Compute count
   // --------------------------------------------------------------------------
+  // The count goes on through the REDUCE routine, in the cycles that the
+  // engine counts, so the job's count needs no adder at its end.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
     end else if (desc_take_i) begin
       count_q <= '0;
-    end else if (hash_i && hash_work_i) begin
+    end else if (hash_i && (hash_work_i || eng_tick_i)) begin
       count_q <= count_q + 1'b1;
     end
   end

@@ -75,9 +75,6 @@
     u_mem.set_latency(0);
     u_entropy.set_max_gap(8);
 
-      foreach (latencies[i]) begin
-        if (ci == 0 && latencies[i] != SpanLatency) continue;
-
     // COMMIT2 in context 0 while context 1 streams a 65,535-byte message,
     // under random backpressure
     share_common_slots();
