@@ -18,6 +18,7 @@ the others.
 import argparse
 import collections
 import concurrent.futures
+import os
 import pathlib
 import subprocess
 import sys
@@ -57,8 +58,12 @@ def make(target, variables, log, niceness=0):
     args += [f"{key}={value}" for key, value in variables.items()]
     with open(log, "w") as handle:
         started = time.time()
-        result = subprocess.run(args, stdout=handle, stderr=subprocess.STDOUT)
-        return result.returncode, time.time() - started
+        process = subprocess.Popen(args, stdout=handle, stderr=subprocess.STDOUT)
+        # Processor time of make and the processes it waited for, which the
+        # wall time hides on a shared machine
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        return process.returncode, time.time() - started, usage.ru_utime + usage.ru_stime
 
 
 def main():
@@ -111,9 +116,9 @@ def main():
         variables = {"TEST_F": flist, "TEST_TOP": top, "TEST_OBJ": obj}
         if options.verilator:
             variables["VL_JOBS"] = options.jobs if leading else 1
-        code, seconds = make(build_target, variables, obj.with_suffix(".build.log"),
-                             0 if leading else 10)
-        return obj, code, seconds
+        code, seconds, processor = make(build_target, variables, obj.with_suffix(".build.log"),
+                                        0 if leading else 10)
+        return obj, code, seconds, processor
 
     def run_one(test, obj):
         name, flist, top, plusargs = test
@@ -123,10 +128,10 @@ def main():
         if options.verilator:
             variables["INIT_SEED"] = 1 + zlib.crc32(f"{name}:{options.init_seed}".encode()) % 0x7ffffffe
             variables["COV_FILE"] = build / f"{name}.dat"
-        code, seconds = make(run_target, variables, log)
+        code, seconds, processor = make(run_target, variables, log)
         text = log.read_text(errors="replace")
         passed = code == 0 and any(line.startswith("PASS ") for line in text.splitlines())
-        return passed, seconds
+        return passed, seconds, processor
 
     def verdict(ok):
         return "BUILD-FAIL" if ok is None else ("PASS" if ok else "FAIL")
@@ -136,9 +141,9 @@ def main():
         # The build's own worker queues the tests before its future completes,
         # so every test is queued once the builds are done
         def build_and_queue(image, leading):
-            obj, code, seconds = build_one(image, leading)
-            print(f"{'built' if code == 0 else 'BUILD-FAIL':10s} {obj.name:32s} {seconds:7.1f} s",
-                  flush=True)
+            obj, code, seconds, processor = build_one(image, leading)
+            print(f"{'built' if code == 0 else 'BUILD-FAIL':10s} {obj.name:32s} {seconds:7.1f} s"
+                  f"  {processor:7.1f} s processor", flush=True)
             for test in queued:
                 if (test[1], test[2]) != image:
                     continue
@@ -148,7 +153,7 @@ def main():
                     (build / f"{test[0]}.log").write_text(
                         f"build failed, see {obj.with_suffix('.build.log')}\n")
                     future = concurrent.futures.Future()
-                    future.set_result((None, 0.0))
+                    future.set_result((None, 0.0, 0.0))
                 with lock:
                     results[test[0]] = future
 
@@ -159,14 +164,15 @@ def main():
 
         passed = failed = known_failed = 0
         for name, *_ in tests:
-            ok, seconds = results[name].result()
+            ok, seconds, processor = results[name].result()
+            times = f"{seconds:7.1f} s  {processor:7.1f} s processor"
             if name in known:
                 tag = "KNOWN-PASS" if ok else "KNOWN-FAIL"
                 known_failed += 0 if ok else 1
                 passed += 1 if ok else 0
-                print(f"{tag:10s} {name:32s} {seconds:7.1f} s  ({known[name]})")
+                print(f"{tag:10s} {name:32s} {times}  ({known[name]})")
                 continue
-            print(f"{verdict(ok):10s} {name:32s} {seconds:7.1f} s")
+            print(f"{verdict(ok):10s} {name:32s} {times}")
             passed += 1 if ok else 0
             failed += 0 if ok else 1
             if not ok:
