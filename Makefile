@@ -52,26 +52,34 @@ test:
 # Every variable without an initial value, flops and RAMs included, starts
 # from a random value drawn from INIT_SEED. An unroll count of 1 broke
 # tb_slot_sched.
-# The optimization level trades compile time against run time. The unit
-# tests run for seconds, so their images are compiled at -O0 (the ctx image
-# took 73 s of processor time instead of 171 s, and its run 0.5 s instead of
-# 0.1 s). The top-level image was built from a clean folder by make vl-build
-# under taskset -c 0,1 with VL_JOBS=2, and two tests were run by make vl-run,
-# with the results below (wall time, and processor time of the build).
+# The unit tests run for seconds, so their images are compiled at -O0 with an
+# unroll count of 4 (the ctx image took 73 s of processor time instead of
+# 171 s at -O1, and its run 0.5 s instead of 0.1 s). The top-level runs take
+# most of make coverage, so the top-level image unrolls loops of up to 64
+# passes and is compiled at -O3, which inlines the multipliers' wide shifts.
+# The image was built from a clean folder by make vl-build under taskset -c
+# 6,7 with VL_JOBS=2, and three tests were run by make vl-run, one on each of
+# the two cores, with the results below (wall time of the build, processor
+# time of the build and of each run).
 #
-#   Level  Build         Processor     varmul_span +curve=jubjub  reduce
-#   -O0    144 s         257 s         159 to 176 s               9.2 to 9.7 s
-#   -O1    172 to 210 s  322 to 384 s  20 to 25 s                 1.2 to 1.6 s
-#   -O2    267 s         513 s         20 s                       1.0 to 1.1 s
+#   Level  Unroll  Build  Processor  group_spans  batch_model ed25519  varmul_span jubjub
+#   -O1    4       267 s  450 s      427 s        103 s                36 s
+#   -O3    64      441 s  821 s      302 s        71 s                 21 s
 #
-# -O2 ran the tests about 6 % faster and took a third longer to build, which
-# about evens out over the top-level runs of make coverage, so -O1 stays.
-# An output split of 60000 (152 and 172 s) and Verilator's own unroll count
-# (202 and 212 s) built within the spread of the settings below and ran the
-# tests as fast, so those settings stay too. The largest generated file is
-# 2.5 MB.
+# A make coverage JOBS=2 under taskset -c 6,7 then took 22 min 40 s and
+# 2,556 s of processor time, 680 s of it in the top-level build and 1,519 s
+# in the 41 top-level runs. At the ratios above the -O1 image would have
+# taken about 2,300 s in those runs and 3,100 s in all, so the longer build
+# is repaid about twice over.
+# Unrolling moves the line points of an unrolled combinational loop to the
+# first evaluation of its block, so their counts drop to one a pass. The
+# three runs above hit the same points on both images, and the merged
+# figures equal those that release 1.2 gave with the -O1 image.
+# An output split of 60000 built within the spread of 20000 at -O1 and ran
+# the tests as fast, so 20000 stays. The largest generated file is 4.4 MB.
 VL_JOBS     ?= 2
-VL_OPT      ?= $(if $(filter tb_top,$(TEST_TOP)),-O1,-O0)
+VL_OPT      ?= $(if $(filter tb_top,$(TEST_TOP)),-O3,-O0)
+VL_UNROLL   ?= $(if $(filter tb_top,$(TEST_TOP)),64,4)
 INIT_SEED   ?= 1
 COV_FILE    ?= $(TEST_OBJ)/coverage.dat
 # The Verilator runtime objects depend on the flags alone, so each build
@@ -81,7 +89,7 @@ VL_RUNTIME       = $(dir $(abspath $(TEST_OBJ)))vl_runtime$(VL_OPT)
 VL_RUNTIME_OBJS := verilated.o verilated_cov.o verilated_covergroup.o verilated_threads.o \
                    verilated_timing.o
 VL_FLAGS    := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-               --unroll-count 4 --output-split 20000 --output-split-cfuncs 2000 \
+               --unroll-count $(VL_UNROLL) --output-split 20000 --output-split-cfuncs 2000 \
                --coverage-line --coverage-user dv/coverage.vlt
 
 vl-build:

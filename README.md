@@ -702,20 +702,30 @@ after the other. The runs of `LONG_TESTS` in the Makefile start first in
 `make test` and `make coverage`, and the unit images compile on a side
 worker at a lower priority.
 
-The top-level Verilator image now compiles from files of at most 2.5 MB
-(114 generated C++ files), which compile side by side. The compile of the
-image of release 1.1.1, with its one file of 57 MB, took 2,324 s in a
-`.ci/run` under `taskset -c 4,5`. The split image was compiled by `make
-vl-build` from a clean folder under `taskset -c 0,1` with two compile jobs,
-at each optimization level, and its two timed tests were run by `make
-vl-run`, with the results below. -O2 ran the tests about 6 % faster for a
-third more compile time, so -O1 stays.
+The top-level Verilator image compiles from 124 generated C++ files of at
+most 4.4 MB, which compile side by side. The compile of the image of
+release 1.1.1, with its one file of 57 MB, took 2,324 s in a `.ci/run` under
+`taskset -c 4,5`. The unit images are compiled at -O0. The top-level image
+unrolls loops of up to 64 passes and is compiled at -O3, so that the wide
+shifts of the multipliers are inlined. Both settings of the top-level image
+were compiled by `make vl-build` from a clean folder under `taskset -c 6,7`
+with two compile jobs, and three tests were run by `make vl-run`, one on
+each core, with the processor times below.
 
-| Level | Compile, wall | Compile, processor | `varmul_span +curve=jubjub` | `reduce` |
-|---|---|---|---|---|
-| -O0 | 144 s | 257 s | 159 to 176 s | 9.2 to 9.7 s |
-| -O1 | 172 to 210 s | 322 to 384 s | 20 to 25 s | 1.2 to 1.6 s |
-| -O2 | 267 s | 513 s | 20 s | 1.0 to 1.1 s |
+| Level | Unroll count | Compile, wall | Compile, processor | `group_spans` | `batch_model +curve=ed25519` | `varmul_span +curve=jubjub` |
+|---|---|---|---|---|---|---|
+| -O1 | 4 | 267 s | 450 s | 427 s | 103 s | 36 s |
+| -O3 | 64 | 441 s | 821 s | 302 s | 71 s | 21 s |
+
+A `make coverage JOBS=2` of the final tree with the -O3 image, under
+`taskset -c 6,7` on a loaded machine, took 22 min 40 s and 2,556 s of
+processor time, of which 680 s went to the top-level compile and 1,519 s to
+the 41 top-level runs. At the ratios of the table the -O1 image would have
+taken about 3,100 s, so the -O3 image saves about 4.5 minutes of a two-core
+`make coverage`. Unrolling moves the line points of an unrolled
+combinational loop to the first evaluation of its block, so their counts
+drop to one a pass. The three runs hit the same points on both images, and
+the coverage run gave the figures of the table of release 1.2 above.
 
 A profile of the coverage build (perf and callgrind on `varmul_span
 +curve=jubjub`) showed that before the split about 31 % of the run went to
@@ -726,19 +736,13 @@ and the start-up force now sits on the synchronizer's flops (3 % fewer
 instructions a cycle, identical coverage data). What remains is the RTL
 itself (wide shifts of 322-bit values in the multipliers' rolled loops took
 46 % of the instructions) and Verilator's assertion control (11 %), and the
-testbench's own processes take under 1 %. The top level ran at the rates
-below, each measured on a loaded 8-core machine.
+testbench's own processes take under 1 %. With the -O1 image the top level
+ran at the rates below, each measured on a loaded 8-core machine.
 
 | Run | Verilator, coverage build | Simulator |
 |---|---|---|
 | `varmul_span +curve=jubjub` (142,960 cycles) | 5,823 cycles/s (24.6 s) | about 49,000 cycles/s (2.9 s) |
 | `group_spans` (3,096,103 cycles) | 7,142 cycles/s (433 s) | about 40,000 cycles/s (75 to 82 s) |
-
-Two Verilator settings were measured but not taken: `--unroll-count 64`
-cut the instructions a cycle by 26 %, and with -O3 as well by 59 % (the
-wide shifts are then inlined), which ran `group_spans` in 325 s instead of
-599 s side by side, for a compile of about 14 minutes of processor time
-instead of 5. They are the next lever if the Verilator runs grow.
 
 From these rates release 1.1.2 planned a budget of 3,000,000 simulated
 cycles for the batch tests in CI, with one 64-record batch per curve and
