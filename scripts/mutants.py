@@ -368,6 +368,7 @@ def run(options):
     base = pathlib.Path(options.build).resolve() / "base"
     copy_tree(base)
     tests = sorted({row[6] for row in rows if not row[6].startswith(PROOF_PREFIX)})
+    seconds = {}
     if tests:
         code, log, timed_out = command(["make", "-s", "--no-print-directory", "test",
                                         f"ONLY={','.join(tests)}", f"JOBS={options.jobs}"],
@@ -376,14 +377,20 @@ def run(options):
             print(log)
             print("mutants: the unmutated copy fails its tests, no mutant was run")
             return 1
+        for match in re.finditer(r"^PASS\s+(\S+)\s+[\d.]+ s\s+([\d.]+) s processor", log, re.M):
+            seconds[match.group(1)] = float(match.group(2))
 
-    # Proofs take longest, so they start first
+    # Proofs take longest, so they start first. The tested rows follow,
+    # longest test on the unmutated copy first, so that the pool does not end
+    # on one long top-level run.
     proofs = [row for row in rows if row[6].startswith(PROOF_PREFIX)]
     for tool in ("eqy", "yosys", "sby") if proofs else ():
         if shutil.which(tool) is None:
             print(f"mutants: {tool} not found, {len(proofs)} rows need it")
             return 1
-    ordered = proofs + [row for row in rows if row not in proofs]
+    tested = sorted((row for row in rows if row not in proofs),
+                    key=lambda row: -seconds.get(row[6], 0.0))
+    ordered = proofs + tested
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
