@@ -857,11 +857,27 @@ corrupts data or hangs a job in normal operation.
   first window (about 250 cycles), and every normalized table entry is
   checked on the curve (about 3,100 cycles at n = 64), a check that a failed
   entry turns into a fault.
-- One line and one branch of the context controller (a fault that meets a
-  job held in its done state, `rtl/bdl_ctx.sv` in state CTX_DONE) were not
-  reached by the 52 runs of this release's `make coverage`. Release 1.1.2
-  saw such a line reached or missed with the testbench's random start
-  state.
+- The HASH span of an 8 KiB message whose address lies 32 bytes off a
+  64-byte line, to a scalar at a fixed read latency of 32 cycles, is 3,359
+  cycles in context 1 against its budget of the compute count (3,258) plus
+  100, one cycle over (3,358 in context 0, test `hash_span_line`, listed in
+  `dv/known_issues.txt`). The first block needs three bursts (4, 8 and 4 of
+  its beats), and under the limit of two reads per context the third waits
+  for the first, so the block starts about two read latencies after the
+  job. The budget was drawn for the prefixed message of DR22, whose first
+  block needs two bursts and whose span is 62 cycles over its count.
+  Starting the message read in the cycle the job starts, or a block that
+  starts on its first half, are the levers, and neither was tried.
+- Two meetings of the specification's table of concurrent requests cannot
+  be reached at the ports, because both contexts start a job four cycles
+  after its descriptor is accepted and the one read data channel never
+  accepts two descriptors in one cycle: two HASH starts on one destination
+  in one cycle, and a key copy in the cycle the other context reserves the
+  slot. The key slots' unit test and the proof `key_res` cover them.
+- A HASH job whose descriptor is refused at its start with KEY or BUSY has
+  already loaded its prefix copy into the hash unit, which the context
+  clears two cycles later. The context's key copies are likewise loaded in
+  every start cycle and wiped by a start that fails.
 - The masks give no single-trace protection. Within one run they cancel
   between lookups of one table, so an observer of every table-RAM address
   of a run has 2^20 mask candidates per slot, or 2^3 for the VARMUL k
@@ -874,21 +890,11 @@ corrupts data or hangs a job in normal operation.
   units, but no run lays out the top-level nets, the clock distribution to
   the unit ports or a floorplan of the units, so the budget's wire
   allowance (0.5 ns) and its equal clock arrival at every unit are
-  assumptions. Apart from the context's miss (above), the least setup
-  slacks are +0.030 ns (multiplier) and +0.095 ns (scheduler), and several
-  hold slacks are below
-  the 0.2 ns repair margin (the least is +0.125 ns), though none is
-  negative. Two splits of the budget moved 0.25 ns toward the context after
-  its first layout missed (section Layout).
-- The layout of the context on the final RTL (`make pnr PNR_UNITS=ctx`,
-  commit 57b8ed8) misses setup at the slow corner by 0.142 ns, from
-  `job_q` to the multiplier request `mul_o`, and by 0.094 ns on an input
-  path. Its layout one RTL change earlier passed with +0.010 ns. These are
-  the third and second layouts of the context in this release (the first
-  missed by 0.98 ns on the lost-grant path, since registered). The path
-  needs a register or a larger share of the budget, which this release did
-  not make. The two-slot synthesis of `make gate` met the clock by only
-  +0.004 ns, on the word adder of the scalar unit's blinding.
+  assumptions. The least setup slacks are +0.030 ns (multiplier) and
+  +0.095 ns (scheduler), and several hold slacks are below the 0.2 ns
+  repair margin (the least is +0.125 ns), though none is negative. Two
+  splits of the budget moved 0.25 ns toward the context after its first
+  layout of release 1.1.2 missed (section Layout).
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   `make gate` run the synthesized two-slot netlist without timing.
@@ -918,12 +924,9 @@ corrupts data or hangs a job in normal operation.
   values only. The top-level testbench holds the synchronizer's flops high
   for the first 2 ns, so that the asynchronous reset falls after a random
   start in Verilator too.
-- The final tree's `.ci/run` was not repeated on two cores. The run of the
-  tree at commit 476aab0 took 79 min 6 s on two cores and failed only the
-  equivalence run of M40, which the last RTL change mends (section
-  Verification). The equivalence runs of the register bank's mutants took
-  up to 624 s of their 900 s limit on two loaded cores in release 1.1.2, so
-  a slower machine could end one as a time-out.
+- The equivalence runs of the register bank's mutants took up to 624 s of
+  their 900 s limit on two loaded cores in release 1.1.2, so a slower
+  machine could end one as a time-out.
 - The fairness of the AXI4 manager is asserted as a bound in grants (a
   waiting request sees at most one grant to the other context), not in
   cycles, because the wait in cycles follows the subordinate. The write
