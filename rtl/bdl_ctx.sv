@@ -9,82 +9,81 @@ module bdl_ctx
     parameter logic CtxId = 1'b0,
     localparam int unsigned RomAddrW = UCODE_AW
 ) (
-    input  logic                                clk_i,
+    input  logic                           clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
-    input  logic                                rst_ni,
+    input  logic                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Descriptor and operands
-    input  logic                                desc_valid_i,
+    input  logic                           desc_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // tag and addresses stay in the ring
-    input  bdl_desc_t                           desc_i,
+    input  bdl_desc_t                      desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                desc_ready_o,
-    output logic                                fetch_o,
-    input  bdl_opnd_beat_t                      opnd_i,
-    input  logic                                opnd_done_i,
-    input  logic                                opnd_err_i,
-    input  logic                                abort_i,
-    input  logic                                commit_i,
+    output logic                           desc_ready_o,
+    output logic                           fetch_o,
+    input  bdl_opnd_beat_t                 opnd_i,
+    input  logic                           opnd_done_i,
+    input  logic                           opnd_err_i,
+    input  logic                           abort_i,
+    input  logic                           commit_i,
     // Job end
-    output logic                                done_valid_o,
-    output bdl_job_done_t                       done_o,
-    input  logic                                done_ready_i,
-    output fe_t                                 result_o,
-    input  logic                                result_clear_i,
-    // Key slot read ports
-    output logic           [          1:0][2:0] key_slot_o,
-    input  key_t           [          1:0]      key_data_i,
-    input  logic           [          1:0]      key_valid_i,
+    output logic                           done_valid_o,
+    output bdl_job_done_t                  done_o,
+    input  logic                           done_ready_i,
+    output fe_t                            result_o,
+    input  logic                           result_clear_i,
+    // Key slot reads of the start cycle
+    input  key_t           [          1:0] key_data_i,
+    input  logic           [          1:0] key_valid_i,
     // HASH destination reservation
-    output bdl_key_res_t                        key_res_o,
-    input  logic                                key_busy_i,
-    output logic                                key_end_o,
-    output logic                                key_write_o,
-    input  logic                                key_intact_i,
-    input  logic                                key_written_i,
-    input  logic                                key_fault_i,
+    output bdl_key_res_t                   key_res_o,
+    input  logic                           key_busy_i,
+    output logic                           key_end_o,
+    output logic                           key_write_o,
+    input  logic                           key_intact_i,
+    input  logic                           key_written_i,
+    input  logic                           key_fault_i,
     // Hash unit
-    output logic                                hash_start_o,
-    output bdl_hash_job_t                       hash_job_o,
-    output logic                                hash_clear_o,
-    input  logic                                hash_work_i,
-    input  logic                                hash_done_i,
-    input  key_t                                hash_digest_i,
-    input  logic                                hash_fault_i,
+    output logic                           hash_start_o,
+    output bdl_hash_job_t                  hash_job_o,
+    output logic                           hash_clear_o,
+    input  logic                           hash_work_i,
+    input  logic                           hash_done_i,
+    input  key_t                           hash_digest_i,
+    input  logic                           hash_fault_i,
     // Slot claims
-    output bdl_claim_req_t                      claim_o,
-    input  claim_e                              claim_i,
-    output bdl_release_t                        release_o,
-    input  table_mask_t    [MAX_SLOTS-1:0]      slot_masks_i,
-    output logic           [MAX_SLOTS-1:0]      drop_o,
+    output bdl_claim_req_t                 claim_o,
+    input  claim_e                         claim_i,
+    output bdl_release_t                   release_o,
+    input  table_mask_t    [MAX_SLOTS-1:0] slot_masks_i,
+    output logic           [MAX_SLOTS-1:0] drop_o,
     // Batch area
-    output logic                                batch_req_o,
-    input  logic                                batch_grant_i,
+    output logic                           batch_req_o,
+    input  logic                           batch_grant_i,
     // Entropy
-    input  logic                                entropy_valid_i,
-    input  logic           [         31:0]      entropy_i,
-    output logic                                entropy_ready_o,
+    input  logic                           entropy_valid_i,
+    input  logic           [         31:0] entropy_i,
+    output logic                           entropy_ready_o,
     // Frame, scheduler and multipliers
-    input  phase_t                              phase_i,
-    output logic                                flush_o,
-    output logic                                kill_o,
-    output bdl_sb_req_t                         sb_o,
-    output logic                                eb_busy_o,
-    output logic                                ram_busy_o,
-    input  logic                                issue_i,
-    output bdl_mul_req_t                        mul_o,
-    input  bdl_mul_rsp_t                        mul_rsp_i,
+    input  phase_t                         phase_i,
+    output logic                           flush_o,
+    output logic                           kill_o,
+    output bdl_sb_req_t                    sb_o,
+    output logic                           eb_busy_o,
+    output logic                           ram_busy_o,
+    input  logic                           issue_i,
+    output bdl_mul_req_t                   mul_o,
+    input  bdl_mul_rsp_t                   mul_rsp_i,
     // Table RAM
-    output bdl_ram_req_t                        ram_req_o,
-    input  bdl_ram_rsp_t                        ram_rsp_i,
+    output bdl_ram_req_t                   ram_req_o,
+    input  bdl_ram_rsp_t                   ram_rsp_i,
     // Microcode ROM
-    output logic           [ RomAddrW-1:0]      rom_addr_o,
-    input  uop_t                                rom_word_i,
-    input  bdl_sb_req_t                         rom_sb_i,
-    input  logic                                rom_illegal_i,
+    output logic           [ RomAddrW-1:0] rom_addr_o,
+    input  uop_t                           rom_word_i,
+    input  bdl_sb_req_t                    rom_sb_i,
+    input  logic                           rom_illegal_i,
     // Alarm
-    output logic                                fault_o,
-    output logic                                mask_fault_o
+    output logic                           fault_o,
+    output logic                           mask_fault_o
 );
 
   // --------------------------------------------------------------------------
@@ -311,13 +310,14 @@ module bdl_ctx
   // --------------------------------------------------------------------------
   // Key selects
   // --------------------------------------------------------------------------
-  // Select 1 of a HASH names its destination, which need not be valid
+  // The key slots register the selects of the descriptor as it is taken,
+  // so key_data_i and key_valid_i hold the job's slots in the start cycle
+  // only. Select 1 of a HASH names its destination, which need not be valid.
   logic key_bad;
 
   always_comb begin
     key_bad = 1'b0;
     for (int k = 0; k < KeySelects; k++) begin
-      key_slot_o[k] = job_q.key_sel[k].slot;
       if (job_q.key_sel[k].en && !(hash && (k == 1))) begin
         key_bad = key_bad | ~key_valid_i[k];
       end

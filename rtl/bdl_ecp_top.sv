@@ -267,6 +267,11 @@ module bdl_ecp_top
   // --------------------------------------------------------------------------
   // Contexts and microcode ROM
   // --------------------------------------------------------------------------
+  // Key read selects, registered in the key slots
+  assign key_rd_slot[0] = desc[0].key_sel[0].slot;
+  assign key_rd_slot[1] = desc[0].key_sel[1].slot;
+  assign key_rd_slot[2] = desc[1].key_sel[0].slot;
+  assign key_rd_slot[3] = desc[1].key_sel[1].slot;
 
   bdl_ctx #(
       .Cfg  (Cfg),
@@ -288,7 +293,6 @@ module bdl_ecp_top
       .done_ready_i   (done_ready[0]),
       .result_o       (result[0]),
       .result_clear_i (result_clear[0]),
-      .key_slot_o     (key_rd_slot[1:0]),
       .key_data_i     (key_rd_data[1:0]),
       .key_valid_i    (key_rd_valid[1:0]),
       .key_res_o      (key_res[0]),
@@ -354,7 +358,6 @@ module bdl_ecp_top
       .done_ready_i   (done_ready[1]),
       .result_o       (result[1]),
       .result_clear_i (result_clear[1]),
-      .key_slot_o     (key_rd_slot[3:2]),
       .key_data_i     (key_rd_data[3:2]),
       .key_valid_i    (key_rd_valid[3:2]),
       .key_res_o      (key_res[1]),

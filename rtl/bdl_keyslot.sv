@@ -281,12 +281,24 @@ module bdl_keyslot
   // --------------------------------------------------------------------------
   // Read ports
   // --------------------------------------------------------------------------
-  // A copy in the cycle of a word-0 write, a reservation start or a digest
-  // write still sees the old valid bit and the old key, because both change
-  // at the end of that cycle.
+  // The selects come from the descriptor in the cycle a context takes it and
+  // are registered here, so the reads start at registers of this unit and
+  // name the job's slots in its start cycle. The key and valid bit are still
+  // those of that cycle, so a copy in the cycle of a word-0 write, a
+  // reservation start or a digest write sees the old key and valid bit.
+  logic [ReadPorts-1:0][2:0] rd_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_slot_q <= '0;
+    end else begin
+      rd_slot_q <= rd_slot_i;
+    end
+  end
+
   for (genvar port = 0; port < ReadPorts; port++) begin : g_read
-    assign rd_data_o[port]  = key_q[rd_slot_i[port]];
-    assign rd_valid_o[port] = valid_q[rd_slot_i[port]];
+    assign rd_data_o[port]  = key_q[rd_slot_q[port]];
+    assign rd_valid_o[port] = valid_q[rd_slot_q[port]];
   end
 
 `ifndef SYNTHESIS

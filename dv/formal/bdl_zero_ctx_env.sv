@@ -83,7 +83,6 @@ module bdl_zero_ctx_env
       .done_ready_i   (done_ready_i),
       .result_o       (),
       .result_clear_i (result_clear_i),
-      .key_slot_o     (),
       .key_data_i     (key_data_i),
       .key_valid_i    (key_valid_i),
       .key_res_o      (),

@@ -349,6 +349,17 @@ module tb_csr;
     m_valid = '0;
   endtask
 
+  // Read selects as the key slots register them
+  logic [ReadPorts-1:0][2:0] m_rd_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_rd_slot <= '0;
+    end else begin
+      m_rd_slot <= rd_slot;
+    end
+  end
+
   // ==========================================================================
   // Monitors
   // ==========================================================================
@@ -410,7 +421,7 @@ module tb_csr;
     end
 
     // A copy in the word-0 cycle sees the slot as it was before the write
-    if (copy_check && key_wr.valid && key_wr.word == 0 && key_wr.slot == rd_slot[0]) begin
+    if (copy_check && key_wr.valid && key_wr.word == 0 && key_wr.slot == m_rd_slot[0]) begin
       copy_hits++;
       if (rd_valid[0] !== copy_old_valid || rd_data[0] !== copy_old_key) begin
         fail("key copy in the word-0 cycle did not see the old slot");
@@ -454,7 +465,8 @@ module tb_csr;
       fail($sformatf("key valid bits %h differ from the model %h", key_valid, m_valid));
     if (alarm !== m_alarm || alarm_cause !== m_cause) fail("alarm differs from the model");
     for (int port = 0; port < ReadPorts; port++) begin
-      if (rd_data[port] !== m_key[rd_slot[port]] || rd_valid[port] !== m_valid[rd_slot[port]]) begin
+      if (rd_data[port] !== m_key[m_rd_slot[port]] ||
+          rd_valid[port] !== m_valid[m_rd_slot[port]]) begin
         fail($sformatf("key read port %0d differs from the model", port));
       end
     end
@@ -1301,10 +1313,12 @@ module tb_csr;
     @(posedge clk);
 
     // The start clears a valid slot and the copy of that cycle sees the old
-    // key; the digest goes in whole with its valid bit
+    // key; the digest goes in whole with its valid bit. The select is
+    // presented in the cycle before the start.
     write_key(2, random_key());
     check_outputs();
     rd_slot[0] <= 3'd2;
+    @(posedge clk);
     @(negedge clk);
     old_key = rd_data[0];
     res[0]  = res_req(2);

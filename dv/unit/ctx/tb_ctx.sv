@@ -61,7 +61,7 @@ module tb_ctx;
   logic done_ready;
   fe_t result;
   logic result_clear;
-  logic [1:0][2:0] key_slot;
+  logic [1:0][2:0] key_slot_q;
   key_t [1:0] key_data;
   logic [1:0] key_valid;
   bdl_claim_req_t claim;
@@ -119,7 +119,6 @@ module tb_ctx;
       .done_ready_i   (done_ready),
       .result_o       (result),
       .result_clear_i (result_clear),
-      .key_slot_o     (key_slot),
       .key_data_i     (key_data),
       .key_valid_i    (key_valid),
       .key_res_o      (key_res),
@@ -198,10 +197,19 @@ module tb_ctx;
   key_t keys[NUM_KEYS];
   logic [NUM_KEYS-1:0] keys_valid;
 
+  // The slots register the selects of the offered descriptor every cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_slot_q <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) key_slot_q[k] <= desc.key_sel[k].slot;
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      key_data[k]  = keys[key_slot[k]];
-      key_valid[k] = keys_valid[key_slot[k]];
+      key_data[k]  = keys[key_slot_q[k]];
+      key_valid[k] = keys_valid[key_slot_q[k]];
     end
   end
 
