@@ -73,21 +73,18 @@ set ctx_mul_arrive   [expr {$mul_o_valid + $wire_delay}]
 set mul_req_valid    [expr {$ctx_mul_arrive + $operand_gate}]
 set mul_req_arrive   [expr {$mul_req_valid + $wire_delay}]
 
-# Table claim: key slot select, key slot valid bit, key valid gate in the
-# context, slot check in the table unit, context register. A HASH
-# reservation takes the same path through the key slots. The select is a
-# register of the context, whose clock tree is about 1.2 ns deep, so it
-# starts later than early_valid. The key itself only goes to registers of
-# the context and of its hash unit, and has the rest of the cycle.
-set key_slot_valid   1.75
-set key_read         1.75
-set key_data_read    5.0
+# Table claim: key slot valid bit, key valid gate in the context, slot
+# check in the table unit, context register. A HASH reservation takes the
+# same path through the key slots. The key slots register the read select
+# from the descriptor that the context takes, so the valid bit starts at a
+# register of the key slots and the select is an ordinary input. The key
+# itself only goes to registers of the context and of its hash unit, and
+# has the rest of the cycle.
+set key_valid        4.0
+set key_data_valid   7.25
 set claim_gate       1.25
 set claim_answer     2.0
-set key_slot_arrive  [expr {$key_slot_valid + $wire_delay}]
-set key_valid        [expr {$key_slot_arrive + $key_read}]
 set key_arrive       [expr {$key_valid + $wire_delay}]
-set key_data_valid   [expr {$key_slot_arrive + $key_data_read}]
 set key_data_arrive  [expr {$key_data_valid + $wire_delay}]
 set claim_valid      [expr {$key_arrive + $claim_gate}]
 set claim_arrive     [expr {$claim_valid + $wire_delay}]
@@ -125,7 +122,6 @@ set port_times [dict create \
   bdl_ctx [list \
     phase_i         $early_arrive \
     abort_i         $early_arrive \
-    key_slot_o      $key_slot_valid \
     key_data_i      $key_data_arrive \
     key_valid_i     $key_arrive \
     claim_o         $claim_valid \
@@ -144,7 +140,6 @@ set port_times [dict create \
     rom_sb_i        $rom_word_arrive \
     rom_illegal_i   $rom_word_arrive] \
   bdl_keyslot [list \
-    rd_slot_i       $key_slot_arrive \
     rd_data_o       $key_data_valid \
     rd_valid_o      $key_valid \
     res_i           $claim_arrive \
