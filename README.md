@@ -40,16 +40,27 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.2 of the block, and the VERSION register reads
-0x0001_0200. The patch number counts releases that fix or verify without a
-new job mode, and the minor number new job modes. Release 1.2 adds the batch
-verification mode BATCH. Its features are listed below.
+This is release 1.3 of the block, and the VERSION register reads
+0x0001_0300. The patch number counts releases that fix or verify without a
+new job mode, and the minor number new job modes. Release 1.3 adds the hash
+mode HASH and mends the findings of the review of release 1.2 (the
+context's layout, a result lost to a fault at the job's end, synthesis and
+gate-level runs of the final RTL, and the Jubjub VARMUL margin). Its
+features are listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
   (COMMITN), variable-base multiplication of a compressed point with
   validation (VARMUL), comb-slot build from a compressed base (BUILD), wide
   reduction of a 512-bit value (REDUCE) and point validation (VALIDATE).
+- Hash to scalar (HASH): the BLAKE2b-512 digest of an optional 32- or
+  64-byte key prefix and a message of up to 65,535 bytes, with a 16-byte
+  personalization in the parameter block (as RedJubjub's H* and Sapling's
+  key expansion use), reduced modulo l into a 32-byte scalar in memory or
+  written whole into a key slot that the job reserves. A host write or
+  KEY_CLEAR of the destination or prefix, or the alarm, cancels the write.
+  Each context has its own hash unit, which takes 50 cycles per 128-byte
+  block and reads the message only into its free buffer space.
 - Batch verification (BATCH) over 1 to 64 records of a compressed point and
   a 256-bit scalar: the encoding of S, the sum of (c_i mod l) P_i, by an
   interleaved product with shared doublings and radix-16 Booth digits, with
@@ -121,7 +132,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 54 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 69 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (see Layout) |
@@ -216,6 +227,31 @@ An abort ended a BATCH within 16 to 32 cycles in every phase (intake,
 decompression, main loop, finish and the wait for the batch area, test
 `batch_abort` and `batch_claims`), against the bound of 64, and the other
 context's waiting batch read its first record 9 to 12 cycles after the abort.
+
+HASH counts 50 cycles per 128-byte block of prefix and message, and the
+58 cycles of the REDUCE routine when the result goes to memory, so its
+compute count is a constant per curve, output kind and block count. The
+figures below are the `MEASURED` lines of `make test
+ONLY=top_hash_model_ed,top_hash_model_jj,top_hash_span,top_hash_span_line`,
+the same on both curves, with the budgets of the architecture. Every count
+showed zero spread over the data, the prefix, random backpressure and both
+contexts. The spans were measured with an idle other context, a memory that
+never stalls and entropy always offered.
+
+| Quantity | Cycles | Budget |
+|---|---|---|
+| one block to a scalar in memory, compute count | 108 | at most 150 |
+| one block with a 64-byte prefix to a key slot, compute count | 50 | at most 60 |
+| 65,535 bytes (512 blocks) to a scalar, compute count | 25,658 | at most 27,000 |
+| 65,535 bytes with a 32-byte prefix (513 blocks) to a key slot, compute count | 25,650 | |
+| span of that job at a read latency of 32 cycles | 25,712 | at most the count plus 100 |
+| span of 8 KiB starting 32 bytes off a 64-byte line to a scalar, latency 32, context 0 / 1 | 3,358 / 3,359 (count 3,258) | at most the count plus 100 |
+| COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH, Ed25519 / Jubjub | 10,284 / 10,412 | at most 11,000 |
+
+The 8 KiB span of context 1 misses its budget by one cycle (Known issues).
+An abort ended a HASH within 18 to 23 cycles in the message stream, the
+final block and the REDUCE routine (test `hash_errors`), and the hash unit
+held only zeros 5 to 8 cycles after the abort.
 
 The compute cycles of every routine are constants. The table below is
 printed by the instruction-level model (`python3 scripts/gen_ucode.py
@@ -573,13 +609,14 @@ timing checks off and the SRAM macros' functional models. It runs outside
 CI, and no netlist is committed. The testbench `dv/gate/tb_gate.sv` drives
 the block at its ports with the bus models of the top-level testbench, and
 shares its run-control and register tasks with it through
-`dv/common/bdl_tb_control.svh`. It holds three tests, listed below.
+`dv/common/bdl_tb_control.svh`. It holds four tests, listed below.
 
 | Test | Checks |
 |---|---|
 | `reset` | Some control output is unknown before reset. From the first cycle of reset on, every control output is known: the register port's ready and valid signals, every AXI4 valid and ready, `entropy_ready_o`, `irq_done_o`, `irq_error_o` and `alarm_o`. In reset and for the two synchronizer cycles after it, no register ready or response, AXI4 request or entropy ready is high while requests are offered. The held ID read and IRQ_ENABLE write are then served, and a second reset is applied in mid-run. |
 | `commit2_ed25519` | Slot 0 is built from the base point and slot 1 from a public key of the vector file, both contexts at once, with 20 % random stalls on every AXI4 channel. Two COMMIT2 jobs then run at once, hardened as every job is. Scalars (a, 0) must give the vector's public key aB, and two random scalars must give the reference model's result. Both take the same count, and the control outputs stay known throughout. |
 | `batch4` | On Ed25519 and then on Jubjub, the two contexts each queue a BATCH of four records at once, with 20 % random stalls on every AXI4 channel, so that one batch waits for the batch area while the other computes. The bases are random multiples of the generator. In the batch of context 0 the last record cancels the sum of the other three, and the job must end OK with the encoding of the identity. The batch of context 1 has random scalars, two of which together hold every Booth digit from -8 to 8, and must end MISMATCH with the reference model's sum. Status, index byte and result are checked against the model, and both batches of a curve take the same count. |
+| `hash2` | A random key is written into key slot 5 and an old key into key slot 6 through the key window, and KEY_VALID must show both. Both contexts then run a HASH at once, with 20 % random stalls on every AXI4 channel. Context 0 hashes 300 bytes (three blocks) with the personalization `Zcash_RedJubjubH` to a Jubjub scalar, which must equal the reference model's digest reduced mod l. Context 1 hashes a 32-byte prefix of slot 5 and 129 bytes (two blocks) into slot 6 on Ed25519 and must leave its result area untouched. Both end OK with compute counts of 50 cycles per block, plus 58 for the REDUCE routine of the scalar output. KEY_VALID must then show slot 6 valid, and a VARMUL of context 1 with key select 0 on slot 6 must give the model's product of a random point and the digest reduced mod l, which depends on every bit of the digest. |
 
 The tables are built by real BUILD jobs, not loaded through the RAM models,
 so `commit2_ed25519` spends 67,400 of its 77,800 cycles on the two builds.
@@ -607,32 +644,37 @@ registers.
 
 ## Verification
 
-`make test` runs ten unit testbenches (multiplier, register bank and ALU,
-slot scheduler, sequencer, scalar unit with the blinding, memory-op unit
-with the table builder, register port with key slots and fault unit, table
-RAM with the slot masks, rings with the AXI4 manager, context controller), a
-random run of the slot-isolation miter with its property as concurrent SVA
-(`slot_iso`), and 41 top-level runs that hold 55 top-level tests, listed with
-the review findings they cover in `dv/top/README.rst`. Tests that only need
-READY slots as the ground for their checks run in three groups (`group_spans`,
-`group_faults`, `group_claims`), one run per group, so that the slots built
-for one test serve the next. Each test of a group prints its own PASS line,
-and any test still runs alone with `+test=NAME`. Every run passes, and
-`dv/known_issues.txt` is empty. New in this release are the BATCH tests:
-`batch_model` on each curve (1 to 64 bases against the model, corner
-scalars, every Booth digit from -8 to 8, a torsion base with c = l + 1, the
-batch-area rows after the job), `batch_sig` (Ed25519 signatures of the
-cryptography package folded into batches, OK and MISMATCH),
-`batch_reject` (each kind of rejected base at the first, a middle and the
-last index, and refused descriptors), `batch_claims` (two batches queued in
-each context, alternating grants, an abort of a waiting batch, COMMIT2 and
-VARMUL beside a batch, the COMMIT2 span beside a 64-record intake),
-`batch_abort` (an abort in each phase, then the hand-over) and
-`batch_faults` (flipped batch-area bits, record read errors, records across
-4 KiB). The memory monitor also fails a run when a context has more than two
-reads outstanding or a record read is longer than 8 beats. The signature
-vectors come from `dv/scripts/gen_ed25519_batch.py`
-(`dv/tests/cases/ed25519_batch.txt`). The top-level tests
+`make test` runs eleven unit testbenches (multiplier, register bank and
+ALU, slot scheduler, sequencer, scalar unit with the blinding, memory-op
+unit with the table builder, register port with key slots and fault unit,
+table RAM with the slot masks, rings with the AXI4 manager, context
+controller, hash unit), the self-check of the reference model against its
+vector files (`model_check`), a random run of the slot-isolation miter with
+its property as concurrent SVA (`slot_iso`), and 48 top-level runs, listed
+with the review findings they cover in `dv/top/README.rst`. Tests that only
+need READY slots as the ground for their checks run in three groups
+(`group_spans`, `group_faults`, `group_claims`), one run per group, so that
+the slots built for one test serve the next. Each test of a group prints its
+own PASS line, and any test still runs alone with `+test=NAME`. Every run
+passes except `hash_span_line`, the one entry of `dv/known_issues.txt`. New
+in this release are the HASH tests: the `hash` unit test (every vector of
+`dv/tests/cases/blake2b_vectors.txt` with random beat gaps and slow
+readers, clears in mid-block, a forced illegal state), `hash_model` on each
+curve (every vector to a scalar and to a key slot, a derived key used by
+COMMIT2 and VARMUL, compute counts and their budgets), `hash_keys` (every
+key-slot event of DR20 before, during, at the start and at the completion
+of a job, both contexts on one destination, every refused descriptor),
+`hash_errors` (bus errors on the first, a middle and the last message beat,
+aborts in each phase with the hash unit's secrets checked, forced illegal
+states of the unit and of a reservation, reset in mid-stream),
+`hash_span` (the span of DR22 and the COMMIT2 span beside a 64 KiB stream)
+and `hash_span_line`, and `done_fault` (a fault at a job's end, finding
+RG2). The background loop of `group_spans` also runs HASH jobs. The
+digests come from `dv/scripts/gen_blake2b_vectors.py`, which writes
+Python's `hashlib.blake2b` with the personalization set, and the model's
+BLAKE2b must match every vector before a test trusts it. The memory monitor
+also fails a run when a context has more than two reads outstanding or a
+record or message read is longer than 8 beats. The top-level tests
 are static methods of one class of the testbench (`tb_suite` in
 `dv/top/tb_top.sv`), because Verilator compiles a class method as a function
 of its own, where it inlines a module task into every caller.
@@ -700,15 +742,18 @@ solver time, two at a time on one core beside the other work.
 | `batch_own` | the batch area is never granted to both contexts, a grant follows a request and ends the cycle after it drops, a lone request on a free area is granted the next cycle, a tie goes to the context not granted last, and a wait is bounded by the other context's hold | k-induction, depth 2 |
 | `key_res` | no key slot is reserved by both contexts, a cancelled reservation never writes, a digest is written exactly when an intact reservation completes, and the records stay legal | k-induction, depth 2 (bitwuzla) |
 
-`make mutants` applies each of the 54 one-line faults of
+`make mutants` applies each of the 69 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
 faults, never a switch in the product. The draws of this release added
-twelve rows on the lines changed for BATCH (M52 to M63), six in the context
-controller, three in the memory-op unit and three in the engine's verdicts.
-All are in control logic, because the datapath units changed only in a
-width that no operator of the list applies to. M63, which drops the
-invalid-point verdict, first survived its default test and is killed by
-`validate_invalid`. The outcome of every row is listed in
+sixteen rows on the lines changed since release 1.2 (M64 to M79, without
+M77), eight in control logic (three in the context's HASH control, two in
+the ring's read side, two in the key slots' reservations, one in the
+engine) and eight in datapath units (seven in the hash unit, one in the
+register bank's forwarding). M64 to M66 set registers of the digest write
+at reset and first survived, since each is loaded before it is read. New
+assertions on those registers now kill them. M77 widened a loop of a
+constant function past its array, which does not elaborate, so it left the
+table and M79 was drawn in its place. The outcome of every row is listed in
 `dv/mutants/README.rst`. The ROM and the packages are not among the drawn
 units.
 
