@@ -245,7 +245,7 @@ check:
 # Every job file of dv/formal is a job. The long ones start first, so that a
 # run of one job at a time ends on the short ones.
 FORMAL_ALL   := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
-FORMAL_FIRST := ring_status ring_order
+FORMAL_FIRST := key_res ring_status ring_order
 FORMAL_JOBS  := $(foreach job,$(FORMAL_FIRST),$(filter $(job),$(FORMAL_ALL))) \
                 $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_PAR   ?= 2

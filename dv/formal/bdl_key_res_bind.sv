@@ -19,5 +19,10 @@ bind bdl_keyslot bdl_key_res_chk u_key_res_chk (
     .rec_i       (res_q),
     .put_ctx_i   (write_ok),
     .put_i       (put),
-    .put_data_i  (put_data)
+    .put_data_i  (put_data),
+    .key_i       (key_q),
+    .valid_i     (valid_q),
+    .rd_slot_i   (rd_slot_i),
+    .rd_data_i   (rd_data_o),
+    .rd_valid_i  (rd_valid_o)
 );

@@ -34,7 +34,14 @@ module bdl_key_res_chk
     input logic [ NUM_CTX-1:0][RecW-1:0] rec_i,
     input logic [ NUM_CTX-1:0]           put_ctx_i,
     input logic [NUM_KEYS-1:0]           put_i,
-    input key_t [NUM_KEYS-1:0]           put_data_i
+    input key_t [NUM_KEYS-1:0]           put_data_i,
+
+    // Slots and read ports
+    input key_t [ NUM_KEYS-1:0]      key_i,
+    input logic [ NUM_KEYS-1:0]      valid_i,
+    input logic [NUM_CTX*2-1:0][2:0] rd_slot_i,
+    input key_t [NUM_CTX*2-1:0]      rd_data_i,
+    input logic [NUM_CTX*2-1:0]      rd_valid_i
 );
 
   // Record fields and state codes of bdl_keyslot
@@ -145,15 +152,29 @@ module bdl_key_res_chk
   end
 
   // --------------------------------------------------------------------------
+  // Read selects of the cycle before
+  // --------------------------------------------------------------------------
+  logic [NUM_CTX*2-1:0][2:0] sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+    end else begin
+      sel_q <= rd_slot_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Checks
   // --------------------------------------------------------------------------
-  logic                one_holder;
-  logic [ NUM_CTX-1:0] no_cancel_write;
-  logic [ NUM_CTX-1:0] write_intact;
-  logic [ NUM_CTX-1:0] intact_write;
-  logic [NUM_KEYS-1:0] put_source;
-  logic [ NUM_CTX-1:0] enc_fault;
-  logic [ NUM_CTX-1:0] inv_rec;
+  logic                 one_holder;
+  logic [NUM_CTX*2-1:0] read_now;
+  logic [  NUM_CTX-1:0] no_cancel_write;
+  logic [  NUM_CTX-1:0] write_intact;
+  logic [  NUM_CTX-1:0] intact_write;
+  logic [ NUM_KEYS-1:0] put_source;
+  logic [  NUM_CTX-1:0] enc_fault;
+  logic [  NUM_CTX-1:0] inv_rec;
 
   always_comb begin
     one_holder = !(rec_held[0] && rec_held[1] && (rec[0].dest == rec[1].dest)) &&
@@ -178,6 +199,12 @@ module bdl_key_res_chk
            (!prefix_en_q[ctx] || (rec[ctx].prefix == prefix_q[ctx]))));
     end
 
+    // A read returns the slot of the select before, as it is in this cycle
+    for (int port = 0; port < NUM_CTX * 2; port++) begin
+      read_now[port] = (rd_valid_i[port] == valid_i[sel_q[port]]) &&
+          (rd_data_i[port] == key_i[sel_q[port]]);
+    end
+
     // A digest reaches a slot only from a context that writes into it
     for (int slot = 0; slot < NUM_KEYS; slot++) begin
       put_source[slot] = !put_i[slot];
@@ -200,6 +227,7 @@ module bdl_key_res_chk
       assert (enc_fault == '1);
       assert (enc_legal == '1);
       assert (inv_rec == '1);
+      assert (read_now == '1);
     end
   end
 `else
@@ -218,6 +246,8 @@ module bdl_key_res_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) enc_fault == '1);
   inv_rec_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_rec == '1);
+  read_now_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_now == '1);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
