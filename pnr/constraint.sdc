@@ -78,10 +78,11 @@ set mul_req_arrive   [expr {$mul_req_valid + $wire_delay}]
 # same path through the key slots. The key slots register the read select
 # from the descriptor that the context takes, so the valid bit starts at a
 # register of the key slots and the select is an ordinary input. The key
-# itself only goes to registers of the context and of its hash unit, and
-# has the rest of the cycle.
+# itself only goes to registers of the context and of its hash unit. It is
+# valid by 5.5 ns, because the context's key copy registers sit behind the
+# deep clock tree and behind hold buffers on every input.
 set key_valid        4.0
-set key_data_valid   7.25
+set key_data_valid   5.5
 set claim_gate       1.25
 set claim_answer     2.0
 set key_arrive       [expr {$key_valid + $wire_delay}]

@@ -455,7 +455,7 @@ budget. The splits are listed below as the time each port is valid
 | microcode lookup | context `rom_addr_o` 3.0, ROM `addr_i` 3.5, ROM `word_o`, `sb_o` and `illegal_o` 8.5 (5.0 ns in the ROM), context `rom_word_i`, `rom_sb_i` and `rom_illegal_i` 9.0, which leaves 3.5 ns to the context's registers |
 | multiplier forwarding | multiplier `rsp_o` 1.5, scheduler `mul_rsp_i` 2.0, scheduler `ctx_rsp_o` 4.5, context `mul_rsp_i` 5.0, context `mul_o` 8.75, scheduler `ctx_mul_i` 9.25, scheduler `mul_req_o` 10.0, multiplier `req_i` 10.5 |
 | table claim | key slots `rd_valid_o` 4.0, context `key_valid_i` 4.5, context `claim_o` 5.75, table `claim_i` 6.25, table `claim_o` 8.25, context `claim_i` 8.75 |
-| key read | key slots `rd_data_o` 7.25, context `key_data_i` and hash unit `job_i` 7.75 |
+| key read | key slots `rd_data_o` 5.5, context `key_data_i` and hash unit `job_i` 6.0 |
 | HASH reservation | context `key_res_o` 5.75, key slots `res_i` 6.25, key slots `res_busy_o` 8.25, context `key_busy_i` 8.75 |
 | issue rule | context `sb_o`, `eb_busy_o` and `ram_busy_o` 3.0, scheduler `sb_i`, `eb_busy_i` and `ram_busy_i` 3.5, scheduler `issue_o` 6.0, context `issue_i` 6.5 |
 | frame phase and abort | scheduler `phase_o` and bus `abort_o` 1.5, every `phase_i` and context `abort_i` 2.0 |
