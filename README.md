@@ -479,18 +479,18 @@ register. They are listed below with that delay.
 | Unit | Input | Outputs | Delay (ns) |
 |---|---|---|---|
 | `rom` | `addr_i` | `word_o`, `sb_o`, `illegal_o` | 2.61 |
-| `ctx` | `mul_rsp_i` | `mul_o` | 1.88 |
-| `ctx` | `phase_i` | `ram_req_o`, `ram_busy_o` | 0.62 |
-| `ctx` | `abort_i` | `release_o`, `claim_o` | 0.53 |
-| `ctx` | `key_valid_i` | `claim_o` | 0.33 |
-| `ctx` | `abort_i`, `key_valid_i` | `key_res_o` | 0.53 |
+| `ctx` | `mul_rsp_i` | `mul_o` | 1.65 |
+| `ctx` | `phase_i` | `ram_req_o`, `ram_busy_o` | 1.10 |
+| `ctx` | `abort_i` | `release_o`, `claim_o` | 0.72 |
+| `ctx` | `key_valid_i` | `claim_o` | 0.37 |
+| `ctx` | `abort_i`, `key_valid_i` | `key_res_o` | 0.49 |
 | `sched` | `sb_i` | `mul_req_o`, `issue_o` | 2.74 |
 | `sched` | `eb_busy_i`, `ram_busy_i` | `mul_req_o`, `issue_o` | 2.37 |
 | `sched` | `mul_rsp_i` | `ctx_rsp_o` | 1.00 |
 | `sched` | `ctx_mul_i` | `mul_req_o` | 0.19 |
 | `comb` | `drop_i` | `claim_o` | 1.62 |
 | `comb` | `claim_i` | `claim_o` | 0.88 |
-| `keyslot` | `res_i` | `res_busy_o` | 0.90 |
+| `keyslot` | `res_i` | `res_busy_o` | 0.78 |
 | `bus` | `ring_cfg_i` | `done_ready_o` | 0.53 |
 | `glue` | `desc_i`, `desc_valid_i`, `desc_ready_i` | `fault_o` | 0.81 |
 | `glue` | `entropy_valid_i`, `entropy_ready_i` | `entropy_valid_o`, `entropy_ready_o` | 0.21 |
