@@ -312,74 +312,75 @@ with ideal clocks, as `make synth` prints them.
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack | +0.351 ns | at least 0 |
+| Worst setup slack | +0.018 ns | at least 0 |
 | Total negative slack | 0.000 ns | 0 |
-| Cells | 846,058 | |
-| Registers | 52,461 | |
-| Area, cells and macros | 15.16 mm2 | |
+| Cells | 934,306 | |
+| Registers | 63,115 | |
+| Area, cells and macros | 16.45 mm2 | |
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
 The ring's read side (`bdl_ring_fetch`) is counted in the ring, and the
-context's intake (`bdl_ctx_intake`) in the context controller.
+context's intake and HASH control (`bdl_ctx_intake`, `bdl_ctx_hash`) in the
+context controller.
 
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
-| multiplier (`bdl_mont_mul`) | 2 | 389,510 | 11,352 | 4,194,224 |
-| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 5,366 | 524 | 5,204,995 |
-| register bank (`bdl_frf`) | 2 | 138,174 | 12,290 | 1,818,301 |
-| context controller with its intake and engine glue (`bdl_ctx`) | 2 | 59,026 | 9,560 | 910,352 |
-| scalar unit with blinding (`bdl_scalar`) | 2 | 57,685 | 8,882 | 888,820 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 79,289 | 0 | 695,750 |
-| modular ALU (`bdl_alu`) | 2 | 57,662 | 1,158 | 566,294 |
-| key slots (`bdl_keyslot`) | 1 | 28,438 | 4,224 | 441,592 |
-| descriptor ring (`bdl_ring`) | 2 | 11,330 | 2,266 | 189,930 |
-| memory-op unit (`bdl_memop`) | 2 | 5,003 | 620 | 69,412 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,326 | 346 | 59,019 |
-| sequencer (`bdl_pseq`) | 2 | 3,257 | 648 | 54,511 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,304 | 317 | 24,236 |
-| register port (`bdl_csr`) | 1 | 1,411 | 258 | 23,205 |
-| top level with the glue, bus, fault and reset units | 1 | 2,798 | 12 | 18,024 |
-| table builder (`bdl_tbuild`) | 2 | 479 | 4 | 4,605 |
+| multiplier (`bdl_mont_mul`) | 2 | 388,648 | 11,352 | 4,184,923 |
+| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 4,897 | 524 | 5,203,175 |
+| register bank (`bdl_frf`) | 2 | 125,504 | 12,290 | 1,690,044 |
+| hash unit (`bdl_hash`) | 2 | 77,107 | 9,926 | 1,145,606 |
+| context controller with its intake, HASH control and engine glue (`bdl_ctx`) | 2 | 62,050 | 9,932 | 953,670 |
+| scalar unit with blinding (`bdl_scalar`) | 2 | 57,664 | 8,882 | 887,993 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 91,679 | 0 | 806,433 |
+| modular ALU (`bdl_alu`) | 2 | 57,882 | 1,158 | 572,704 |
+| key slots with the HASH reservations (`bdl_keyslot`) | 1 | 35,837 | 4,262 | 528,324 |
+| descriptor ring (`bdl_ring`) | 2 | 12,814 | 2,584 | 215,874 |
+| memory-op unit (`bdl_memop`) | 2 | 4,961 | 620 | 69,294 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,312 | 346 | 58,991 |
+| sequencer (`bdl_pseq`) | 2 | 3,252 | 648 | 54,517 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,315 | 317 | 24,404 |
+| top level with the glue, bus, fault and reset units | 1 | 3,462 | 12 | 24,291 |
+| register port (`bdl_csr`) | 1 | 1,443 | 258 | 23,528 |
+| table builder (`bdl_tbuild`) | 2 | 479 | 4 | 4,641 |
 
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
 grew from about 2,400 to 4,012 words with the hardened routines, to 4,017
 words with the VARMUL tail of release 1.1.1, to 6,288 words with BATCH,
 whose address is 13 bits wide, and to 7,542 words with the unrolled Jubjub
-inversion under the l tail. The batch area adds 1,664 rows to the
-table RAM, built from two 2048x64 and one 1024x64 macro per 64-bit lane and
-one 4096x8 macro for the parity bits, which is why the table unit grew by
-1.6 mm2. The ten worst endpoints, as `make synth` prints them, all lie in
-the two multipliers, from the reduced word to the settled word.
+inversion under the l tail. The batch area adds 1,664 rows to the table RAM,
+built from two 2048x64 and one 1024x64 macro per 64-bit lane and one 4096x8
+macro for the parity bits. HASH adds about 1.15 mm2 in the two hash units,
+most of it the 48 message beats, the working vector and the chaining value
+of each. The ten worst endpoints, as `make synth` prints them, lie in the
+two multipliers, from the reduced word to the settled word, and on the path
+from a context's job register to the table unit's slot masks.
 
 | Start | End | Slack |
 |---|---|---|
-| `u_mul1/reduced_q[128]` | `u_mul1/settled_q[375]` | +0.351 ns |
-| `u_mul0/reduced_q[128]` | `u_mul0/settled_q[375]` | +0.351 ns |
-| `u_mul1/reduced_q[128]` | `u_mul1/settled_q[131]` | +0.455 ns |
-| `u_mul0/reduced_q[128]` | `u_mul0/settled_q[131]` | +0.455 ns |
-| `u_mul1/reduced_q[708]` | `u_mul1/settled_q[67]` | +0.503 ns |
-| `u_mul0/reduced_q[708]` | `u_mul0/settled_q[67]` | +0.503 ns |
-| `u_mul1/reduced_q[128]` | `u_mul1/settled_q[130]` | +0.519 ns |
-| `u_mul0/reduced_q[128]` | `u_mul0/settled_q[130]` | +0.519 ns |
-| `u_mul1/reduced_q[193]` | `u_mul1/settled_q[457]` | +0.546 ns |
-| `u_mul0/reduced_q[193]` | `u_mul0/settled_q[457]` | +0.546 ns |
+| `u_mul0/reduced_q[835]` | `u_mul0/settled_q[457]` | +0.018 ns |
+| `u_mul1/reduced_q[835]` | `u_mul1/settled_q[457]` | +0.018 ns |
+| `u_mul0/reduced_q[450]` | `u_mul0/settled_q[393]` | +0.086 ns |
+| `u_mul1/reduced_q[450]` | `u_mul1/settled_q[393]` | +0.086 ns |
+| `u_ctx0/job_q[49]` | `u_comb/mask_q[180]` | +0.097 ns |
+| `u_ctx0/job_q[49]` | `u_comb/mask_q[171]` | +0.099 ns |
+| `u_ctx0/job_q[49]` | `u_comb/mask_q[170]` | +0.100 ns |
+| `u_ctx0/job_q[49]` | `u_comb/mask_q[173]` | +0.106 ns |
+| `u_ctx0/job_q[49]` | `u_comb/mask_q[175]` | +0.106 ns |
+| `u_ctx0/job_q[49]` | `u_comb/mask_q[174]` | +0.108 ns |
 
 Successive runs of `make synth` on the same RTL have given different worst
 slacks (from +0.251 ns to +0.499 ns on release 1.0), because the tool trades
 the slack it estimates for area. The figures above are from one run of
-`make synth JOBS=6` on the RTL of release 1.2, on a machine shared with
-other work. The first run on the BATCH RTL missed the clock by 0.305 ns, on
-the blinding of the scalar unit, from the register that names the scalar
-being blinded, through a select of its words, to the word adder and back
-into the scalar registers. The scalar unit now copies the four words of k
-into a shift register at the start of the blinding, so the select is no
-longer on that path, and the next run met the clock by +0.424 ns before the
-last microcode change and by +0.351 ns after it. The last RTL change of the
-release, which writes a held record beat of the context's intake by one
-compare per beat instead of an indexed part-select, came after these runs
-and after `make gate`, and neither was repeated.
+`make synth JOBS=4` on the final RTL of release 1.3 (commit 1c8d608), on a
+machine shared with other work. The first run on the HASH RTL missed the
+clock by 0.258 ns, from the context's HASH cycle counter through a 32-bit
+add of it and the engine's count into the status count. The counter now
+counts on through the REDUCE routine in the cycles the engine counts, so
+the job's count is a select and no add closes the job. The next run, one
+RTL change before the final one, met the clock by +0.150 ns, and the final
+run by +0.018 ns, both on the multipliers.
 
 No layout of the whole design has been run, so these slacks are not a
 timing sign-off.
@@ -523,70 +524,60 @@ synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mul | 844cae81b5 | 189,447 | 2,082,273 | 47% | +0.030 | +0.125 | +0.850 | +0.128 | +0.030 | +0.101 | 0 | 0 | yes | pass |
 | comb | d164f2ea58 | 11,382 | 3,198,725 | 63% | +0.444 | +0.299 | +1.351 | +0.212 | +0.444 | +0.444 | 0 | 0 | yes | pass |
-| ctx | 57b8ed8070 | 202,525 | 2,504,333 | 50% | -0.142 | +0.464 | +0.654 | +0.198 | -0.094 | -0.142 | 0 | 0 | yes | FAIL |
-| rom | d0f0874528 | 88,746 | 757,864 | 49% | +0.448 | +0.584 | +3.150 | +0.248 | +0.448 | +0.448 | 0 | 0 | yes | pass |
-| bus | d164f2ea58 | 14,836 | 237,060 | 52% | +0.566 | +0.404 | +1.081 | +0.198 | +1.659 | +0.566 | 0 | 0 | yes | pass |
-| keyslot | 428ac2c255 | 34,705 | 476,148 | 50% | +0.769 | +0.337 | +1.336 | +0.198 | +0.769 | +0.769 | 0 | 0 | yes | pass |
-| csr | d164f2ea58 | 2,437 | 30,712 | 61% | +1.520 | +0.233 | +3.259 | +0.188 | +3.552 | +1.520 | 0 | 0 | yes | pass |
+| ctx | 77a0ab35c4 | 193,617 | 2,447,265 | 50% | +0.219 | +0.330 | +0.755 | +0.193 | +0.219 | +0.219 | 0 | 0 | yes | pass |
+| rom | b74519641f | 99,347 | 846,585 | 48% | +0.510 | +0.596 | +3.178 | +0.248 | +0.510 | +0.510 | 0 | 0 | yes | pass |
+| bus | 7c1820fd2b | 16,968 | 268,562 | 52% | +0.464 | +0.340 | +1.040 | +0.197 | +0.932 | +0.464 | 0 | 0 | yes | pass |
+| keyslot | f065a13c2a | 45,715 | 593,539 | 54% | +0.898 | +0.388 | +1.534 | +0.199 | +0.898 | +0.898 | 0 | 0 | yes | pass |
+CSR_LINE
 | sched | 428ac2c255 | 10,505 | 97,323 | 13% | +0.095 | +0.234 | +0.478 | +0.171 | +0.095 | +0.095 | 0 | 0 | yes | pass |
 | fault | 428ac2c255 | 60 | 998 | 7% | +3.282 | +0.281 | +3.989 | +0.209 | +3.958 | +3.282 | 0 | 0 | yes | pass |
 | rstsync | 428ac2c255 | 8 | 158 | 1% | +3.395 | +0.527 | +4.033 | +0.220 | none | +3.395 | 0 | 0 | yes | pass |
-| glue | d164f2ea58 | 88 | 827 | 3% | +0.661 | +0.505 | +1.748 | +0.215 | +0.661 | +0.661 | 0 | 0 | yes | pass |
+| glue | 7c1820fd2b | 91 | 840 | 3% | +1.165 | +0.464 | +1.950 | +0.196 | +1.165 | +1.165 | 0 | 0 | yes | pass |
+| hash | b5b2830f42 | 41,269 | 611,718 | 49% | +1.838 | +0.399 | +3.382 | +0.187 | +1.838 | +1.900 | 0 | 0 | yes | pass |
 
-Release 1.2 changed six units, and each was laid out again by `make pnr
-PNR_UNITS=<units>` with three or four cores on a shared 8-core machine: the
-table unit, the bus, the register port and the glue together from one
-commit (about 17 minutes for the four with synthesis and the equivalence
-proofs), the context twice (about 10 minutes each, the second after the
-scalar unit took its own copy of k), and the ROM alone with the final
-microcode. The multiplier, key slots, scheduler, fault unit and reset
-synchronizer keep their layouts of release 1.1.2, because no commit since
-changed their RTL or their port times. The run times of release 1.1.2, one
-unit at a time with four cores, are listed below. They include synthesis
-and the equivalence proof.
+Every unit passes. Release 1.3 changed seven units, and each was laid out
+again by `make pnr PNR_UNITS=<units>` with two to four cores on a shared
+8-core machine: the context, the key slots, the bus, the glue, the register
+port (its VERSION value), the ROM (the Jubjub tail) and the new hash unit.
+The multiplier, table unit, scheduler, fault unit and reset synchronizer
+keep their layouts of earlier releases, because no commit since changed
+their RTL or their port times. A layout takes between about a minute
+(glue, register port, key slots) and 10 minutes (context) with its
+synthesis and equivalence proof, and the multiplier, last laid out in
+release 1.1.2, took 26 min 10 s on four cores, 17 minutes of it in the
+equivalence proof.
 
-| Unit | Run time |
-|---|---|
-| mul | 26 min 10 s (the equivalence proof took 17 min) |
-| ctx | 9 min 26 s |
-| rom | 2 min 12 s |
-| keyslot | 1 min 55 s |
-| sched | 1 min 28 s |
-| comb | 1 min 20 s |
-| bus | 1 min 19 s (first run, before the merge moved) |
-| glue | 53 s |
-| csr | 51 s (first run, before the merge moved) |
-| fault | 50 s |
-| rstsync | 49 s |
+The layout of the context on the final RTL of release 1.2 missed setup at
+the slow corner by 0.142 ns, from the job register to the multiplier
+request `mul_o`, where the curve bit fanned out over the whole context into
+the operand constants and the modulus select, and by 0.094 ns from the
+table claim response `claim_i` to the key copies, whose D pins also carried
+about 1.8 ns of hold buffers for the key data. The engine now keeps its own
+curve register for its operand network and modulus select, the key-select
+decode is registered when the job is taken, the key copies load in every
+start cycle without the claim response in their enable, and the register
+bank forwards a product in the last select before the port. The context
+then passed with +0.007 ns. With HASH the context's clock tree grew to
+1.47 ns at the slow corner, and its next layout missed by 0.152 ns on the
+key select `key_slot_o`, a register driving the port, which no logic
+change inside the context can speed up. The key slots now register the
+read selects themselves, taken from the descriptor that the ring offers in
+the cycle the context takes it, so the key read starts at a register of
+the small key-slot unit and the context has no key-select output. The key
+data then leaves the key slots by 5.5 ns instead of 7.25 ns, which the
+layout of the key slots meets with +0.898 ns, and the context passes with
++0.219 ns. The hash unit was laid out when its key-prefix input still
+arrived at 7.75 ns, so it now has more slack at that input than the table
+shows.
 
-Each unit was laid out from the commit named in the table, the context from
-the final RTL of the release. That last layout of the context misses setup
-at the slow corner by 0.142 ns, from the job register `job_q` to the
-multiplier request `mul_o` (valid by 8.75 ns in the budget), and by 0.094 ns
-on an input path. The layout before the last change to the intake's beat
-write (commit 461943f) passed with +0.010 ns, on the path from the table
-claim response `claim_i` to the key copy registers, so the context's port
-paths sit within a few tenths of a nanosecond of the budget and move with
-each layout (Known issues). The multiplier has +0.030 ns on its operand
-input. The first layout of the context on the
-BATCH RTL missed by 0.98 ns, because the fault on a lost batch-area grant
-ran from `batch_grant_i` to `release_o` without a register. That fault is
-now registered. The hold slacks lie between +0.125 and +0.584 ns. Several
-of them, at both corners, are below the 0.2 ns repair margin, though none is
-negative.
+In release 1.1.2 the first layout of the context missed by 0.09 ns on
+`mul_o` and by 0.06 ns on the key select, and both splits then moved 0.25
+ns to the context, from the scheduler's operand gate and from the key slot
+read, so each path still fits one period.
 
-The first layout of the context missed by 0.09 ns on `mul_o` and by 0.06
-ns on `key_slot_o`, under a split that gave the context 3.5 ns for the
-forwarded product and 1.5 ns for the key slot select. The context's clock
-tree is about 1.2 ns deep at the slow corner, and that depth counts
-against its outputs. Both splits then moved 0.25 ns to the context, from
-the scheduler's operand gate and from the key slot read, so each path
-still fits one period, and the scheduler and key slots were laid out
-under their smaller shares. The first register-port layout after the
-consumer index write was merged missed by 0.85 ns, because the port merged
-the written bytes with the ring's index, which made `ring_sts_i` to
-`ring_cfg_o` a feed-through. The merge moved into the ring, so the register
-port has no feed-through and both units use the ordinary budget.
+The hold slacks lie between +0.125 and +0.596 ns. Several of them, at both
+corners, are below the 0.2 ns repair margin, though none is negative. The
+multiplier has +0.030 ns on its operand input.
 
 ### Outside a layout
 
