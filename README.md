@@ -615,22 +615,24 @@ A stuck register in a multiplier and an alarm register without reset, each
 planted by hand in a copy of the netlist of release 1.0, made
 `commit2_ed25519` and `reset` fail.
 
-The figures below were measured by one run of `make gate` on the RTL of
-release 1.2, on 8 cores shared with other work, with synthesis on 4
-threads. The slack is that of the synthesized netlist with ideal clocks, not
-a timing sign-off. Its worst paths run through the word adder of the
-blinding in the scalar unit, from the carry register to the scalar
-registers.
+The figures below were measured by one run of `make gate GATE_SYN_JOBS=4`
+on the final RTL of release 1.3 (commit 1c8d608), on 8 cores shared with
+other work. The slack is that of the synthesized netlist with ideal clocks,
+not a timing sign-off. Its worst paths lie in the multipliers, from the
+reduced word to the settled word.
 
 | Quantity | Value |
 |---|---|
-| two-slot netlist, cells (registers) | 840,676 (52,280) |
-| worst setup slack reported by synthesis, slow corner | +0.004 ns, total negative 0 |
-| synthesis run time | 91 s |
-| test `reset`, run time | 7 s |
-| test `commit2_ed25519`, run time (77,801 cycles) | 58 s |
-| BUILD compute cycles, Ed25519, on the netlist | 67,319 |
-| COMMIT2 compute cycles, Ed25519, on the netlist | 10,189 |
+| two-slot netlist, cells (registers) | 933,930 (62,934) |
+| worst setup slack reported by synthesis, slow corner | +0.263 ns, total negative 0 |
+| synthesis run time | 71 s |
+| test `reset`, run time | 3 s |
+| test `commit2_ed25519`, run time (77,801 cycles) | 48 s |
+| test `batch4`, run time (169,746 cycles) | 104 s |
+| test `hash2`, run time (36,063 cycles) | 25 s |
+| BUILD and COMMIT2 compute cycles, Ed25519, on the netlist | 67,319 and 10,189 |
+| BATCH compute cycles for four bases, Ed25519 and Jubjub, on the netlist | 40,474 and 44,218 |
+| HASH compute cycles on the netlist, three blocks to a Jubjub scalar and two blocks to a key slot | 208 and 100 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
 
 ## Verification
