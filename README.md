@@ -689,25 +689,31 @@ arm of an if, a case item or a conditional operator. The ranges of
 `dv/coverage_exclusions.txt`, each with its reason, are left out. They are
 functions called only at elaboration and one property.
 
-The figures below are those of one `make coverage JOBS=4` of the tree of
-release 1.2 at commit 476aab0, on six cores of a shared machine (29 minutes).
-The later commits of the release change the formatting of four RTL files,
-the generator's source without changing the ROM, and documents. All 52 runs
-passed under Verilator.
+The figures below are those of the `make coverage` in one two-core
+`.ci/run` of the final tree of release 1.3 (commit 1c8d608, `taskset -c
+6,7`, so with two jobs). All 60 runs passed under Verilator, and the one
+listed known issue (`hash_span_line`) failed as listed and is left out of
+the merge.
 
 | Quantity | Value | Target |
 |---|---|---|
-| RTL lines covered | 99.8 % (14,645 of 14,678) | at least 90 % |
-| RTL branches covered | 99.8 % (13,263 of 13,285) | at least 90 % |
-| cover bins of `dv/top/bdl_cover.sv` hit | 169 of 169 | every bin |
-| runs merged | 52 | |
+| RTL lines covered | 99.8 % (17,532 of 17,564) | at least 90 % |
+| RTL branches covered | 99.9 % (15,981 of 16,001) | at least 90 % |
+| cover bins of `dv/top/bdl_cover.sv` hit | 190 of 190 | every bin |
+| runs merged | 60 | |
 
 The bins include each hardened mode on each curve, the mask-parity fault,
-short and long entropy stalls, and for BATCH each outcome (OK, MISMATCH,
+short and long entropy stalls, for BATCH each outcome (OK, MISMATCH,
 INVALID) on each curve, 1 and 64 bases, and a batch accepted while the other
-context held the area. Two Verilator limits were met by the BATCH tests and
-worked around in the testbench: a struct member as a target of `$sscanf` was
-not written, and a suspending task called with a concatenated name, a job by
+context held the area, and for HASH each curve, both output kinds, no,
+32-byte and 64-byte prefixes, L = 0, L a multiple of 128, each cancel event
+(a host word, KEY_CLEAR of the destination and of the prefix, the alarm)
+and the BUSY reservation. The context line and branch of a fault that meets
+a job held in its done state, which earlier releases reached only under
+some random start states, are now reached by the directed test
+`done_fault`. Two Verilator limits were met by the BATCH tests and worked
+around in the testbench: a struct member as a target of `$sscanf` was not
+written, and a suspending task called with a concatenated name, a job by
 reference and an output argument crashed in a free.
 
 `make formal` proves the nine properties below with SymbiYosys, each also bound
