@@ -149,36 +149,37 @@ arithmetic.
 
 ### Cycles
 
-The figures below were measured by one run of `make test
-ONLY=top_group_spans,top_varmul_span_ed,top_varmul_span_jj` (top-level
-tests `timing`, which runs in the group `group_spans`, `varmul_span_ed` and
-`varmul_span_jj`, which print them as `MEASURED` lines in their logs) with
-the hardening on, on the RTL and testbench of release 1.2. Aborts of VARMUL in its final inversion took 19 to 23
-cycles to idle (test `abort_tail`). Compute cycles are the status-word
-count. The span runs from descriptor accepted to status written at the
-ports. Spans under backpressure vary from run to run, and the figures are
-those of one run.
+The figures below are the `MEASURED` lines of the `make test` in one
+two-core `.ci/run` of the final tree of release 1.3 (commit 1c8d608), from
+the logs of the top-level tests `timing` (in the group `group_spans`),
+`varmul_span_ed`, `varmul_span_jj`, `batch_claims`, `hash_span`,
+`abort_tail` and `abort_hardened`, with the hardening on. Compute cycles are
+the status-word count. The span runs from descriptor accepted to status
+written at the ports. Spans under backpressure vary from run to run, and
+the figures are those of one run.
 
 For the loaded spans, context 1 runs a background loop of real jobs
-(VARMUL, COMMIT2, COMMITN with one to eight bases and REDUCE in turn, each
-checked against the reference model, on slots built by the test) under the
-same backpressure as the measured jobs. The loop starts before the first
-measured job is accepted and stops after the last one has ended, and the
-test fails if any gap between two of its jobs inside a measured span is
-over 64 cycles. The longest gap seen was 29 cycles.
+(VARMUL, COMMIT2, COMMITN with one to eight bases, REDUCE and HASH in turn,
+each checked against the reference model, on slots built by the test) under
+the same backpressure as the measured jobs. The loop starts before the
+first measured job is accepted and stops after the last one has ended, and
+the test fails if any gap between two of its jobs inside a measured span is
+over 64 cycles. The longest gap seen was 25 cycles.
 
 | Quantity | Ed25519 | Jubjub | Target |
 |---|---|---|---|
 | COMMIT2 compute cycles | 10,189 | 10,350 | |
 | COMMIT2 span, idle | 10,228 | 10,389 | |
-| COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,405 | at most 11,000 |
-| COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,405 | at most 11,000 |
+| COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,397 | at most 11,000 |
+| COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,407 | at most 11,000 |
 | COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,286 | 10,413 | at most 11,000 |
+| COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH (test `hash_span`) | 10,282 | 10,414 | at most 11,000 |
 | VARMUL compute cycles | 35,421 | 34,290 | |
 | VARMUL span, idle | 35,460 | 34,329 | at most 36,000 |
-| VARMUL span, random AXI backpressure, other context running jobs | 35,490 | 34,343 | at most 36,000 |
+| VARMUL span, random AXI backpressure, other context running jobs | 35,495 | 34,351 | at most 36,000 |
 | abort to aborted status written (test `timing`) | 12 | 12 | at most 64 |
-| abort while the scalars are blinded, to idle | 16 | 22 | at most 64 |
+| abort while the scalars are blinded, to idle (test `abort_hardened`) | 15 to 20 | 17 to 23 | at most 64 |
+| abort of VARMUL in its final inversion, to idle (test `abort_tail`) | 21 to 25 | 17 to 24 | at most 64 |
 
 Every span meets its target. The status-word counts showed zero spread over random inputs, rho
 at both extremes, all four start phases and the other context's load, and
