@@ -727,8 +727,10 @@ k-induction of depth 2, so their run time no longer follows the load of the
 machine as PDR's retries did. With the CONS write of release 1.1.2 the ring
 checker restarts its count from each write that the ring takes, and a lemma
 requires that a ring reporting idle has no transfer in flight. In the
-two-core `.ci/run` of this release the seven proofs took 3 min 7 s of
-solver time, two at a time on one core beside the other work.
+two-core `.ci/run` of this release the nine proofs took 4 min 36 s of solver
+time (`key_res` 104 s, `ring_order` 50 s, `ring_status` 43 s, `zero_eng`
+31 s, `zero_ctx` 25 s, `batch_own` 9 s, `zero_hash` 9 s, `slot_iso` 3 s,
+`zero_mgr` 2 s), two at a time on one core beside the other work.
 
 | Job | Property | Engine |
 |---|---|---|
@@ -778,15 +780,14 @@ each core, with the processor times below.
 | -O1 | 4 | 267 s | 450 s | 427 s | 103 s | 36 s |
 | -O3 | 64 | 441 s | 821 s | 302 s | 71 s | 21 s |
 
-A `make coverage JOBS=2` of the final tree with the -O3 image, under
+A `make coverage JOBS=2` of the tree before HASH with the -O3 image, under
 `taskset -c 6,7` on a loaded machine, took 22 min 40 s and 2,556 s of
 processor time, of which 680 s went to the top-level compile and 1,519 s to
 the 41 top-level runs. At the ratios of the table the -O1 image would have
 taken about 3,100 s, so the -O3 image saves about 4.5 minutes of a two-core
 `make coverage`. Unrolling moves the line points of an unrolled
 combinational loop to the first evaluation of its block, so their counts
-drop to one a pass. The three runs hit the same points on both images, and
-the coverage run gave the figures of the table of release 1.2 above.
+drop to one a pass. The three runs hit the same points on both images.
 
 A profile of the coverage build (perf and callgrind on `varmul_span
 +curve=jubjub`) showed that before the split about 31 % of the run went to
@@ -807,28 +808,26 @@ ran at the rates below, each measured on a loaded 8-core machine.
 
 From these rates release 1.1.2 planned a budget of 3,000,000 simulated
 cycles for the batch tests in CI, with one 64-record batch per curve and
-every other batch test at 16 records or fewer. The seven BATCH runs of
-release 1.2 simulate 3,482,813 cycles (`batch_model` 660,129 and 736,744,
-`batch_reject` 667,427, `batch_claims` 579,385 with 134,932 in slot builds,
+every other batch test at 16 records or fewer. The seven BATCH runs
+simulate 3,482,813 cycles (`batch_model` 660,129 and 736,744,
+`batch_reject` 667,427, `batch_claims` 579,385 with 134,930 in slot builds,
 `batch_faults` 313,072, `batch_abort` 301,086 and `batch_sig` 224,970, as
-their logs print them), over the plan by 16 %. Under Verilator they took
-846 s of the 29-minute `make coverage` above, four runs at a time.
+their logs print them), over the plan by 16 %. The HASH runs add 971,579
+cycles (`hash_keys` 315,383, `hash_span` 221,285, `hash_model` 209,619 and
+209,343, `hash_errors` 15,949, each with about 67,500 cycles of slot builds
+but `hash_errors`), and `hash_span_line` about 30,000 more.
 
-One `.ci/run` of the tree of release 1.2 at commit 476aab0 ran to its end
-on a clean clone with an empty HOME under `taskset -c 6,7`, so with two
-jobs, on an 8-core machine that ran other work for its first half hour. It
-took 79 min 6 s of wall-clock time. Lint, elaboration, `make coverage` (52
-runs, with the figures above) and `make test` (52 runs) passed, and the
-seven proofs closed (ring_status 35 s, ring_order 49 s, batch_own 9 s,
-slot_iso 3 s, zero_ctx 35 s, zero_eng 53 s, zero_mgr 3 s, two at a time on
-one core beside the rest). `make mutants` took 22 min 55 s and settled 53
-of its 54 rows (49 killed, 3 proved, 1 waived). The equivalence run of M40
-on the context's intake ended with an error, not a verdict: the intake's
-new row buffer wrote a held beat through an index that could point past
-the register, and the synthesis view of that write holds undefined bits,
-which the PDR engine refuses. The write now compares the index with each
-held beat, and M40 was then proved by `python3 scripts/mutants.py run
---only M40`. The whole `.ci/run` was not repeated on the final tree.
+One `.ci/run` of the final tree of release 1.3 (commit 1c8d608; the later
+commits change only documents) ran to its end on a clean clone with an
+empty HOME under `taskset -c 6,7`, so with two jobs, on an 8-core machine
+that ran synthesis and layouts on its other cores. It passed in 51 min 43 s
+of wall-clock time. Lint and elaboration took about 20 s, `make coverage`
+about 31 minutes (60 runs, with the figures above; the longest run was
+`group_spans` at 352 s), `make test` 7 min 40 s (60 runs passed, and the
+known issue `hash_span_line` failed as listed), and `make mutants` 12 min
+55 s (69 rows: 64 killed, 4 proved, 1 waived), with the nine proofs beside
+them. The two-core `.ci/run` of release 1.2 had taken 79 min 6 s on a more
+loaded machine, with the -O1 image.
 
 ## Known issues
 
