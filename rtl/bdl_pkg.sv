@@ -63,6 +63,7 @@ package bdl_pkg;
     fe_t         r1;     // R mod M
     fe_t         r2;     // R^2 mod M
     fe_t         r3;     // R^3 mod M
+    fe_t         nr2;    // -R^2 mod M
     logic [63:0] ninv;   // -M^-1 mod 2^64
   } bdl_mod_t;
 
@@ -100,6 +101,7 @@ package bdl_pkg;
       r1:      256'h0000000000000000_0000000000000000_0000000000000000_0000000000000026,
       r2:      256'h0000000000000000_0000000000000000_0000000000000000_00000000000005a4,
       r3:      256'h0000000000000000_0000000000000000_0000000000000000_000000000000d658,
+      nr2:     256'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffa49,
       ninv:    64'h86bca1af286bca1b
     },
     l: '{
@@ -107,6 +109,7 @@ package bdl_pkg;
       r1:      256'h0fffffffffffffff_fffffffffffffffe_c6ef5bf4737dcf70_d6ec31748d98951d,
       r2:      256'h0399411b7c309a3d_ceec73d217f5be65_d00e1ba768859347_a40611e3449c0f01,
       r3:      256'h0e530b773599cec7_8065dc6c04ec5b65_278324e6aef7f3ec_2a9e49687b83a2db,
+      nr2:     256'h0c66bee483cf65c2_31138c2de80a419a_44d0de373a72098e_b40c51371859c4ec,
       ninv:    64'hd2b51da312547e1b
     },
     d:        256'h52036cee2b6ffe73_8cc740797779e898_00700a4d4141d8ab_75eb4dca135978a3,
@@ -127,6 +130,7 @@ package bdl_pkg;
       r1:      256'h1824b159acc5056f_998c4fefecbc4ff5_5884b7fa00034802_00000001fffffffe,
       r2:      256'h0748d9d99f59ff11_05d314967254398f_2b6cedcb87925c23_c999e990f3f29c6d,
       r3:      256'h6e2a5bb9c8db33e9_73d13c71c7b5f418_1b3e0d188cf06990_c62c1807439b73af,
+      nr2:     256'h6ca4cd798a437e37_2d66c371974d9e76_2850b637786bffdb_3666166e0c0d6394,
       ninv:    64'hfffffffeffffffff
     },
     l: '{
@@ -134,6 +138,7 @@ package bdl_pkg;
       r1:      256'h09a6fc6f479155c6_932514eeeb8814f4_f315d62f66b6e750_25f80bb3b99607d9,
       r2:      256'h04f6547b8d127688_69dab7fac026e9a5_51b0cef09ce3fc26_67719aa495e57731,
       r3:      256'h05874f84946737ec_f0fea3004c2e2ba8_323e3883598d0f85_e0d6c6563d830544,
+      nr2:     256'h0987606ed8213920_9c8c8306410d515b_54b751a32fe4145c_692573ba4111b586,
       ninv:    64'h1ba3a358ef788ef9
     },
     d:        256'h2a9318e74bfa2b48_f5fd9207e6bd7fd4_292d7f6d37579d26_01065fd6d6343eb1,
@@ -352,7 +357,11 @@ package bdl_pkg;
     MODE_REDUCE   = 8'd4,
     MODE_VALIDATE = 8'd5,
     MODE_BATCH    = 8'd6,
-    MODE_HASH     = 8'd7
+    MODE_HASH     = 8'd7,
+    MODE_PEDHASH  = 8'd8,
+    // Engine routine of a PEDHASH with the u output. The ring refuses it as
+    // a descriptor mode, the context selects it for the engine.
+    MODE_PEDHASH_U = 8'h88
   } mode_e;
 
   typedef enum logic [7:0] {
@@ -393,8 +402,10 @@ package bdl_pkg;
     logic [63:0]    opnd_addr;
     logic [63:0]    result_addr;
     logic [63:0]    status_addr;
-    logic [15:0]    msg_len;     // HASH message bytes
+    logic [15:0]    msg_len;     // HASH message bytes, PEDHASH message bits
     logic [127:0]   person;      // HASH personalization
+    logic           ped_commit;  // PEDHASH commitment, r in base n - 1
+    logic           ped_u;       // PEDHASH result is the affine x
   } bdl_desc_t;
 
   typedef struct packed {
@@ -410,6 +421,42 @@ package bdl_pkg;
 
   typedef logic [BEAT_IDX_W:0] beat_count_t;
 
+  // --------------------------------------------------------------------------
+  // Windowed Pedersen hash
+  // --------------------------------------------------------------------------
+  // Chunks of 3 bits, segments of 63 chunks. The message starts at operand
+  // byte 32 (lane bit 256), r takes bytes 0 to 31.
+  localparam int unsigned PED_CHUNK_BITS = 3;
+  localparam int unsigned PED_SEG_CHUNKS = 63;
+  localparam int unsigned PED_SEG_BITS   = PED_CHUNK_BITS * PED_SEG_CHUNKS;
+  localparam int unsigned PED_SEG_MAX    = MAX_BASES;
+  localparam int unsigned PED_BITS_MAX   = PED_SEG_BITS * PED_SEG_MAX;
+  localparam int unsigned PED_LEN_W      = 11;
+  localparam int unsigned PED_MSG_BEAT   = 4;
+  localparam int unsigned PED_BEATS_MAX  = PED_MSG_BEAT + (PED_BITS_MAX + 63) / 64;
+  // 4-bit digit field of each chunk in a segment scalar
+  localparam int unsigned PED_DIGIT_W    = 4;
+  localparam int unsigned PED_MAG_W      = PED_DIGIT_W * PED_SEG_CHUNKS;
+
+  typedef logic [PED_LEN_W-1:0] ped_len_t;
+
+  // Segments of a message of N bits, ceil(N / 189), by compares only
+  function automatic logic [3:0] ped_segments(input ped_len_t bit_len);
+    logic [3:0] segments;
+    segments = '0;
+    for (int unsigned s = 0; s < PED_SEG_MAX; s++) begin
+      if (32'(bit_len) > s * PED_SEG_BITS) begin
+        segments = 4'(s + 1);
+      end
+    end
+    return segments;
+  endfunction
+
+  // Message beats of a message of N bits
+  function automatic beat_count_t ped_msg_beats(input ped_len_t bit_len);
+    return beat_count_t'((32'(bit_len) + 63) >> 6);
+  endfunction
+
   function automatic beat_count_t opnd_beats(input mode_e mode, input base_idx_t num_bases);
     unique case (mode)
       MODE_COMMIT2:  return beat_count_t'(8);
@@ -419,6 +466,7 @@ package bdl_pkg;
       MODE_REDUCE:   return beat_count_t'(8);
       MODE_VALIDATE: return beat_count_t'(4);
       MODE_BATCH:    return beat_count_t'({num_bases, 3'b000});
+      MODE_PEDHASH:  return beat_count_t'(PED_BEATS_MAX);
       default:       return '0;
     endcase
   endfunction
@@ -428,6 +476,7 @@ package bdl_pkg;
     unique case (mode)
       MODE_COMMIT2: return 4'd2;
       MODE_COMMITN: return num_bases[3:0];
+      MODE_PEDHASH: return num_bases[3:0];
       MODE_VARMUL:  return 4'd1;
       default:      return 4'd0;
     endcase
@@ -450,7 +499,8 @@ package bdl_pkg;
     unique case (mode)
       MODE_COMMIT2, MODE_VARMUL, MODE_BUILD, MODE_REDUCE, MODE_VALIDATE,
           MODE_HASH: return 1'b1;
-      MODE_COMMITN: return (num_bases != '0) && (num_bases <= BASES_W'(MAX_BASES));
+      MODE_COMMITN, MODE_PEDHASH:
+      return (num_bases != '0) && (num_bases <= BASES_W'(MAX_BASES));
       MODE_BATCH:   return (num_bases != '0) && (32'(num_bases) <= BATCH_MAX);
       default:      return 1'b0;
     endcase
@@ -689,6 +739,7 @@ package bdl_pkg;
   localparam src_t SRC_Z    = 7'h51;  // entropy word, forced odd, raw
   localparam src_t SRC_OPLI = 7'h52;  // low word of scalar [loop counter 1]
   localparam src_t SRC_OPHI = 7'h53;  // high word of scalar [loop counter 1]
+  localparam src_t SRC_OPNI = 7'h54;  // PEDHASH offset N of scalar [loop counter 1]
 
   // Constants, per curve of the job; R-dependent values use the op's modulus
   typedef enum logic [4:0] {
@@ -701,7 +752,8 @@ package bdl_pkg;
     K_D2     = 5'd6,
     K_SQRTM1 = 5'd7,
     K_GX     = 5'd8,
-    K_GY     = 5'd9
+    K_GY     = 5'd9,
+    K_NR2    = 5'd10   // -R^2 mod M
   } const_e;
 
   typedef enum logic [4:0] {

@@ -99,9 +99,10 @@ class Package:
         block = text[start:text.index("};", start)]
         values = [(m.group(1), _int(m.group(2))) for m in
                   re.finditer(r"(\w+):\s*(\d+'[hd][0-9a-fA-F_]+|'0)", block.replace("'0", "0'h0"))]
-        keys = ["p", "p_r1", "p_r2", "p_r3", "p_ninv", "l", "l_r1", "l_r2", "l_r3", "l_ninv"]
-        curve = dict(zip(keys, [v for _, v in values[:10]]))
-        for key, value in values[10:]:
+        keys = ["p", "p_r1", "p_r2", "p_r3", "p_nr2", "p_ninv",
+                "l", "l_r1", "l_r2", "l_r3", "l_nr2", "l_ninv"]
+        curve = dict(zip(keys, [v for _, v in values[:12]]))
+        for key, value in values[12:]:
             curve[key] = value
         return curve
 
@@ -363,6 +364,7 @@ class Curve:
             assert cfg[pre + "_r1"] == R % mod
             assert cfg[pre + "_r2"] == R * R % mod
             assert cfg[pre + "_r3"] == R ** 3 % mod
+            assert cfg[pre + "_nr2"] == -R * R % mod
             assert (cfg[pre + "_ninv"] * mod) % (1 << 64) == (1 << 64) - 1
         assert cfg["d_m"] == self.d * R % p
         assert cfg["d2_m"] == 2 * self.d * R % p
