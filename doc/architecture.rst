@@ -18,28 +18,32 @@ by a fixed pattern, so a context never waits on the other one.
 
 .. code-block:: text
 
-           AXI4-Lite                                  AXI4 manager
-               |                                            ^
-        +------v------+   ring registers   +---------------+--------------+
-        |  bdl_csr    |------------------->| bdl_bus: bdl_ring x2,        |
-        |  registers, |                    |          bdl_axi_mgr         |
-        |  interrupts |                    +------+----------------^------+
-        +--+-------+--+                 operands  |        results |
-           |       |                       +------v----------------+------+
-   +-------v----+ +v----------+            | bdl_ctx x2: job control,     |
-   |bdl_keyslot | | bdl_fault |<-----------| bdl_engine: pseq, frf, ALU,  |
-   | 8 x 512 b  | | alarm_o   |            | scalar, tbuild, memop        |
-   +------------+ +-----------+            +----+-------------------+-----+
-                                                | micro-ops         | rows
-                                       +--------v--------+   +------v------+
-                                       | bdl_slot_sched  |   |  bdl_comb   |
-                                       | slots, RAW      |   | table RAM,  |
-                                       | scoreboards     |   | parity,     |
-                                       +---+---------+---+   | slots, masks|
-                                           |         |       +-------------+
-                                    +------v---+ +---v------+
-                                    |mont_mul 0| |mont_mul 1|
-                                    +----------+ +----------+
+           AXI4-Lite                                     AXI4 manager
+               |                                               ^
+        +------v------+   ring registers   +-------------------+--------------+
+        |  bdl_csr    |------------------->| bdl_bus: bdl_ring x2 (fetch and  |
+        |  registers, |                    | write-back), bdl_axi_mgr         |
+        |  interrupts |                    +----+-------------+-----------^---+
+        +--+-------+--+                 message |    operands |   results |
+           |       |                     +------v------+  +---v-----------+----+
+           |       |                     | bdl_hash x2 |  | bdl_ctx x2: job    |
+           |       |                     | BLAKE2b,    +->| control, lanes,    |
+           |       |                     | 3 blocks    |  | bdl_segdec,        |
+           |       |                     +------+------+  | bdl_engine: pseq,  |
+           |       |                    digests |         | frf, ALU, scalar,  |
+   +-------v----+ +v----------+                 |         | tbuild, memop      |
+   |bdl_keyslot |<------------------------------+         +--+-------------+---+
+   | 8 x 512 b  | | bdl_fault |<-----------------------------+             |
+   +------------+ | alarm_o   |                  micro-ops   |        rows |
+                  +-----------+             +----------------v+   +--------v----+
+                                            | bdl_slot_sched  |   |  bdl_comb   |
+                                            | slots, RAW      |   | table RAM,  |
+                                            | scoreboards     |   | parity,     |
+                                            +---+---------+---+   | slots, masks|
+                                                |         |       +-------------+
+                                         +------v---+ +---v------+
+                                         |mont_mul 0| |mont_mul 1|
+                                         +----------+ +----------+
 
 The units are listed below.
 
@@ -67,6 +71,7 @@ Unit                Instances  Role
 ``bdl_hash``        2          BLAKE2b-512 core and message buffers of one
                                context
 ``bdl_ctx_hash``    2          HASH job control inside ``bdl_ctx``
+``bdl_segdec``      2          PEDHASH segment decoder inside ``bdl_ctx``
 ``bdl_glue``        1          descriptor hand-off check, entropy arbiter
                                and fault causes
 ==================  =========  ================================================
