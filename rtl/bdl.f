@@ -23,6 +23,7 @@ rtl/bdl_ring.sv
 rtl/bdl_ring_fetch.sv
 rtl/bdl_axi_mgr.sv
 rtl/bdl_bus.sv
+rtl/bdl_ctx_job.sv
 rtl/bdl_ctx_intake.sv
 rtl/bdl_ctx_hash.sv
 rtl/bdl_ctx.sv

@@ -112,31 +112,7 @@ module bdl_ctx
     CTX_CLAIM = 4'b1111
   } ctx_state_e;
 
-  typedef struct packed {
-    mode_e                     mode;
-    curve_e                    curve;
-    base_idx_t                 num_bases;
-    logic [2:0]                build_slot;
-    logic [MAX_BASES-1:0][2:0] slots;
-    key_sel_t [KeySelects-1:0] key_sel;
-  } job_t;
-
   typedef logic [ZeroCountW-1:0] zero_count_t;
-  typedef logic [MAX_BASES-1:0][KeySelects-1:0] key_pick_t;
-
-  // Key copy of each scalar, select 1 winning where both name it
-  function automatic key_pick_t key_pick(input key_sel_t [KeySelects-1:0] key_sel);
-    key_pick_t pick;
-    pick = '0;
-    for (int s = 0; s < MAX_BASES; s++) begin
-      for (int k = KeySelects - 1; k >= 0; k--) begin
-        if (key_sel[k].en && (key_sel[k].scalar == 3'(s)) && (pick[s] == '0)) begin
-          pick[s][k] = 1'b1;
-        end
-      end
-    end
-    return pick;
-  endfunction
 
   // --------------------------------------------------------------------------
   // State
@@ -145,8 +121,6 @@ module bdl_ctx
   // held and then detected by the decode below.
   logic [StateW-1:0] state_q;
   ctx_state_e state_d;
-  job_t job_q;
-  key_pick_t key_pick_q;
   logic live_q;
   logic job_active_q, job_active_d;
   logic claimed_q, claimed_d;
@@ -162,6 +136,16 @@ module bdl_ctx
   base_idx_t index_q, index_d;
   logic [31:0] cycles_q, cycles_d;
   logic has_result_q, has_result_d;
+
+  // Job, as taken from the descriptor
+  mode_e job_mode;
+  curve_e job_curve;
+  base_idx_t job_num_bases;
+  logic [2:0] job_build_slot;
+  logic [MAX_BASES-1:0][2:0] job_slots;
+  key_sel_t [KeySelects-1:0] job_key_sel;
+  logic [MAX_BASES-1:0][KeySelects-1:0] key_pick;
+  mode_e eng_mode;
 
   // Secret registers. Those of the intake keep their register names here.
   fe_t [MAX_BASES-1:0] opl_q;
@@ -195,7 +179,6 @@ module bdl_ctx
   fe_t [MAX_BASES-1:0] oph;
   fe_t z_wide;
   bdl_ram_req_t eng_ram_req;
-  mode_e eng_mode_q;
 
   bdl_engine #(
       .Cfg  (Cfg),
@@ -204,11 +187,11 @@ module bdl_ctx
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (eng_start),
-      .mode_i       (eng_mode_q),
-      .curve_i      (job_q.curve),
-      .num_bases_i  (job_q.num_bases),
-      .slots_i      (job_q.slots),
-      .build_slot_i (job_q.build_slot),
+      .mode_i       (eng_mode),
+      .curve_i      (job_curve),
+      .num_bases_i  (job_num_bases),
+      .slots_i      (job_slots),
+      .build_slot_i (job_build_slot),
       .opl_i        (opl_q),
       .oph_i        (oph),
       .pt_i         (pt_q),
@@ -247,146 +230,64 @@ module bdl_ctx
   );
 
   // --------------------------------------------------------------------------
-  // Mode decode
+  // Job decode and start checks
   // --------------------------------------------------------------------------
   logic hash;
   logic mode_has_point;
   logic mode_has_result;
-  logic mode_claims;
-  logic [MAX_SLOTS-1:0] use_mask;
-  logic [MAX_BASES-1:0] used_bases;
-
-  always_comb begin
-    mode_has_point  = 1'b0;
-    mode_has_result = 1'b0;
-    mode_claims     = 1'b0;
-    use_mask        = '0;
-    used_bases      = '0;
-    unique case (job_q.mode)
-      MODE_COMMIT2: begin
-        mode_has_result          = 1'b1;
-        mode_claims              = 1'b1;
-        use_mask[job_q.slots[0]] = 1'b1;
-        use_mask[job_q.slots[1]] = 1'b1;
-        used_bases[1:0]          = 2'b11;
-      end
-      MODE_COMMITN: begin
-        mode_has_result = 1'b1;
-        mode_claims     = 1'b1;
-        for (int b = 0; b < MAX_BASES; b++) begin
-          if (BASES_W'(b) < job_q.num_bases) begin
-            use_mask[job_q.slots[b]] = 1'b1;
-            used_bases[b]            = 1'b1;
-          end
-        end
-      end
-      MODE_VARMUL: begin
-        mode_has_point  = 1'b1;
-        mode_has_result = 1'b1;
-      end
-      MODE_BUILD: begin
-        mode_has_point = 1'b1;
-        mode_claims    = 1'b1;
-      end
-      MODE_REDUCE: begin
-        mode_has_result = 1'b1;
-      end
-      MODE_VALIDATE: begin
-        mode_has_point = 1'b1;
-      end
-      MODE_BATCH: begin
-        mode_has_result = 1'b1;
-      end
-      MODE_HASH: begin
-        mode_has_result = ~job_q.key_sel[1].en;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign hash = (job_q.mode == MODE_HASH);
-
-  // --------------------------------------------------------------------------
-  // Key selects
-  // --------------------------------------------------------------------------
-  // The key slots register the selects of the descriptor as it is taken,
-  // so key_data_i and key_valid_i hold the job's slots in the start cycle
-  // only. Select 1 of a HASH names its destination, which need not be valid.
+  logic in_start;
+  logic shape_bad;
   logic key_bad;
+  logic start_ok;
+  logic hash_busy;
 
-  always_comb begin
-    key_bad = 1'b0;
-    for (int k = 0; k < KeySelects; k++) begin
-      if (job_q.key_sel[k].en && !(hash && (k == 1))) begin
-        key_bad = key_bad | ~key_valid_i[k];
-      end
-    end
-  end
+  assign in_start = (state_q == CTX_START);
 
-  // The key copy that each scalar reads is decoded into a register as the
-  // job is taken. The operand network reaches the multiplier port late in
-  // the cycle, and a decode of job_q in front of it missed that budget.
+  bdl_ctx_job u_job (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .desc_take_i (desc_valid_i & desc_ready_o),
+      .desc_i      (desc_i),
+      .mode_o      (job_mode),
+      .curve_o     (job_curve),
+      .num_bases_o (job_num_bases),
+      .build_slot_o(job_build_slot),
+      .slots_o     (job_slots),
+      .key_sel_o   (job_key_sel),
+      .key_pick_o  (key_pick),
+      .eng_mode_o  (eng_mode),
+      .hash_o      (hash),
+      .has_point_o (mode_has_point),
+      .has_result_o(mode_has_result),
+      .start_i     (in_start),
+      .abort_i     (abort_i),
+      .key_valid_i (key_valid_i),
+      .hash_busy_i (hash_busy),
+      .shape_bad_o (shape_bad),
+      .key_bad_o   (key_bad),
+      .start_ok_o  (start_ok),
+      .claim_o     (claim_o),
+      .claim_i     (claim_i),
+      .slot_masks_i(slot_masks_i),
+      .mask_load_o (mask_load),
+      .masks_o     (load_masks),
+      .claimed_i   (claimed_q),
+      .mask_bad_i  (eng_mask_bad),
+      .drop_o      (drop_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Key copies
+  // --------------------------------------------------------------------------
+  // The pick is a register of the job decode, so no decode of the job lies
+  // on the operand path to the multiplier port
   always_comb begin
     for (int s = 0; s < MAX_BASES; s++) begin
       oph[s] = '0;
       for (int k = 0; k < KeySelects; k++) begin
-        if (key_pick_q[s][k]) begin
+        if (key_pick[s][k]) begin
           oph[s] = key_hi_q[k];
         end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Atomic start
-  // --------------------------------------------------------------------------
-  logic in_start;
-  logic shape_bad;
-  logic start_ok;
-  logic hash_busy;
-
-  assign in_start  = (state_q == CTX_START);
-
-  // A refused shape raises the handoff fault in the top level, and the job
-  // ends at its start so that nothing is claimed, read or computed
-  assign shape_bad = ~job_shape_ok(job_q.mode, job_q.num_bases);
-
-  always_comb begin
-    claim_o            = '0;
-    claim_o.valid      = in_start & mode_claims & ~shape_bad & ~key_bad & ~abort_i;
-    claim_o.build      = (job_q.mode == MODE_BUILD);
-    claim_o.curve      = job_q.curve;
-    claim_o.use_mask   = (job_q.mode == MODE_BUILD) ? '0 : use_mask;
-    claim_o.build_slot = job_q.build_slot;
-  end
-
-  assign start_ok = in_start & ~abort_i & ~shape_bad & ~key_bad
-                  & (~claim_o.valid | (claim_i == CLAIM_OK)) & ~hash_busy;
-
-  // --------------------------------------------------------------------------
-  // Slot masks
-  // --------------------------------------------------------------------------
-  // The scalar unit takes a copy of the masks of each base's slot in the
-  // claim cycle. Bases that the job does not use get zero masks.
-  assign mask_load = start_ok & claim_o.valid & ~claim_o.build;
-
-  always_comb begin
-    load_masks = '0;
-    for (int b = 0; b < MAX_BASES; b++) begin
-      if (mask_load && used_bases[b]) begin
-        load_masks[b] = slot_masks_i[job_q.slots[b]];
-      end
-    end
-  end
-
-  // A base whose copy failed parity loses its slot. The claim is still held,
-  // so no BUILD can take the slot before the job has ended.
-  always_comb begin
-    drop_o = '0;
-    for (int b = 0; b < MAX_BASES; b++) begin
-      if (claimed_q && used_bases[b] && eng_mask_bad[b]) begin
-        drop_o[job_q.slots[b]] = 1'b1;
       end
     end
   end
@@ -423,13 +324,13 @@ module bdl_ctx
   assign wipe = (state_q == CTX_ZERO) | illegal_state;
   assign mask_wipe = zero_last | illegal_state;
   assign opnd_fail = opnd_done_i & opnd_err_i;
-  assign build_bad = (job_q.mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
+  assign build_bad = (job_mode == MODE_BUILD) & ~eng_invalid & ~eng_build_ok;
   assign job_fault = eng_fault | eng_mask_fault | batch_lost | hash_fault;
   assign run_fault = job_fault | (eng_done & build_bad);
 
   // A batch claims the batch area before its records are read, and its
   // operands count as in once every row is written
-  assign batch = (job_q.mode == MODE_BATCH);
+  assign batch = (job_mode == MODE_BATCH);
 
   // The grant only falls under a requesting owner when the table unit's
   // owner register took an illegal code. The job must not go on in an area
@@ -438,11 +339,11 @@ module bdl_ctx
   assign batch_lost = batch_lost_q;
   assign claim_go = (state_q == CTX_CLAIM) & batch_grant_i & ~abort_i & ~job_fault;
   assign records_done = opnd_done_i & ~opnd_err_i;
-  assign opnd_ready = batch ? rows_in : hash ? (hash_ready & ~job_q.key_sel[1].en) : opnd_in_q;
+  assign opnd_ready = batch ? rows_in : hash ? (hash_ready & ~job_key_sel[1].en) : opnd_in_q;
 
   // A HASH into a key slot completes as soon as its digest is in
-  assign hash_complete = (state_q == CTX_FETCH) & hash_ready & job_q.key_sel[1].en & ~abort_i
-                       & ~job_fault & ~opnd_fail;
+  assign hash_complete = (state_q == CTX_FETCH) & hash_ready & entropy_in & job_key_sel[1].en
+                       & ~abort_i & ~job_fault & ~opnd_fail;
 
   always_comb begin
     state_d       = ctx_state_e'(state_q);
@@ -547,7 +448,7 @@ module bdl_ctx
           code_d       = eng_invalid ? ST_INVALID : (batch & eng_mismatch) ? ST_MISMATCH : ST_OK;
           index_d      = (batch & eng_invalid) ? eng_first_index : '0;
           has_result_d = mode_has_result & ~eng_invalid;
-          built_ok_d   = (job_q.mode == MODE_BUILD) & eng_build_ok & ~eng_invalid;
+          built_ok_d   = (job_mode == MODE_BUILD) & eng_build_ok & ~eng_invalid;
         end
         if (eng_done) begin
           cycles_d = hash ? hash_cycles : eng_cycles;
@@ -650,24 +551,6 @@ module bdl_ctx
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_q      <= '0;
-      key_pick_q <= '0;
-      eng_mode_q <= MODE_COMMIT2;
-    end else if (desc_valid_i && desc_ready_o) begin
-      job_q.mode       <= desc_i.mode;
-      job_q.curve      <= desc_i.curve;
-      job_q.num_bases  <= desc_i.num_bases;
-      job_q.build_slot <= desc_i.build_slot;
-      job_q.slots      <= desc_i.slots;
-      job_q.key_sel    <= desc_i.key_sel;
-      key_pick_q       <= key_pick(desc_i.key_sel);
-      // A HASH to memory runs the reduction of REDUCE on its digest
-      eng_mode_q       <= (desc_i.mode == MODE_HASH) ? MODE_REDUCE : desc_i.mode;
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Operand, key and entropy intake
   // --------------------------------------------------------------------------
@@ -683,10 +566,10 @@ module bdl_ctx
   ) u_intake (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .mode_i         (job_q.mode),
-      .curve_i        (job_q.curve),
-      .num_bases_i    (job_q.num_bases),
-      .key_sel_i      (job_q.key_sel),
+      .mode_i         (job_mode),
+      .curve_i        (job_curve),
+      .num_bases_i    (job_num_bases),
+      .key_sel_i      (job_key_sel),
       .point_i        (mode_has_point),
       .fetch_i        (state_q == CTX_FETCH),
       .key_load_i     (in_start & ~hash),
@@ -724,11 +607,10 @@ module bdl_ctx
       .desc_msg_len_i(desc_i.msg_len),
       .desc_person_i (desc_i.person),
       .hash_i        (hash),
-      .key_sel_i     (job_q.key_sel),
+      .key_sel_i     (job_key_sel),
       .start_i       (in_start),
       .start_go_i    (~abort_i & ~shape_bad & ~key_bad),
       .opnd_in_i     (opnd_in_q),
-      .entropy_in_i  (entropy_in),
       .complete_i    (hash_complete),
       .zero_first_i  ((state_q == CTX_ZERO) & (zero_count_q == '0)),
       .ending_i      ((state_q == CTX_ZERO) | (state_q == CTX_DONE)),
@@ -851,7 +733,7 @@ module bdl_ctx
   // HASH into a key slot: no result, and the write only after an OK end
   a_hash_no_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o && hash && job_q.key_sel[1].en |-> !done_o.has_result);
+    done_valid_o && hash && job_key_sel[1].en |-> !done_o.has_result);
 
   a_hash_write_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -916,18 +798,8 @@ module bdl_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     opnd_i.valid && (state_q == CTX_FETCH)
     |-> (beat_count_t'(opnd_i.idx) < opnd_beats(
-      job_q.mode, job_q.num_bases
+      job_mode, job_num_bases
   )) && !opnd_in_q);
-
-  a_mask_load_claim :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mask_load |-> claim_o.valid && (claim_i == CLAIM_OK) && (job_q.mode != MODE_BUILD));
-
-  a_masks_only_at_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_load |-> (load_masks == '0));
-
-  a_drop_claimed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_o != '0) |-> claimed_q);
 
   a_mask_fault_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -941,7 +813,7 @@ module bdl_ctx
   a_release_masks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_o.valid && release_o.built_ok
-    |-> (release_o.masks == (COMB_TABLES * MASK_W)'(mask_word_q)) && (job_q.mode == MODE_BUILD));
+    |-> (release_o.masks == (COMB_TABLES * MASK_W)'(mask_word_q)) && (job_mode == MODE_BUILD));
 
   // Batch area request
   a_batch_req_idle :
@@ -979,15 +851,6 @@ module bdl_ctx
   )) && (32'(intake_ram_req.row) < 32'(batch_row(
       Cfg
   )) + BATCH_ROWS));
-
-  // Decodes taken with the job
-  key_pick_t key_pick_job;
-
-  assign key_pick_job = key_pick(job_q.key_sel);
-
-  a_key_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_active_q |-> (key_pick_q == key_pick_job));
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

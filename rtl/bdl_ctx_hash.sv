@@ -20,7 +20,6 @@ module bdl_ctx_hash
     input  logic                              start_i,
     input  logic                              start_go_i,
     input  logic                              opnd_in_i,
-    input  logic                              entropy_in_i,
     input  logic                              complete_i,
     input  logic                              zero_first_i,
     input  logic                              ending_i,
@@ -125,7 +124,7 @@ module bdl_ctx_hash
   end
 
   assign cycles_o = 32'(count_q);
-  assign ready_o  = hash_i & hash_done_i & opnd_in_i & entropy_in_i;
+  assign ready_o  = hash_i & hash_done_i & opnd_in_i;
 
   // --------------------------------------------------------------------------
   // Digest write and reservation end

@@ -53,7 +53,7 @@ UNITS = {
                                 "rtl/bdl_axi_mgr.sv"], "bus"),
     "csr":        ("control",  ["rtl/bdl_csr.sv", "rtl/bdl_keyslot.sv", "rtl/bdl_fault.sv"], "csr"),
     "comb":       ("control",  ["rtl/bdl_comb.sv"], "comb"),
-    "ctx":        ("control",  ["rtl/bdl_ctx.sv", "rtl/bdl_ctx_intake.sv",
+    "ctx":        ("control",  ["rtl/bdl_ctx.sv", "rtl/bdl_ctx_job.sv", "rtl/bdl_ctx_intake.sv",
                                 "rtl/bdl_ctx_hash.sv"], "ctx"),
     "memop":      ("control",  ["rtl/bdl_memop.sv", "rtl/bdl_tbuild.sv"], "memop"),
     "engine":     ("control",  ["rtl/bdl_engine.sv"], "top_hard_rows"),

@@ -1,4 +1,5 @@
 rtl/bdl_pkg.sv
+rtl/bdl_ctx_job.sv
 rtl/bdl_ctx_intake.sv
 rtl/bdl_ctx_hash.sv
 rtl/bdl_ctx.sv
