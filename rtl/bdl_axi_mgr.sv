@@ -117,6 +117,9 @@ module bdl_axi_mgr
   // ==========================================================================
   // Read address
   // ==========================================================================
+  logic                                  r_ctx;
+  logic                                  r_fire;
+  ctx_mask_t                             rd_dec;
   logic                                  ar_valid_q;
   bdl_axi_ax_t                           ar_q;
   logic                                  ar_prio_q;
@@ -127,17 +130,20 @@ module bdl_axi_mgr
   logic                                  ar_grant;
   logic                                  ar_ctx;
 
-  // A context at its own read limit leaves the channel to the other one
+  // A context at its own read limit leaves the channel to the other one. A
+  // read whose last beat is taken in this cycle no longer counts, so its
+  // context can be granted the next read in that cycle. The grant then waits
+  // on RVALID and RLAST as it already waits on ARREADY.
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      ar_req[ctx] = rd_req_valid_i[ctx] && (rd_count_q[ctx] < CtxCountMax);
+      ar_req[ctx] = rd_req_valid_i[ctx] && ((rd_count_q[ctx] < CtxCountMax) || rd_dec[ctx]);
     end
   end
 
   assign rd_total = {1'b0, rd_count_q[0]} + {1'b0, rd_count_q[1]};
   assign ar_free  = !ar_valid_q || axi_rsp_i.ar_ready;
   assign ar_ctx   = pick(ar_req, ar_prio_q);
-  assign ar_grant = ar_free && (rd_total < (CountW + 1)'(MaxReads)) && |ar_req;
+  assign ar_grant = ar_free && ((rd_total < (CountW + 1)'(MaxReads)) || (|rd_dec)) && |ar_req;
 
   always_comb begin
     rd_req_ready_o = '0;
@@ -163,8 +169,6 @@ module bdl_axi_mgr
   // ==========================================================================
   // RREADY stays high out of reset because the rings take a beat in every
   // cycle. A beat of a dropping context never enters the data register.
-  logic        r_ctx;
-  logic        r_fire;
   logic        r_keep;
   logic        rd_valid_q;
   logic        rd_ctx_q;
@@ -209,7 +213,6 @@ module bdl_axi_mgr
 
   // Reads in flight, counted from the grant to the last beat
   ctx_mask_t rd_inc;
-  ctx_mask_t rd_dec;
 
   always_comb begin
     rd_inc = '0;
@@ -538,7 +541,7 @@ module bdl_axi_mgr
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count_q[ctx] <= CtxCountMax);
     a_ctx_grant_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        rd_req_ready_o[ctx] |-> (rd_count_q[ctx] < CtxCountMax));
+        rd_req_ready_o[ctx] |-> (rd_count_q[ctx] < CtxCountMax) || rd_dec[ctx]);
   end
   a_r_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -169,11 +169,17 @@ module bdl_hash
   logic                           round;
   logic                           feed;
   logic                           beat_take;
+  logic                           all_in;
+  space_t                         stored_next;
 
   assign final_block = (blocks_left_q == HASH_BEATS_W'(1));
   assign last_cycle  = (cycle_q == CycleW'(RoundCycles - 1));
-  assign block_ready = (stored_q >= space_t'(BlockWords)) || (beats_left_q == '0);
-  assign next_ready  = (stored_q >= space_t'(2 * BlockWords)) || (beats_left_q == '0);
+
+  // A beat taken in this cycle is in the buffer by the set-up cycle, so it
+  // counts toward the block that it completes
+  assign stored_next = stored_q + space_t'(beat_take);
+  assign block_ready = (stored_next >= space_t'(BlockWords)) || all_in;
+  assign next_ready  = (stored_next >= space_t'(2 * BlockWords)) || all_in;
 
   // Plain case so that synthesis keeps the default branch for illegal codes
   always_comb begin
@@ -324,6 +330,7 @@ module bdl_hash
 
   assign beat_take = beat_valid_i && active && (beats_left_q != '0) && !wipe;
   assign last_beat = (beats_left_q == beats_t'(1));
+  assign all_in    = (beats_left_q == '0) || (beat_take && last_beat);
   assign claimed   = claim_i ? space_t'(claim_len_i) : '0;
 
   // Bytes of the last beat past the message end read as zero

@@ -209,6 +209,7 @@ module bdl_ring
       .ring_base_i      (cfg_i.ring_base),
       .entry_i          (entry),
       .start_i          (fetch_start),
+      .load_i           ((state_q == RING_OFFER) && desc_ready_i),
       .desc_req_i       (state_q == RING_DESC_REQ),
       .desc_data_i      (state_q == RING_DESC_DATA),
       .job_i            (state_q == RING_JOB),

@@ -15,6 +15,7 @@ module bdl_ring_fetch
     input  logic      [63:0] ring_base_i,
     input  logic      [15:0] entry_i,
     input  logic             start_i,
+    input  logic             load_i,
     input  logic             desc_req_i,
     input  logic             desc_data_i,
     input  logic             job_i,
@@ -293,6 +294,7 @@ module bdl_ring_fetch
   logic [3:0] opnd_chunk;
   logic [PageW-3:0] opnd_beat_next;
   logic [63:PageW] next_page_q;
+  logic opnd_start;
   logic hash_job;
   logic hash_room;
   fetch_count_t fetch_beats;
@@ -301,6 +303,10 @@ module bdl_ring_fetch
   assign opnd_line_left = 4'(LineBeats) - {1'b0, opnd_addr_q[5:3]};
   assign opnd_chunk     = (opnd_req_left_q < fetch_count_t'(opnd_line_left)) ?
       opnd_req_left_q[3:0] : opnd_line_left;
+
+  // The counts and the address are loaded when the context takes the job,
+  // so the first read leaves in the cycle that the context starts the fetch
+  assign opnd_start = job_i && fetch_i && !opnd_active_q && !aborted_i && !abort_i;
 
   // A message read asks only for buffer space that the hash unit has free.
   // Its claim reaches the unit a cycle after the grant, and the unit shows
@@ -326,7 +332,8 @@ module bdl_ring_fetch
       rd_req_valid_o = 1'b1;
       rd_req_addr_o  = desc_addr_q;
       rd_req_len_o   = DescLen;
-    end else if (job_i && opnd_active_q && (opnd_req_left_q != '0) && (!hash_job || hash_room)) begin
+    end else if (job_i && (opnd_active_q || opnd_start) && (opnd_req_left_q != '0) &&
+                 (!hash_job || hash_room)) begin
       rd_req_valid_o = 1'b1;
       rd_req_addr_o  = opnd_addr_q;
       rd_req_len_o   = 8'(opnd_chunk) - 8'd1;
@@ -368,10 +375,7 @@ module bdl_ring_fetch
         opnd_rx_left_q  <= '0;
         opnd_idx_q      <= '0;
         opnd_err_q      <= 1'b0;
-      end else if (job_i && fetch_i && !opnd_active_q && !aborted_i && !abort_i) begin
-        // An empty HASH message reads nothing and is in at once
-        opnd_active_q   <= (fetch_beats != '0);
-        opnd_done_q     <= (fetch_beats == '0);
+      end else if (load_i) begin
         opnd_addr_q     <= job_opnd_addr_i;
         next_page_q     <= (64 - PageW)'(increment(64'(job_opnd_addr_i[63:PageW])));
         opnd_req_left_q <= fetch_beats;
@@ -379,6 +383,11 @@ module bdl_ring_fetch
         opnd_idx_q      <= '0;
         opnd_err_q      <= 1'b0;
       end else begin
+        // An empty HASH message reads nothing and is in at once
+        if (opnd_start) begin
+          opnd_active_q <= (opnd_rx_left_q != '0);
+          opnd_done_q   <= (opnd_rx_left_q == '0);
+        end
         if (rd_req_ready_i && job_i) begin
           opnd_addr_q[PageW-1:3] <= opnd_beat_next[PageW-4:0];
           if (opnd_beat_next[PageW-3]) begin
@@ -470,6 +479,11 @@ module bdl_ring_fetch
 
   a_opnd_left :
   assert property (@(posedge clk_i) disable iff (!rst_ni) opnd_req_left_q <= opnd_rx_left_q);
+
+  // A fetch starts from the counts loaded with its job
+  a_opnd_start_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      opnd_start |-> (opnd_req_left_q == fetch_beats) && (opnd_rx_left_q == fetch_beats));
 
   // Message reads fit the space that the hash unit has not yet given out
   a_hash_room :
