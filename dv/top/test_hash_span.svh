@@ -19,18 +19,17 @@
     end
   endtask
 
-  // 8 KiB to a scalar on both curves, the message 32 bytes off a line, at
-  // read latencies 1, 16 and 32
+  // 8 KiB to a scalar in both contexts, the message 32 bytes off a line, at
+  // read latencies 8, 16 and 32
   static task automatic span_hash_line(input int unsigned latencies[3]);
     job_t j;
     for (int ci = 0; ci < 2; ci++) begin
       foreach (latencies[i]) begin
-        if (ci == 0 && latencies[i] != SpanLatency) continue;
         u_mem.set_latency(latencies[i]);
         j = job_hash(1 - ci, curve_e'(ci), 8192, rand_person());
         j.msg_offset = 64'd32;
-        span_hash_idle(j, $sformatf("hash_span_%s_scalar_64_latency%0d", curve_label(curve_e'(ci)),
-                                    latencies[i]));
+        span_hash_idle(j, $sformatf("hash_span_%s_ctx%0d_scalar_64_latency%0d",
+                                    curve_label(curve_e'(ci)), 1 - ci, latencies[i]));
       end
     end
     u_mem.set_latency(0);
@@ -48,11 +47,10 @@
     string name;
     longint span_max;
     longint unsigned start;
-    int unsigned latencies[3] = '{1, 16, SpanLatency};
+    int unsigned latencies[3] = '{8, 16, SpanLatency};
     int line_case;
 
-    // +span_case=1 runs only the messages that start 32 bytes off a line,
-    // whose span misses the budget and is a listed known issue
+    // +span_case=1 runs only the messages that start 32 bytes off a line
     line_case = 0;
     void'($value$plusargs("span_case=%d", line_case));
 
