@@ -130,9 +130,9 @@ SYN_UNITS  := bdl_mont_mul bdl_frf bdl_alu bdl_pseq bdl_scalar bdl_tbuild \
               bdl_keyslot bdl_ucode_rom bdl_ctx bdl_hash
 SYN_JOBS   ?= $(if $(filter-out 1 2 3 4 5 6,$(JOBS)),6,$(JOBS))
 
-# One recipe for the 8-slot top and the two-slot netlist of the gate-level
-# tests. The setup margin holds for the build alone and is removed in the
-# reports.
+# One recipe for the 8-slot top, the two-slot netlist of the gate-level
+# tests and the multiplier alone. The setup margin holds for the build alone
+# and is removed in the reports.
 SYN_TOP_SDC    := syn/bdl_ecp_top.sdc
 SYN_SETUP_NS   := 3.0
 SYN_TOP_ARGS    = SYN_SDC=$(SYN_TOP_SDC) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=$(SYN_SETUP_NS)
@@ -144,7 +144,8 @@ synth:
 
 synth-mul:
 	$(MAKE) -s synth-run SYN_TOP=bdl_mont_mul SYN_F=syn/bdl_mont_mul.f \
-	  SYN_SDC=syn/bdl_mont_mul.sdc SYN_OUT=$(BUILD)/synth/bdl_mont_mul
+	  SYN_SDC=syn/bdl_mont_mul.sdc SYN_OUT=$(BUILD)/synth/bdl_mont_mul \
+	  SYN_MARGIN=$(SYN_SETUP_NS) JOBS=$(SYN_JOBS)
 
 # ----------------------------------------------------------------------------
 # Gate-level tests of the two-slot build, outside CI

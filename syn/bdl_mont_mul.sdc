@@ -4,11 +4,6 @@
 
 create_clock -name clk -period 12.5 [get_ports clk_i]
 
-# Synthesis spends all estimated slack on area, and its estimate runs about
-# 15 % ahead of the netlist timing, so 3 ns of setup margin keeps the netlist
-# inside 12.5 ns. The reports are taken with the margin removed.
-set_clock_uncertainty -setup 3.0 [get_clocks clk]
-
 # Operands come from the register bank read in the issue cycle
 set_input_delay  5.0 -clock clk [get_ports {req_i kill_i}]
 set_output_delay 2.5 -clock clk [all_outputs]
