@@ -17,7 +17,7 @@ SLANG      ?= slang
 include tools/flow.mk
 
 .PHONY: all check lint test elab coverage formal mutants synth synth-mul pnr clean \
-        sim-build sim-run vl-build vl-run elab-run tools-check synth-run \
+        sim-build sim-run vl-build vl-run elab-run tools-check synth-run synth-units \
         pnr-unit pnr-synth pnr-layout pnr-equiv pnr-ports
 
 all: lint test elab
@@ -132,10 +132,13 @@ SYN_JOBS   ?= $(if $(filter-out 1 2 3 4 5 6,$(JOBS)),6,$(JOBS))
 
 # One recipe for the 8-slot top, the two-slot netlist of the gate-level
 # tests and the multiplier alone. The setup margin holds for the build alone
-# and is removed in the reports.
+# and is removed in the reports. The units of a top are then timed again
+# alone, each with the wires of its own area, as the multiplier alone is.
 SYN_TOP_SDC    := syn/bdl_ecp_top.sdc
+SYN_ALONE_SDC  := syn/bdl_unit.sdc
 SYN_SETUP_NS   := 3.0
-SYN_TOP_ARGS    = SYN_SDC=$(SYN_TOP_SDC) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=$(SYN_SETUP_NS)
+SYN_TOP_ARGS    = SYN_SDC=$(SYN_TOP_SDC) SYN_KEEP="$(SYN_UNITS)" SYN_MARGIN=$(SYN_SETUP_NS) \
+                  SYN_UNIT_SDC=$(SYN_ALONE_SDC)
 
 synth:
 	$(MAKE) -s synth-run SYN_TOP=$(TOP) SYN_F=$(RTL_F) SYN_OUT=$(BUILD)/synth/$(TOP) \
