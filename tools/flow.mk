@@ -50,6 +50,20 @@ synth-run:
 	set -o pipefail; SYN_THREADS=$(JOBS) $(if $(SYN_MARGIN),SYN_MARGIN=$(SYN_MARGIN)) $(GATESYN) tools/synth.tcl $(CURDIR) $(SYN_TOP) $(SYN_F) $(SYN_SDC) $(SYN_OUT) "$(SYN_KEEP)" 2>&1 | tee $(SYN_OUT)/synth.log
 	@grep -q "^worst slack" $(SYN_OUT)/synth.log || { echo "synth: no timing report in the log"; exit 1; }
 	@! grep "^Warning: \[SDC-\|^Note: \[SDC-006\]" $(SYN_OUT)/synth.log || { echo "synth: the constraints gave warnings"; exit 1; }
+	@if [ -n "$(SYN_UNIT_SDC)" ]; then $(MAKE) -s --no-print-directory synth-units; fi
+
+# Reports estimate every wire from the area of the whole netlist. Each unit
+# of the top is therefore timed again alone, as written in the netlist, so
+# that the wires inside it follow its own area, as in a run of the unit
+# alone. The units run side by side, JOBS at a time.
+synth-units:
+	@rm -rf $(SYN_OUT)/units
+	@mkdir -p $(SYN_OUT)/units
+	@python3 tools/syn_report.py --top $(SYN_TOP) --list-units $(SYN_OUT)/synth.log > $(SYN_OUT)/units/list.txt
+	@xargs -a $(SYN_OUT)/units/list.txt -d '\n' -P $(JOBS) -I{} sh -c \
+	  '$(GATESYN) tools/time_unit.tcl "$$0" "$$1" "$$2" > "$$3/$$1.log" 2>&1 \
+	   || { tail -5 "$$3/$$1.log"; echo "synth: timing of $$1 alone failed"; exit 255; }' \
+	  $(SYN_OUT)/$(SYN_TOP).v {} $(SYN_UNIT_SDC) $(SYN_OUT)/units
 
 # ----------------------------------------------------------------------------
 # Gate-level tests

@@ -65,3 +65,11 @@ report_design_area
 report_cell_usage
 report_checks -path_count 200 -format end
 report_estimate -path_count 4
+
+# Paths over the nets of the top level, that is between kept units. Reports
+# estimate every wire from the area of the whole netlist, so the paths
+# inside a unit are timed again by time_unit.tcl on that unit alone.
+if {$keep ne ""} {
+  puts "paths between units"
+  report_checks -through [get_nets -regexp {[^/]+}] -path_count 200 -format end
+}
