@@ -54,6 +54,8 @@ Unit                Instances  Role
 ``bdl_keyslot``     1          eight write-only 512-bit key slots
 ``bdl_bus``         1          two rings and the AXI4 manager
 ``bdl_ctx``         2          job controller, operand and result buffers
+``bdl_ctx_job``     2          job register, mode decode, start checks and
+                               slot claims inside ``bdl_ctx``
 ``bdl_engine``      2          microcode side of one context
 ``bdl_pseq``        2          sequencer: program counter, loops, calls
 ``bdl_frf``         2          16 x 256-bit bank, entry buffer, operand network

@@ -543,3 +543,60 @@ form.
      - The engine forms the index once and passes it on, and the register
        sits under the assertion guard.
      - ``memop`` unit test, top tests ``batch_model``, ``batch_reject``
+
+8. Findings on release 1.3
+==========================
+
+A review of release 1.3 found the faults below in its timing, its structure,
+its documents and its synthesis recipe. They are named RH1 to RH4 and listed
+in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RH1
+     - An 8 KiB HASH message that starts 32 bytes off a 64-byte line, hashed
+       to a scalar at a read latency of 32 cycles, had a span of its
+       compute count plus 101 cycles in context 1, one over the budget. Its
+       first block needs three bursts, and the third waited for the first
+       under the limit of two reads per context.
+     - low
+     - The first message read leaves in the cycle the context starts the
+       fetch, the manager grants a context's next read in the cycle that
+       the last beat of an earlier one is taken, and a hash block starts on
+       its last beat.
+     - top test ``hash_span_line`` (both contexts at read latencies 8, 16
+       and 32, ``MEASURED`` lines)
+   * - RH2
+     - The job controller ``bdl_ctx`` held about 660 lines of logic, past
+       the limit of about 600 for one module, and checked the entropy word
+       of a HASH twice.
+     - low
+     - The job register, mode decode, start checks and slot claims moved
+       into ``bdl_ctx_job``, and the entropy word is checked once.
+     - ``ctx`` unit test, proof ``zero_ctx``, the mutant rows of the moved
+       lines
+   * - RH3
+     - The block diagrams showed no hash unit.
+     - low
+     - The README and the architecture document draw both hash units
+       beside their contexts, fed by the ring and writing the key slots.
+     - none (documents)
+   * - RH4
+     - ``make synth`` reported +0.018 ns on a path inside each multiplier
+       for which ``make synth-mul`` reported +1.475 ns. The synthesis
+       timing estimates every wire from the area of the whole netlist, so
+       the same gates timed inside the 16.45 mm2 top get longer wires than
+       in the 2.0 mm2 multiplier.
+     - medium
+     - Both targets time the multiplier alone with wires from its own
+       area. ``make synth`` times each unit alone from the top's netlist
+       and the paths between units in the whole netlist, and fails on the
+       lesser slack. The whole-netlist figure is printed as well.
+     - ``make synth``, ``make synth-mul``
