@@ -222,6 +222,8 @@ module bdl_ring
       .job_opnd_addr_i  (desc_q.opnd_addr),
       .job_msg_len_i    (desc_q.msg_len),
       .job_dest_i       (desc_q.key_sel[1].en),
+      .job_commit_i     (desc_q.ped_commit),
+      .job_key_r_i      (desc_q.key_sel[0].en),
       .job_result_o     (job_result),
       .beat_o           (rd_beat),
       .beat_err_o       (rd_err),

@@ -28,6 +28,8 @@ module bdl_ring_fetch
     input  logic      [63:0] job_opnd_addr_i,
     input  logic      [15:0] job_msg_len_i,
     input  logic             job_dest_i,
+    input  logic             job_commit_i,
+    input  logic             job_key_r_i,
     output logic             job_result_o,
 
     // Descriptor
@@ -89,7 +91,8 @@ module bdl_ring_fetch
   // A HASH into a key slot writes no result
   function automatic logic writes_result(input mode_e mode, input logic dest);
     return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
-        (mode == MODE_REDUCE) || (mode == MODE_BATCH) || ((mode == MODE_HASH) && !dest);
+        (mode == MODE_REDUCE) || (mode == MODE_BATCH) || (mode == MODE_PEDHASH) ||
+        ((mode == MODE_HASH) && !dest);
   endfunction
 
   // Operand beats count to the longest HASH message
@@ -136,6 +139,9 @@ module bdl_ring_fetch
   logic      [127:0]      tail_raw;
   logic                   hash;
   logic                   hash_dest;
+  logic                   ped;
+  logic      [ 15:0]      ped_len;
+  logic      [  3:0]      ped_segs;
   logic      [  3:0]      used_bases;
   logic      [  3:0]      scalar_count;
   logic                   desc_bad;
@@ -151,6 +157,9 @@ module bdl_ring_fetch
   assign tail_raw        = desc_raw_q[6*WORD_W+:2*WORD_W];
   assign hash            = (dword0[0] == 8'(MODE_HASH));
   assign hash_dest       = hash && key_bytes[2][7];
+  assign ped             = (dword0[0] == 8'(MODE_PEDHASH));
+  assign ped_len         = {key_bytes[5], key_bytes[4]};
+  assign ped_segs        = ped_segments(ped_len_t'(ped_len));
 
   // No status word can be written to this address, so the ring halts instead
   assign bad_status_addr = (status_addr_raw[2:0] != 3'd0);
@@ -162,7 +171,7 @@ module bdl_ring_fetch
         used_bases   = 4'd2;
         scalar_count = 4'd2;
       end
-      8'(MODE_COMMITN): begin
+      8'(MODE_COMMITN), 8'(MODE_PEDHASH): begin
         used_bases   = dword0[2][3:0];
         scalar_count = dword0[2][3:0];
       end
@@ -178,10 +187,10 @@ module bdl_ring_fetch
 
     // Checks
     desc_bad = 1'b0;
-    if (dword0[0] > 8'(MODE_HASH)) desc_bad = 1'b1;
+    if (dword0[0] > 8'(MODE_PEDHASH)) desc_bad = 1'b1;
     if (dword0[1] > 8'(CURVE_JUBJUB)) desc_bad = 1'b1;
     if ((dword0[0] == 8'(MODE_COMMIT2)) && (dword0[2] != 8'd2)) desc_bad = 1'b1;
-    if ((dword0[0] == 8'(MODE_COMMITN)) &&
+    if (((dword0[0] == 8'(MODE_COMMITN)) || ped) &&
         ((dword0[2] == 8'd0) || (dword0[2] > 8'(MAX_BASES)))) begin
       desc_bad = 1'b1;
     end
@@ -202,7 +211,7 @@ module bdl_ring_fetch
     if (!hash && key_bytes[0][7] && key_bytes[2][7] && (key_bytes[1] == key_bytes[3])) begin
       desc_bad = 1'b1;
     end
-    if (key_bytes[7:6] != '0) desc_bad = 1'b1;
+    if (!ped && (key_bytes[7:6] != '0)) desc_bad = 1'b1;
     if (dword0[7:6] != '0) desc_bad = 1'b1;
     if (opnd_addr_raw[2:0] != 3'd0) desc_bad = 1'b1;
     if (writes_result(mode_e'(dword0[0]), hash_dest) && (result_addr_raw[4:0] != 5'd0)) begin
@@ -217,15 +226,26 @@ module bdl_ring_fetch
       if (key_bytes[3] != 8'd0) desc_bad = 1'b1;
       if (key_bytes[0][7] && !key_bytes[2][7]) desc_bad = 1'b1;
     end else begin
-      if (key_bytes[5:4] != '0) desc_bad = 1'b1;
+      if (!ped && (key_bytes[5:4] != '0)) desc_bad = 1'b1;
       if (tail_raw != '0) desc_bad = 1'b1;
+    end
+
+    // PEDHASH: N bits in S = ceil(N / 189) segments over bases 0 to S - 1,
+    // and r in base S for a commitment, where key select 0 can replace it
+    if (ped) begin
+      if ((ped_len == 16'd0) || (ped_len > 16'(PED_BITS_MAX))) desc_bad = 1'b1;
+      if ((key_bytes[6] > 8'd1) || (key_bytes[7] > 8'd1)) desc_bad = 1'b1;
+      if (dword0[2] != 8'(ped_segs) + 8'(key_bytes[6][0])) desc_bad = 1'b1;
+      if (dword0[3] != 8'd0) desc_bad = 1'b1;
+      if (key_bytes[0][7] && !key_bytes[6][0]) desc_bad = 1'b1;
+      if (key_bytes[3:1] != '0) desc_bad = 1'b1;
     end
 
     // Decoded fields, unused ones zero
     desc_dec = '0;
     desc_dec.mode = mode_e'(dword0[0]);
     desc_dec.curve = curve_e'(dword0[1][0]);
-    desc_dec.num_bases = ((dword0[0] == 8'(MODE_COMMITN)) || (dword0[0] == 8'(MODE_BATCH))) ?
+    desc_dec.num_bases = ((dword0[0] == 8'(MODE_COMMITN)) || (dword0[0] == 8'(MODE_BATCH)) || ped) ?
         dword0[2][BASES_W-1:0] : (dword0[0] == 8'(MODE_COMMIT2)) ? BASES_W'(2) : BASES_W'(1);
     desc_dec.build_slot = (dword0[0] == 8'(MODE_BUILD)) ? dword0[3][2:0] : 3'd0;
     desc_dec.tag = {dword0[5], dword0[4]};
@@ -240,8 +260,10 @@ module bdl_ring_fetch
     desc_dec.opnd_addr   = opnd_addr_raw;
     desc_dec.result_addr = writes_result(mode_e'(dword0[0]), hash_dest) ? result_addr_raw : 64'd0;
     desc_dec.status_addr = status_addr_raw;
-    desc_dec.msg_len     = hash ? {key_bytes[5], key_bytes[4]} : 16'd0;
+    desc_dec.msg_len     = (hash || ped) ? {key_bytes[5], key_bytes[4]} : 16'd0;
     desc_dec.person      = hash ? tail_raw : 128'd0;
+    desc_dec.ped_commit  = ped && key_bytes[6][0];
+    desc_dec.ped_u       = ped && key_bytes[7][0];
   end
 
   // ==========================================================================
@@ -297,6 +319,12 @@ module bdl_ring_fetch
   logic opnd_start;
   logic hash_job;
   logic hash_room;
+  logic ped_job;
+  logic ped_skip_r;
+  logic [BEAT_IDX_W-1:0] first_beat;
+  logic [PageW-3:0] opnd_first;
+  logic page_fix_q;
+  logic page_step;
   fetch_count_t fetch_beats;
 
   // Bursts stop at 64-byte lines, so none crosses 4 KiB
@@ -314,15 +342,34 @@ module bdl_ring_fetch
   assign hash_job = (job_mode_i == MODE_HASH);
   assign hash_room      = ({1'b0, hash_space_i} >= (HASH_SPACE_W + 1)'(claim_q ? claim_len_q : 4'd0)
                                                  + (HASH_SPACE_W + 1)'(opnd_chunk));
-  assign fetch_beats = hash_job ? fetch_count_t'(hash_msg_beats(
-      job_msg_len_i
-  )) : fetch_count_t'(opnd_beats(
-      job_mode_i, job_bases_i
-  ));
+
+  // A PEDHASH reads r (beats 0 to 3) only for a commitment whose r is not
+  // taken from key select 0, and its message from beat 4 on. The beats keep
+  // their indices in the operand area.
+  assign ped_job = (job_mode_i == MODE_PEDHASH);
+  assign ped_skip_r = ped_job && (!job_commit_i || job_key_r_i);
+  assign first_beat = ped_skip_r ? BEAT_IDX_W'(PED_MSG_BEAT) : '0;
+
+  always_comb begin
+    if (hash_job) begin
+      fetch_beats = fetch_count_t'(hash_msg_beats(job_msg_len_i));
+    end else if (ped_job) begin
+      fetch_beats = fetch_count_t'(ped_msg_beats(ped_len_t'(job_msg_len_i))) +
+          (ped_skip_r ? '0 : fetch_count_t'(PED_MSG_BEAT));
+    end else begin
+      fetch_beats = fetch_count_t'(opnd_beats(job_mode_i, job_bases_i));
+    end
+  end
+
+  // A fetch that starts past the operand address can start in the next
+  // page. The page then steps in the cycle after the load, which is never
+  // a fetch cycle.
+  assign opnd_first = {1'b0, job_opnd_addr_i[PageW-1:3]} + (PageW - 2)'(first_beat);
 
   // The beat address within the 4 KiB page steps by the chunk, and its carry
   // takes the next page number, kept ready in a register.
   assign opnd_beat_next = {1'b0, opnd_addr_q[PageW-1:3]} + (PageW - 2)'(opnd_chunk);
+  assign page_step = page_fix_q || (rd_req_ready_i && job_i && opnd_beat_next[PageW-3]);
 
   always_comb begin
     rd_req_valid_o = 1'b0;
@@ -356,6 +403,7 @@ module bdl_ring_fetch
       opnd_active_q   <= 1'b0;
       opnd_addr_q     <= '0;
       next_page_q     <= (64 - PageW)'(1);
+      page_fix_q      <= 1'b0;
       opnd_req_left_q <= '0;
       opnd_rx_left_q  <= '0;
       opnd_idx_q      <= '0;
@@ -367,6 +415,7 @@ module bdl_ring_fetch
     end else begin
       opnd_done_q     <= 1'b0;
       opnd_done_err_q <= 1'b0;
+      page_fix_q      <= 1'b0;
       claim_q         <= rd_req_ready_i && job_i && hash_job && !opnd_stop;
       claim_len_q     <= (rd_req_ready_i && job_i && hash_job && !opnd_stop) ? opnd_chunk : 4'd0;
       if (opnd_stop) begin
@@ -376,11 +425,12 @@ module bdl_ring_fetch
         opnd_idx_q      <= '0;
         opnd_err_q      <= 1'b0;
       end else if (load_i) begin
-        opnd_addr_q     <= job_opnd_addr_i;
+        opnd_addr_q     <= {job_opnd_addr_i[63:PageW], opnd_first[PageW-4:0], job_opnd_addr_i[2:0]};
         next_page_q     <= (64 - PageW)'(increment(64'(job_opnd_addr_i[63:PageW])));
+        page_fix_q      <= opnd_first[PageW-3];
         opnd_req_left_q <= fetch_beats;
         opnd_rx_left_q  <= fetch_beats;
-        opnd_idx_q      <= '0;
+        opnd_idx_q      <= first_beat;
         opnd_err_q      <= 1'b0;
       end else begin
         // An empty HASH message reads nothing and is in at once
@@ -388,13 +438,14 @@ module bdl_ring_fetch
           opnd_active_q <= (opnd_rx_left_q != '0);
           opnd_done_q   <= (opnd_rx_left_q == '0);
         end
+        if (page_step) begin
+          opnd_addr_q[63:PageW] <= next_page_q;
+          next_page_q           <= (64 - PageW)'(increment(64'(next_page_q)));
+        end
         if (rd_req_ready_i && job_i) begin
-          opnd_addr_q[PageW-1:3] <= opnd_beat_next[PageW-4:0];
-          if (opnd_beat_next[PageW-3]) begin
-            opnd_addr_q[63:PageW] <= next_page_q;
-            next_page_q           <= (64 - PageW)'(increment(64'(next_page_q)));
-          end
           opnd_req_left_q <= opnd_req_left_q - fetch_count_t'(opnd_chunk);
+
+          opnd_addr_q[PageW-1:3] <= opnd_beat_next[PageW-4:0];
         end
         if (opnd_beat) begin
           opnd_idx_q     <= opnd_idx_q + 1'b1;
@@ -483,7 +534,19 @@ module bdl_ring_fetch
   // A fetch starts from the counts loaded with its job
   a_opnd_start_loaded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      opnd_start |-> (opnd_req_left_q == fetch_beats) && (opnd_rx_left_q == fetch_beats));
+      opnd_start |-> (opnd_req_left_q == fetch_beats) && (opnd_rx_left_q == fetch_beats) &&
+      (opnd_idx_q == first_beat));
+
+  a_page_fix_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_fix_q |-> !opnd_active_q && !opnd_start);
+
+  // PEDHASH beats lie in r and the message, r only when it is read
+  a_ped_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      opnd_o.valid && ped_job |-> (opnd_o.idx >= first_beat) &&
+      (beat_count_t'(opnd_o.idx) < beat_count_t'(PED_MSG_BEAT) + ped_msg_beats(
+      ped_len_t'(job_msg_len_i)
+  )));
 
   // Message reads fit the space that the hash unit has not yet given out
   a_hash_room :
