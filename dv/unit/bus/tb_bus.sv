@@ -191,6 +191,8 @@ module tb_bus;
   bit                 abort_on_accept      [NUM_CTX];
   exp_t               ring_q               [NUM_CTX] [$];
   aw_rec_t            aw_log               [NUM_CTX] [$];
+  aw_rec_t            ar_log               [NUM_CTX] [$];
+  bit                 ar_logging = 1'b0;
   w_rec_t             w_log                [NUM_CTX] [$];
   logic        [15:0] write_idx            [NUM_CTX];
   logic        [63:0] ring_base            [NUM_CTX];
@@ -199,7 +201,8 @@ module tb_bus;
 
   function automatic bit writes_result(input mode_e mode);
     return (mode == MODE_COMMIT2) || (mode == MODE_COMMITN) || (mode == MODE_VARMUL) ||
-        (mode == MODE_REDUCE) || (mode == MODE_BATCH) || (mode == MODE_HASH);
+        (mode == MODE_REDUCE) || (mode == MODE_BATCH) || (mode == MODE_HASH) ||
+        (mode == MODE_PEDHASH);
   endfunction
 
   // A HASH into a key slot writes no result
@@ -207,7 +210,18 @@ module tb_bus;
     return writes_result(d.mode) && !((d.mode == MODE_HASH) && d.key_sel[1].en);
   endfunction
 
+  // A PEDHASH reads r in beats 0 to 3 only for a commitment without key
+  // select 0, and its message of N bits from beat 4 on
+  function automatic bit ped_reads_r(input bdl_desc_t d);
+    return d.ped_commit && !d.key_sel[0].en;
+  endfunction
+
+  function automatic int first_beat(input bdl_desc_t d);
+    return ((d.mode == MODE_PEDHASH) && !ped_reads_r(d)) ? 4 : 0;
+  endfunction
+
   function automatic int expected_beats(input bdl_desc_t d);
+    if (d.mode == MODE_PEDHASH) return (ped_reads_r(d) ? 4 : 0) + (int'(d.msg_len) + 63) / 64;
     return (d.mode == MODE_HASH) ? int'(hash_msg_beats(d.msg_len)) :
         int'(opnd_beats(d.mode, d.num_bases));
   endfunction
@@ -371,10 +385,11 @@ module tb_bus;
           if (state != C_FETCH) begin
             fail($sformatf("ctx%0d operand beat in state %s", c, state.name()));
           end else begin
-            if (opnd[c].idx != BEAT_IDX_W'(rec.beats)) begin
-              fail($sformatf("ctx%0d operand idx %0d, expected %0d", c, opnd[c].idx, rec.beats));
+            if (opnd[c].idx != BEAT_IDX_W'(first_beat(rec.desc) + rec.beats)) begin
+              fail($sformatf("ctx%0d operand idx %0d, expected %0d", c, opnd[c].idx,
+                             first_beat(rec.desc) + rec.beats));
             end
-            rec.opnd[rec.beats[BEAT_IDX_W-1:0]] = opnd[c].data;
+            rec.opnd[opnd[c].idx] = opnd[c].data;
             rec.beats++;
           end
         end
@@ -527,6 +542,8 @@ module tb_bus;
         if ((axi_req.ar.len > 8'd7) || ((axi_req.ar.addr[5:0] + 64'((axi_req.ar.len + 1) * 8)) > 64'd64))
           fail($sformatf("AR crosses a 64-byte line: %h len %0d", axi_req.ar.addr, axi_req.ar.len));
         else if (axi_req.ar.id[0] == 1'b0) burst_lens[axi_req.ar.len+1]++;
+        if (ar_logging && !ring_read(axi_req.ar.id[0], axi_req.ar.addr))
+          ar_log[axi_req.ar.id[0]].push_back('{addr: axi_req.ar.addr, len: axi_req.ar.len});
         ctx_reads_out[axi_req.ar.id[0]]++;
         if (ctx_reads_out[axi_req.ar.id[0]] > ctx_reads_peak[axi_req.ar.id[0]])
           ctx_reads_peak[axi_req.ar.id[0]] = ctx_reads_out[axi_req.ar.id[0]];
@@ -588,7 +605,7 @@ module tb_bus;
   // ==========================================================================
   function automatic void model_decode(input desc_raw_t raw, output bit bad, output bdl_desc_t dec);
     logic [7:0] b[DESC_BYTES];
-    int mode, nb, used, scalars;
+    int mode, nb, used, scalars, bits;
     logic [63:0] opnd_addr, result_addr, status_addr;
     for (int i = 0; i < DESC_BYTES; i++) b[i] = raw[8*i+:8];
     mode        = int'(b[0]);
@@ -629,6 +646,19 @@ module tb_bus;
         if ((b[17] > 8'd1) || (!b[16][7] && (b[17] != 0)) || (b[19] != 0)) bad = 1'b1;
         if (b[16][7] && !b[18][7]) bad = 1'b1;
       end
+      // N bits in ceil(N / 189) segments, then r for a commitment
+      8: begin
+        used = nb;
+        scalars = nb;
+        bits = int'({b[21], b[20]});
+        if ((nb < 1) || (nb > 8)) bad = 1'b1;
+        if ((bits < 1) || (bits > 1512)) bad = 1'b1;
+        if ((b[22] > 8'd1) || (b[23] > 8'd1)) bad = 1'b1;
+        if (nb != (bits + 188) / 189 + int'(b[22])) bad = 1'b1;
+        if (b[3] != 0) bad = 1'b1;
+        if (b[16][7] && (b[22] != 8'd1)) bad = 1'b1;
+        if ((b[17] != 0) || (b[18] != 0) || (b[19] != 0)) bad = 1'b1;
+      end
       default: begin
         used = 0;
         scalars = 0;
@@ -644,16 +674,17 @@ module tb_bus;
       if ((mode != 7) && b[16+2*s][7] && (int'(b[17+2*s]) >= scalars)) bad = 1'b1;
     end
     if ((mode != 7) && b[16][7] && b[18][7] && (b[17] == b[19])) bad = 1'b1;
-    for (int i = (mode == 7) ? 22 : 20; i < 24; i++) if (b[i] != 0) bad = 1'b1;
+    if (mode != 8) for (int i = (mode == 7) ? 22 : 20; i < 24; i++) if (b[i] != 0) bad = 1'b1;
     if (mode != 7) for (int i = 48; i < 64; i++) if (b[i] != 0) bad = 1'b1;
     if (opnd_addr % 8 != 0) bad = 1'b1;
-    if (((mode inside {0, 1, 2, 4, 6}) || ((mode == 7) && !b[18][7])) && (result_addr % 32 != 0))
+    if (((mode inside {0, 1, 2, 4, 6, 8}) || ((mode == 7) && !b[18][7])) && (result_addr % 32 != 0))
       bad = 1'b1;
 
     dec            = '0;
     dec.mode       = mode_e'(b[0]);
     dec.curve      = curve_e'(b[1][0]);
-    dec.num_bases  = (mode inside {1, 6}) ? nb[BASES_W-1:0] : (mode == 0) ? BASES_W'(2) : BASES_W'(1);
+    dec.num_bases  = (mode inside {1, 6, 8}) ? nb[BASES_W-1:0] :
+        (mode == 0) ? BASES_W'(2) : BASES_W'(1);
     dec.build_slot = (mode == 3) ? b[3][2:0] : 3'd0;
     dec.tag        = {b[5], b[4]};
     for (int k = 0; k < 8; k++) dec.slots[k] = (k < used) ? b[8+k][2:0] : 3'd0;
@@ -662,12 +693,17 @@ module tb_bus;
         dec.key_sel[s] = '{en: 1'b1, slot: b[16+2*s][2:0], scalar: b[17+2*s][2:0]};
     end
     dec.opnd_addr   = opnd_addr;
-    dec.result_addr = ((mode inside {0, 1, 2, 4, 6}) || ((mode == 7) && !b[18][7])) ?
+    dec.result_addr = ((mode inside {0, 1, 2, 4, 6, 8}) || ((mode == 7) && !b[18][7])) ?
         result_addr : 64'd0;
     dec.status_addr = status_addr;
     if (mode == 7) begin
       dec.msg_len = {b[21], b[20]};
       dec.person  = raw[48*8+:128];
+    end
+    if (mode == 8) begin
+      dec.msg_len    = {b[21], b[20]};
+      dec.ped_commit = b[22][0];
+      dec.ped_u      = b[23][0];
     end
   endfunction
 
@@ -692,9 +728,28 @@ module tb_bus;
     return addr;
   endfunction
 
+  // PEDHASH fields: n = S + c, every slot byte valid, key select 0 for r
+  // or a disabled select with slot bits, and zero bytes 17 to 19
+  function automatic desc_raw_t ped_set(input desc_raw_t raw, input int bits, input int commit,
+                                        input bit key_r, input int out);
+    desc_raw_t r;
+    r = set_byte(raw, 0, 8'(MODE_PEDHASH));
+    r = set_byte(r, 2, 8'((bits + 188) / 189 + commit));
+    r = set_byte(r, 3, 8'd0);
+    for (int k = 0; k < 8; k++) r = set_byte(r, 8 + k, 8'($urandom_range(Cfg.num_slots - 1)));
+    r = set_byte(r, 16, key_r ? (8'h80 | 8'($urandom_range(7))) : 8'($urandom_range(7)));
+    r = set_byte(r, 17, 8'd0);
+    r = set_byte(r, 18, 8'd0);
+    r = set_byte(r, 19, 8'd0);
+    r[160+:16] = 16'(bits);
+    r = set_byte(r, 22, 8'(commit));
+    r = set_byte(r, 23, 8'(out));
+    return r;
+  endfunction
+
   // A random descriptor that passes every check
   task automatic make_job(input int ctx, input mode_e mode, output desc_raw_t raw, output exp_t e);
-    int nb, used, scalars, beats;
+    int nb, used, scalars, beats, bits, segs, commit;
     logic [63:0] opnd_addr, result_addr, status_addr, word;
     logic [7:0] key[4];
     int s0;
@@ -755,6 +810,18 @@ module tb_bus;
       beats = int'(hash_msg_beats(raw[160+:16]));
     end
 
+    // PEDHASH: a message length and commitment flag that fit eight bases
+    if (mode == MODE_PEDHASH) begin
+      commit = $urandom_range(1);
+      segs = $urandom_range(8 - commit, 1);
+      unique case ($urandom_range(3))
+        0: bits = 189 * (segs - 1) + 1;
+        1: bits = 189 * segs;
+        default: bits = $urandom_range(189 * segs, 189 * (segs - 1) + 1);
+      endcase
+      raw = ped_set(raw, bits, commit, commit && $urandom_range(1), $urandom_range(1));
+    end
+
     // Addresses and memory
     opnd_addr   = alloc(beats * 8 + 64, 8) + 64'(8 * $urandom_range(7));
     result_addr = alloc(64, 32);
@@ -781,8 +848,16 @@ module tb_bus;
     next_tag++;
   endtask
 
+  // Descriptor reads of a ring
+  function automatic bit ring_read(input int ctx, input logic [63:0] addr);
+    return (addr >= ring_base[ctx]) &&
+        (addr < ring_base[ctx] + (64'd64 << ring_cfg[ctx].ring_log2));
+  endfunction
+
   function automatic mode_e random_mode();
-    return mode_e'($urandom_range(6));
+    int pick;
+    pick = $urandom_range(7);
+    return (pick == 7) ? MODE_PEDHASH : mode_e'(pick);
   endfunction
 
   function automatic logic [63:0] entry_address(input int ctx, input logic [15:0] idx);
@@ -1034,7 +1109,7 @@ module tb_bus;
       rec = job_log[ctx].pop_front();
       if (rec.desc !== dec) fail($sformatf("%s: decoded %h, expected %h", what, rec.desc, dec));
       if (rec.fetched && !rec.aborted) begin
-        for (int i = 0; i < int'(rec.beats); i++) begin
+        for (int i = first_beat(dec); i < first_beat(dec) + int'(rec.beats); i++) begin
           u_mem.read_word(e.opnd_addr + 64'(8 * i), word);
           if (!rec.opnd_err && (rec.opnd[i] !== word)) begin
             fail($sformatf("%s: operand %0d is %h, expected %h", what, i, rec.opnd[i], word));
@@ -1905,7 +1980,7 @@ module tb_bus;
           make_job(0, MODE_VARMUL, raw, e);
           raw = set_byte(raw, 48 + $urandom_range(15), 8'h40);
         end
-        default: raw = set_byte(raw, 0, 8'd8);
+        default: raw = set_byte(raw, 0, 8'd9);
       endcase
       e.bad = !(rule inside {10, 11});
       e.result_addr = raw[4*64+:64];
@@ -1983,6 +2058,158 @@ module tb_bus;
       check_ctx(j);
     end
     u_mem.clear_errors();
+  endtask
+
+  // PEDHASH: every refused descriptor beside a legal one, then the beats
+  // read with r from memory, from a key slot and without a commitment
+  localparam int unsigned PedRules = 29;
+
+  // The operand reads of the jobs in order: none for a refused descriptor,
+  // and one run of bursts from the first beat read for every other job
+  task automatic check_ped_reads(input int ctx, input exp_t jobs[$], input string what);
+    bit bad;
+    bdl_desc_t dec;
+    aw_rec_t ar;
+    logic [63:0] start;
+    int total, got;
+    foreach (jobs[j]) begin
+      model_decode(jobs[j].raw, bad, dec);
+      if (bad) continue;
+      start = jobs[j].opnd_addr + 64'(8 * first_beat(dec));
+      total = expected_beats(dec);
+      got = 0;
+      while (got < total) begin
+        if (ar_log[ctx].size() == 0) begin
+          fail($sformatf("%s: tag %h read %0d of %0d beats", what, jobs[j].tag, got, total));
+          break;
+        end
+        ar = ar_log[ctx].pop_front();
+        if (ar.addr != start + 64'(8 * got)) begin
+          fail($sformatf("%s: tag %h read at %h, expected %h", what, jobs[j].tag, ar.addr,
+                         start + 64'(8 * got)));
+        end
+        got += int'(ar.len) + 1;
+      end
+      if (got != total) fail($sformatf("%s: tag %h read %0d beats, expected %0d", what,
+                                       jobs[j].tag, got, total));
+    end
+    if (ar_log[ctx].size() != 0) begin
+      fail($sformatf("%s: %0d reads of no accepted job, the first at %h", what,
+                     ar_log[ctx].size(), ar_log[ctx][0].addr));
+    end
+    ar_log[ctx].delete();
+  endtask
+
+  task automatic test_pedhash();
+    desc_raw_t raw;
+    exp_t e;
+    exp_t jobs[$];
+    int lens[12] = '{1, 63, 64, 65, 188, 189, 190, 516, 582, 1000, 1323, 1512};
+    int bits, commit, segs;
+    logic [63:0] page;
+
+    // Refused descriptors, each followed by a legal corner case
+    ar_logging = 1'b1;
+    ar_log[0].delete();
+    for (int rule = 0; rule < PedRules; rule++) begin
+      make_job(0, MODE_PEDHASH, raw, e);
+      commit = $urandom_range(1);
+      segs = $urandom_range(7 - commit, 1);
+      bits = $urandom_range(189 * segs, 189 * (segs - 1) + 1);
+      raw = ped_set(raw, bits, commit, 1'b0, $urandom_range(1));
+      unique case (rule)
+        // Lengths: 0, and past 1,512 where the segment count saturates at 8
+        0: raw = ped_set(raw, 0, 1, 1'b0, 0);
+        1: raw = set_byte(ped_set(raw, 1513, 0, 1'b0, 0), 2, 8'd8);
+        2: raw = set_byte(ped_set(raw, 2047, 0, 1'b0, 1), 2, 8'd8);
+        3: raw = set_byte(ped_set(raw, 1600, 0, 1'b0, 0), 2, 8'd8);
+        // Base count one above and one below S + c, 0 and 9
+        4: raw = set_byte(raw, 2, 8'(segs + commit + 1));
+        5: raw = set_byte(ped_set(raw, bits + 189, commit, 1'b0, 0), 2, 8'(segs + commit));
+        6: raw = set_byte(ped_set(raw, 1 + $urandom_range(188), 0, 1'b0, 0), 2, 8'd0);
+        7: raw = ped_set(raw, 1324 + $urandom_range(188), 1, 1'b0, 1);
+        // Key selects
+        8: raw = set_byte(ped_set(raw, bits, 0, 1'b0, 0), 16, 8'h80 | 8'($urandom_range(7)));
+        9: raw = set_byte(raw, 18, 8'h80 | 8'($urandom_range(7)));
+        10: raw = set_byte(raw, 18, 8'(1 + $urandom_range(6)));
+        11: raw = set_byte(ped_set(raw, bits, 1, 1'b1, 0), 17, 8'd1);
+        12: raw = set_byte(raw, 17, 8'(1 << $urandom_range(7)));
+        13: raw = set_byte(raw, 19, 8'(1 << $urandom_range(7)));
+        21: raw = set_byte(ped_set(raw, bits, 1, 1'b1, 0), 16, 8'h80 | 8'(8 << $urandom_range(3)));
+        // Commit and output bytes
+        14: raw = set_byte(raw, 22, 8'd2);
+        15: raw = set_byte(raw, 22, 8'h80 | 8'(commit));
+        16: raw = set_byte(raw, 23, 8'd2);
+        17: raw = set_byte(raw, 23, 8'hff);
+        // Zero fields
+        18: raw = set_byte(raw, 3, 8'(1 << $urandom_range(7)));
+        19: raw = set_byte(raw, 6 + $urandom_range(1), 8'(1 << $urandom_range(7)));
+        20: raw = set_byte(raw, 48 + $urandom_range(15), 8'(1 << $urandom_range(7)));
+        // Slots, addresses, curve and mode
+        22: raw = set_byte(raw, 8 + $urandom_range(segs + commit - 1), 8'(Cfg.num_slots));
+        23: raw = set_word(raw, 3, e.opnd_addr + 64'(1 + $urandom_range(6)));
+        24: raw = set_word(raw, 4, e.result_addr + 64'd8);
+        25: raw = set_word(raw, 4, e.result_addr + 64'd16);
+        26: raw = set_byte(raw, 1, 8'd2);
+        27: raw = set_byte(raw, 0, 8'd9);
+        default: raw = set_byte(raw, 0, 8'(MODE_PEDHASH_U));
+      endcase
+      e.bad = 1'b1;
+      push_job(0, raw, e);
+      jobs.push_back(exp_q[0][$]);
+
+      make_job(0, MODE_PEDHASH, raw, e);
+      unique case (rule % 8)
+        0: raw = ped_set(raw, 1, 0, 1'b0, 0);
+        1: raw = ped_set(raw, 189, 0, 1'b0, 1);
+        2: raw = ped_set(raw, 190, 1, 1'b0, 0);
+        3: raw = ped_set(raw, 1512, 0, 1'b0, 1);
+        4: raw = ped_set(raw, 1323, 1, 1'b1, 0);
+        5: raw = ped_set(raw, 1323, 1, 1'b0, 1);
+        // Slot bytes past the bases are ignored
+        6: begin
+          raw = ped_set(raw, 1 + $urandom_range(377), 0, 1'b0, 0);
+          for (int k = int'(raw[16+:8]); k < 8; k++) raw = set_byte(raw, 8 + k, 8'hff);
+        end
+        default: raw = ped_set(raw, 1 + $urandom_range(1511), 0, 1'b0, 1);
+      endcase
+      push_plan(0, PLAN_NORMAL, $urandom_range(4), $urandom_range(20));
+      push_job(0, raw, e);
+      jobs.push_back(exp_q[0][$]);
+    end
+    feed(0);
+    wait_cons(0, write_idx[0]);
+    check_ctx(0);
+    check_ped_reads(0, jobs, "PEDHASH descriptor rules");
+    jobs.delete();
+
+    // Beats read with r from memory, from a key slot and without a
+    // commitment, at every offset in a line and across a 4 KiB page
+    ar_log[1].delete();
+    foreach (lens[i]) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        make_job(1, MODE_PEDHASH, raw, e);
+        commit = (kind != 2);
+        if (lens[i] > 1323) commit = 0;
+        raw = ped_set(raw, lens[i], commit, commit && (kind == 1), $urandom_range(1));
+        // Without r the message starts in the next page, with r it crosses
+        if (i % 3 == 0) begin
+          page = alloc(8192, 4096) + 64'd4096;
+          e.opnd_addr = page - 64'(8 * ((kind == 0) ? $urandom_range(28, 5) : $urandom_range(4, 1)));
+          raw = set_word(raw, 3, e.opnd_addr);
+          for (int k = 0; k < int'(PED_BEATS_MAX); k++)
+            u_mem.write_word(e.opnd_addr + 64'(8 * k), {$urandom(), $urandom()});
+        end
+        push_plan(1, PLAN_NORMAL, $urandom_range(4), $urandom_range(20));
+        push_job(1, raw, e);
+        jobs.push_back(exp_q[1][$]);
+      end
+    end
+    feed(1);
+    wait_cons(1, write_idx[1]);
+    check_ctx(1);
+    check_ped_reads(1, jobs, "PEDHASH operand reads");
+    ar_logging = 1'b0;
   endtask
 
   // A misaligned status address halts the ring with BAD_DESC, writes nothing
@@ -2650,6 +2877,9 @@ module tb_bus;
              cycle, checked, errors);
     test_hash();
     $display("tb_bus: test_hash done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
+             checked, errors);
+    test_pedhash();
+    $display("tb_bus: test_pedhash done at cycle %0d, %0d descriptors checked, %0d errors", cycle,
              checked, errors);
     test_status_align(0);
     test_status_align(1);
