@@ -24,6 +24,7 @@ module bdl_frf
     input  logic         [ScalarIdxW-1:0] base_i,
     input  fe_t          [ MAX_BASES-1:0] opl_i,
     input  fe_t          [ MAX_BASES-1:0] oph_i,
+    input  fe_t          [ MAX_BASES-1:0] nmag_i,
     input  fe_t                           pt_i,
     input  fe_t                           z_i,
     output fe_t                           mul_a_o,
@@ -62,11 +63,11 @@ module bdl_frf
     end else if (src[6:2] == SRC_EB[6:2]) begin
       defined = 1'b1;
     end else if (src[6:5] == SRC_K[6:5]) begin
-      defined = src[4:0] <= 5'(K_GY);
+      defined = src[4:0] <= 5'(K_NR2);
     end else if (src[6:4] == SRC_OPL[6:4]) begin
       defined = 1'b1;
     end else begin
-      defined = (src == SRC_PT) || (src == SRC_Z) || (src == SRC_OPLI) || (src == SRC_OPHI);
+      defined = src inside {SRC_PT, SRC_Z, SRC_OPLI, SRC_OPHI, SRC_OPNI};
     end
     return defined;
   endfunction
@@ -106,13 +107,16 @@ module bdl_frf
   fe_t [NumOrders-1:0] k_mone;
   fe_t [NumOrders-1:0] k_r2;
   fe_t [NumOrders-1:0] k_r3;
+  fe_t [NumOrders-1:0] k_nr2;
 
   assign k_mone[0] = Cfg.curve[curve_i].p.r1;
   assign k_r2[0]   = Cfg.curve[curve_i].p.r2;
   assign k_r3[0]   = Cfg.curve[curve_i].p.r3;
+  assign k_nr2[0]  = Cfg.curve[curve_i].p.nr2;
   assign k_mone[1] = Cfg.curve[curve_i].l.r1;
   assign k_r2[1]   = Cfg.curve[curve_i].l.r2;
   assign k_r3[1]   = Cfg.curve[curve_i].l.r3;
+  assign k_nr2[1]  = Cfg.curve[curve_i].l.nr2;
 
   function automatic fe_t const_value(input logic order, input logic [4:0] index);
     fe_t value;
@@ -127,6 +131,7 @@ module bdl_frf
       5'(K_SQRTM1): value = Cfg.curve[curve_i].sqrtm1_m;
       5'(K_GX):     value = Cfg.curve[curve_i].gx_m;
       5'(K_GY):     value = Cfg.curve[curve_i].gy_m;
+      5'(K_NR2):    value = k_nr2[order];
       default:      value = '0;
     endcase
     return value;
@@ -176,6 +181,7 @@ module bdl_frf
           SRC_Z:    stored = z_i;
           SRC_OPLI: stored = opl_i[base_i];
           SRC_OPHI: stored = oph_i[base_i];
+          SRC_OPNI: stored = nmag_i[base_i];
           default:  stored = '0;
         endcase
       end

@@ -25,6 +25,7 @@ module bdl_engine
     input  logic         [          2:0]      build_slot_i,
     input  fe_t          [MAX_BASES-1:0]      opl_i,
     input  fe_t          [MAX_BASES-1:0]      oph_i,
+    input  fe_t          [MAX_BASES-1:0]      nmag_i,
     input  fe_t                               pt_i,
     input  fe_t                               z_i,
     input  rho_t         [MAX_BASES-1:0]      rho_i,

@@ -19,6 +19,9 @@ module bdl_engine
     input  logic         [    2:0]      build_slot_i,
     input  fe_t          [    7:0]      opl_i,
     input  fe_t          [    7:0]      oph_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fe_t          [    7:0]      nmag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  fe_t                         pt_i,
     input  fe_t                         z_i,
     input  rho_t         [    7:0]      rho_i,

@@ -45,6 +45,7 @@ module tb_frf;
   logic [2:0] base;
   fe_t [MAX_BASES-1:0] opl;
   fe_t [MAX_BASES-1:0] oph;
+  fe_t [MAX_BASES-1:0] nmag;
   fe_t pt;
   fe_t z;
   fe_t mul_a;
@@ -74,6 +75,7 @@ module tb_frf;
       .base_i    (base),
       .opl_i     (opl),
       .oph_i     (oph),
+      .nmag_i    (nmag),
       .pt_i      (pt),
       .z_i       (z),
       .mul_a_o   (mul_a),
@@ -111,7 +113,7 @@ module tb_frf;
   bdl_mul_rsp_t stub_due[longint unsigned];
 
   // Constant tables copied once, so the model reads plain arrays
-  localparam int unsigned NumConsts = 10;
+  localparam int unsigned NumConsts = 11;
   fe_t t_const[2][2][NumConsts];
   fe_t t_mod[2][2];
   fe_t t_root[NumRoots];
@@ -150,6 +152,9 @@ module tb_frf;
         t_const[c][order][int'(K_SQRTM1)] = Cfg.curve[c].sqrtm1_m;
         t_const[c][order][int'(K_GX)] = Cfg.curve[c].gx_m;
         t_const[c][order][int'(K_GY)] = Cfg.curve[c].gy_m;
+        t_const[c][order][int'(K_NR2)] = field.nr2;
+        if (({1'b0, field.r2} + {1'b0, field.nr2}) % {1'b0, field.modulus} != '0)
+          fail($sformatf("constant -R^2 of curve %0d order %0d is not the negated R^2", c, order));
       end
     end
     for (int k = 0; k < NumRoots; k++) t_root[k] = bdl_tsqrt_pkg::ROOT16[k];
@@ -174,6 +179,7 @@ module tb_frf;
     if (c == 81) return z;
     if (c == 82) return opl[base];
     if (c == 83) return oph[base];
+    if (c == 84) return nmag[base];
     return '0;
   endfunction
 
@@ -396,10 +402,10 @@ module tb_frf;
     case ($urandom % 20)
       0, 1, 2, 3, 4, 5, 6, 7, 8, 9: return SRC_BANK + src_t'($urandom % 16);
       10, 11: return SRC_EB + src_t'($urandom % 4);
-      12, 13, 14: return SRC_K + src_t'($urandom % 10);
+      12, 13, 14: return SRC_K + src_t'($urandom % NumConsts);
       15: return SRC_OPL + src_t'($urandom % 8);
       16: return SRC_OPH + src_t'($urandom % 8);
-      17: return SRC_PT + src_t'($urandom % 4);
+      17: return SRC_PT + src_t'($urandom % 5);
       default: begin
         if (allow_undefined) return src_t'($urandom);
         return SRC_BANK + src_t'($urandom % 16);
@@ -439,6 +445,7 @@ module tb_frf;
     for (int i = 0; i < MAX_BASES; i++) begin
       opl[i] = rand_value();
       oph[i] = rand_value();
+      nmag[i] = rand_value();
     end
     pt = rand_value();
     z  = rand_fe() | FE_W'(1);
@@ -768,6 +775,12 @@ module tb_frf;
       if (alu_reads_a(op) !== reads_a) fail($sformatf("source a use of op code %0d differs", code));
       if (alu_reads_b(op) !== reads_b) fail($sformatf("source b use of op code %0d differs", code));
     end
+    for (int code = 0; code < NumSrcCodes; code++) begin
+      logic defined;
+      defined = code < 20 || (code >= 32 && code < 32 + NumConsts) || (code >= 64 && code < 85);
+      if (dut.src_defined(src_t'(code)) !== defined)
+        fail($sformatf("source code %02h taken as %s", code, defined ? "undefined" : "defined"));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -875,6 +888,7 @@ module tb_frf;
     base = '0;
     opl = '0;
     oph = '0;
+    nmag = '0;
     pt = '0;
     z = '0;
     set_idle();
