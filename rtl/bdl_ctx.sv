@@ -211,6 +211,7 @@ module bdl_ctx
       .build_slot_i (job_q.build_slot),
       .opl_i        (opl_q),
       .oph_i        (oph),
+      .nmag_i       ('0),
       .pt_i         (pt_q),
       .z_i          (z_wide),
       .rho_i        (rho_q),
