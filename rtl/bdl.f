@@ -25,6 +25,7 @@ rtl/bdl_axi_mgr.sv
 rtl/bdl_bus.sv
 rtl/bdl_ctx_job.sv
 rtl/bdl_ctx_intake.sv
+rtl/bdl_segdec.sv
 rtl/bdl_ctx_hash.sv
 rtl/bdl_ctx.sv
 rtl/bdl_hash.sv
