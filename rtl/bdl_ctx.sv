@@ -177,6 +177,7 @@ module bdl_ctx
   logic mask_load;
   table_mask_t [MAX_BASES-1:0] load_masks;
   fe_t [MAX_BASES-1:0] oph;
+  fe_t [MAX_BASES-1:0] ped_nmag;
   fe_t z_wide;
   bdl_ram_req_t eng_ram_req;
 
@@ -194,7 +195,7 @@ module bdl_ctx
       .build_slot_i (job_build_slot),
       .opl_i        (opl_q),
       .oph_i        (oph),
-      .nmag_i       ('0),
+      .nmag_i       (ped_nmag),
       .pt_i         (pt_q),
       .z_i          (z_wide),
       .rho_i        (rho_q),
@@ -306,6 +307,7 @@ module bdl_ctx
   logic build_bad;
   logic job_fault;
   logic batch;
+  logic pedhash;
   logic batch_lost;
   logic batch_lost_q;
   logic batch_lost_d;
@@ -332,6 +334,7 @@ module bdl_ctx
   // A batch claims the batch area before its records are read, and its
   // operands count as in once every row is written
   assign batch = (job_mode == MODE_BATCH);
+  assign pedhash = (job_mode == MODE_PEDHASH);
 
   // The grant only falls under a requesting owner when the table unit's
   // owner register took an illegal code. The job must not go on in an area
@@ -556,6 +559,8 @@ module bdl_ctx
   // Operand, key and entropy intake
   // --------------------------------------------------------------------------
   bdl_ram_req_t intake_ram_req;
+  logic ped_decode;
+  fe_t [MAX_BASES-1:0] ped_lanes;
 
   // The key copies are taken in every start cycle, not only in one that
   // starts the job. The claim response arrives too late in the cycle for
@@ -581,6 +586,8 @@ module bdl_ctx
       .key_data_i     (key_data_i),
       .digest_load_i  (hash & (state_q == CTX_FETCH) & (state_d == CTX_ALIGN)),
       .digest_i       (hash_digest_i),
+      .lanes_load_i   (ped_decode),
+      .lanes_i        (ped_lanes),
       .phase_i        (phase_i),
       .ram_req_o      (intake_ram_req),
       .rows_in_o      (rows_in),
@@ -597,6 +604,27 @@ module bdl_ctx
   );
 
   assign z_wide = FE_W'(z_q);
+
+  // --------------------------------------------------------------------------
+  // Segment decoder
+  // --------------------------------------------------------------------------
+  // The decoder takes the length of a PEDHASH with its descriptor, and the
+  // lanes take its scalars in the cycle that ends the fetch
+  assign ped_decode = pedhash & (state_q == CTX_FETCH) & (state_d == CTX_ALIGN);
+
+  bdl_segdec u_segdec (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (desc_valid_i & desc_ready_o & (desc_i.mode == MODE_PEDHASH)),
+      .bit_len_i  (desc_i.msg_len[PED_LEN_W-1:0]),
+      .num_bases_i(desc_i.num_bases),
+      .commit_i   (desc_i.ped_commit),
+      .decode_i   (ped_decode),
+      .wipe_i     (wipe),
+      .lanes_i    (opl_q),
+      .lanes_o    (ped_lanes),
+      .nmag_o     (ped_nmag)
+  );
 
   // --------------------------------------------------------------------------
   // HASH control
@@ -706,8 +734,10 @@ module bdl_ctx
   logic secrets_zero;
   logic operands_zero;
 
+  // The decoder's N words are nonzero exactly while it holds a length
   assign operands_zero = (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0) &&
-                         (rho_q == '0) && (mask_word_q == '0);
+                         (rho_q == '0) && (mask_word_q == '0) && (ped_lanes == '0) &&
+                         (ped_nmag == '0);
   assign secrets_zero = operands_zero && (result_q == '0);
 
   // Abort ends the job zeroized within the bound
@@ -852,6 +882,15 @@ module bdl_ctx
   )) && (32'(intake_ram_req.row) < 32'(batch_row(
       Cfg
   )) + BATCH_ROWS));
+
+  // PEDHASH decode, with the length taken and every operand in
+  a_ped_decode_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ped_decode |-> opnd_in_q && entropy_in && (ped_nmag != '0));
+
+  a_ped_nmag_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ped_nmag != '0) |-> pedhash && job_active_q);
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

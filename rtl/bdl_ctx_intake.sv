@@ -30,6 +30,8 @@ module bdl_ctx_intake
     input  key_t           [KeySelects-1:0]           key_data_i,
     input  logic                                      digest_load_i,
     input  key_t                                      digest_i,
+    input  logic                                      lanes_load_i,
+    input  fe_t            [ MAX_BASES-1:0]           lanes_i,
     // Batch rows
     /* verilator lint_off UNUSEDSIGNAL */  // the port alternates on phase bit 0
     input  phase_t                                    phase_i,
@@ -144,6 +146,10 @@ module bdl_ctx_intake
       if (digest_load_i) begin
         opl_q[0] <= digest_i[FE_W-1:0];
         opl_q[1] <= digest_i[KEY_W-1:FE_W];
+      end
+      // The segment decoder turns the message into the PEDHASH scalars
+      if (lanes_load_i) begin
+        opl_q <= lanes_i;
       end
     end
   end
@@ -409,6 +415,10 @@ module bdl_ctx_intake
   a_digest_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     digest_load_i |-> !key_load_i && !beat_take && (mode_i == MODE_HASH));
+
+  a_lanes_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lanes_load_i |-> !key_load_i && !beat_take && !digest_load_i && (mode_i == MODE_PEDHASH));
 
   a_wipe_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

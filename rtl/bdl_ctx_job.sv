@@ -75,6 +75,31 @@ module bdl_ctx_job
     return pick;
   endfunction
 
+  // The key of a PEDHASH is r, which is base n - 1. Its select names scalar 0,
+  // where the intake puts the key's low half for the decoder to move.
+  function automatic key_pick_t job_key_pick(input mode_e mode, input base_idx_t num_bases,
+                                             input key_sel_t [KeySelects-1:0] key_sel);
+    key_sel_t [KeySelects-1:0] sel;
+    sel = key_sel;
+    if (mode == MODE_PEDHASH) begin
+      sel[0].scalar = 3'(num_bases - BASES_W'(1));
+    end
+    return key_pick(sel);
+  endfunction
+
+  // A HASH to memory runs the reduction of REDUCE on its digest, and a
+  // PEDHASH with the u output a routine of its own
+  function automatic mode_e engine_mode(input mode_e mode, input logic ped_u);
+    mode_e routine;
+    routine = mode;
+    if (mode == MODE_HASH) begin
+      routine = MODE_REDUCE;
+    end else if ((mode == MODE_PEDHASH) && ped_u) begin
+      routine = MODE_PEDHASH_U;
+    end
+    return routine;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Job register
   // --------------------------------------------------------------------------
@@ -97,9 +122,8 @@ module bdl_ctx_job
       job_q.build_slot <= desc_i.build_slot;
       job_q.slots      <= desc_i.slots;
       job_q.key_sel    <= desc_i.key_sel;
-      key_pick_q       <= key_pick(desc_i.key_sel);
-      // A HASH to memory runs the reduction of REDUCE on its digest
-      eng_mode_q       <= (desc_i.mode == MODE_HASH) ? MODE_REDUCE : desc_i.mode;
+      key_pick_q       <= job_key_pick(desc_i.mode, desc_i.num_bases, desc_i.key_sel);
+      eng_mode_q       <= engine_mode(desc_i.mode, desc_i.ped_u);
     end
   end
 
@@ -136,7 +160,7 @@ module bdl_ctx_job
         use_mask[job_q.slots[1]] = 1'b1;
         used_bases[1:0]          = 2'b11;
       end
-      MODE_COMMITN: begin
+      MODE_COMMITN, MODE_PEDHASH: begin
         mode_has_result = 1'b1;
         mode_claims     = 1'b1;
         for (int b = 0; b < MAX_BASES; b++) begin
@@ -240,11 +264,15 @@ module bdl_ctx_job
   // --------------------------------------------------------------------------
   key_pick_t key_pick_job;
 
-  assign key_pick_job = key_pick(job_q.key_sel);
+  assign key_pick_job = job_key_pick(job_q.mode, job_q.num_bases, job_q.key_sel);
 
   // Decodes taken with the job
   a_key_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) key_pick_q == key_pick_job);
+
+  a_engine_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (job_q.mode == MODE_PEDHASH) == (eng_mode_q inside {MODE_PEDHASH, MODE_PEDHASH_U}));
 
   a_mask_load_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,7 +8,7 @@ mode prove
 abc pdr -l
 
 [script]
-read_slang -D FORMAL bdl_pkg.sv bdl_engine_free.sv bdl_ctx_job.sv bdl_ctx_intake.sv bdl_ctx_hash.sv bdl_ctx.sv bdl_zero_ctx_chk.sv bdl_zero_ctx_bind.sv bdl_zero_ctx_env.sv --top bdl_zero_ctx_env
+read_slang -D FORMAL bdl_pkg.sv bdl_engine_free.sv bdl_ctx_job.sv bdl_ctx_intake.sv bdl_segdec.sv bdl_ctx_hash.sv bdl_ctx.sv bdl_zero_ctx_chk.sv bdl_zero_ctx_bind.sv bdl_zero_ctx_env.sv --top bdl_zero_ctx_env
 prep -top bdl_zero_ctx_env
 async2sync
 chformal -assume -early
@@ -25,6 +25,7 @@ opt_clean
 ../../rtl/bdl_pkg.sv
 ../../rtl/bdl_ctx_job.sv
 ../../rtl/bdl_ctx_intake.sv
+../../rtl/bdl_segdec.sv
 ../../rtl/bdl_ctx_hash.sv
 ../../rtl/bdl_ctx.sv
 bdl_engine_free.sv

@@ -1,6 +1,7 @@
 rtl/bdl_pkg.sv
 rtl/bdl_ctx_job.sv
 rtl/bdl_ctx_intake.sv
+rtl/bdl_segdec.sv
 rtl/bdl_ctx_hash.sv
 rtl/bdl_ctx.sv
 dv/unit/ctx/bdl_engine_model.sv
