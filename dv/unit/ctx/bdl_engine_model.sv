@@ -19,9 +19,7 @@ module bdl_engine
     input  logic         [    2:0]      build_slot_i,
     input  fe_t          [    7:0]      opl_i,
     input  fe_t          [    7:0]      oph_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fe_t          [    7:0]      nmag_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  fe_t                         pt_i,
     input  fe_t                         z_i,
     input  rho_t         [    7:0]      rho_i,
@@ -85,6 +83,7 @@ module bdl_engine
   mode_e              snap_mode;
   fe_t         [ 7:0] snap_opl;
   fe_t         [ 7:0] snap_oph;
+  fe_t         [ 7:0] snap_nmag;
   fe_t                snap_pt;
   fe_t                snap_z;
   rho_t        [ 7:0] snap_rho;
@@ -165,6 +164,7 @@ module bdl_engine
       snap_mode      <= MODE_COMMIT2;
       snap_opl       <= '0;
       snap_oph       <= '0;
+      snap_nmag      <= '0;
       snap_pt        <= '0;
       snap_z         <= '0;
       snap_rho       <= '0;
@@ -177,6 +177,7 @@ module bdl_engine
         snap_mode      <= mode_i;
         snap_opl       <= opl_i;
         snap_oph       <= oph_i;
+        snap_nmag      <= nmag_i;
         snap_pt        <= pt_i;
         snap_z         <= z_i;
         snap_rho       <= rho_i;
@@ -222,6 +223,8 @@ module bdl_engine
           ) || !$stable(
               oph_i
           ) || !$stable(
+              nmag_i
+          ) || !$stable(
               pt_i
           ) || !$stable(
               z_i
@@ -235,23 +238,23 @@ module bdl_engine
     end
   end
 
-  assign busy_o      = running;
-  assign done_o      = running && !abort_i && (count == latency);
-  assign invalid_o   = done_o && invalid;
-  assign mismatch_o  = done_o && mismatch;
+  assign busy_o        = running;
+  assign done_o        = running && !abort_i && (count == latency);
+  assign invalid_o     = done_o && invalid;
+  assign mismatch_o    = done_o && mismatch;
   assign first_index_o = first_index;
-  assign build_ok_o  = done_o && build_ok;
-  assign fault_o     = fault_now || (running && (fault_at != 0) && (count == fault_at));
-  assign result_we_o = running && (count == result_at);
-  assign result_o    = result_we_o ? run_result : '0;
-  assign cycles_o    = count;
+  assign build_ok_o    = done_o && build_ok;
+  assign fault_o       = fault_now || (running && (fault_at != 0) && (count == fault_at));
+  assign result_we_o   = running && (count == result_at);
+  assign result_o      = result_we_o ? run_result : '0;
+  assign cycles_o      = count;
 
   // Unused side of the engine
-  assign sb_o        = '0;
-  assign eb_busy_o   = 1'b0;
-  assign ram_busy_o  = 1'b0;
-  assign mul_o       = '0;
-  assign ram_req_o   = '0;
-  assign rom_addr_o  = '0;
+  assign sb_o          = '0;
+  assign eb_busy_o     = 1'b0;
+  assign ram_busy_o    = 1'b0;
+  assign mul_o         = '0;
+  assign ram_req_o     = '0;
+  assign rom_addr_o    = '0;
 
 endmodule

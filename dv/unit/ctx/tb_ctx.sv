@@ -17,6 +17,10 @@ module tb_ctx;
   localparam row_t BatchBase = batch_row(BDL_CFG_DEFAULT);
   localparam int unsigned ZeroCycles = 4;
   localparam int unsigned StateWaitMax = 2000;
+  localparam int unsigned PedSegBits = 189;
+  localparam int unsigned PedSegChunks = 63;
+  localparam int unsigned PedMsgBeat = 4;
+  localparam int unsigned PedBitsMax = 1512;
 
   // Context state codes, used to place aborts
   localparam logic [3:0] StIdle = 4'b0000;
@@ -236,19 +240,19 @@ module tb_ctx;
   // holds its digest until cleared. The reservation answers by the knobs.
   localparam int unsigned BlockCycles = 50;
 
-  int hash_gap_max;
-  int hash_fault_after;
-  bit res_busy_knob;
-  bit res_cancel_knob;
-  int res_fault_after;
+  int   hash_gap_max;
+  int   hash_fault_after;
+  bit   res_busy_knob;
+  bit   res_cancel_knob;
+  int   res_fault_after;
   key_t hash_value;
 
-  bit h_active;
-  int h_left;
-  int h_run;
-  int h_wait;
-  int h_since;
-  bit r_held;
+  bit   h_active;
+  int   h_left;
+  int   h_run;
+  int   h_wait;
+  int   h_since;
+  bit   r_held;
 
   assign key_busy = key_res.valid && res_busy_knob;
 
@@ -420,7 +424,8 @@ module tb_ctx;
         if (!ram_req.we) fail("intake read the table RAM");
         if (phase[0] != 1'b0) fail("row written outside the own port cycle");
         if (!batch_req || !batch_grant) fail("row written without the batch area");
-        if (batch_rows.exists(int'(ram_req.row))) fail($sformatf("row %0d written twice", ram_req.row));
+        if (batch_rows.exists(int'(ram_req.row)))
+          fail($sformatf("row %0d written twice", ram_req.row));
         batch_rows[int'(ram_req.row)] = ram_req.wdata;
         n_row_writes++;
         last_row_cycle = cycle;
@@ -438,7 +443,8 @@ module tb_ctx;
         if (tb_claimed) fail("done offered before the claims were released");
         if (batch_req) fail("done offered with the batch area requested");
         if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
-            || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0 || dut.u_engine.mask_word_i != '0)
+            || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0 || dut.u_engine.mask_word_i != '0
+            || dut.u_engine.nmag_i != '0 || dut.ped_lanes != '0)
           fail("operands not zeroized when done is offered");
         if (!done.has_result && result != '0) fail("result buffer holds data without a result");
       end
@@ -469,11 +475,39 @@ module tb_ctx;
         fail("port active in reset");
       if (dut.u_engine.opl_i != '0 || dut.u_engine.pt_i != '0 || dut.u_engine.z_i != '0
           || dut.u_engine.oph_i != '0 || dut.u_engine.rho_i != '0
-          || dut.u_engine.mask_word_i != '0)
+          || dut.u_engine.mask_word_i != '0 || dut.u_engine.nmag_i != '0 || dut.ped_lanes != '0)
         fail("operands not cleared in reset");
       if (drop != '0 || mask_fault) fail("mask port active in reset");
     end
     reset_held = !rst_n;
+  end
+
+  // The decoder's N words in the start cycle, the lanes of the last fetch
+  // cycle and of the first align cycle, and the decode cycles
+  logic [3:0] prev_state;
+  fe_t [7:0] prev_lanes;
+  fe_t [7:0] fetch_lanes;
+  fe_t [7:0] align_lanes;
+  fe_t [7:0] start_nmag;
+  bit align_seen;
+  bit start_seen;
+  int n_decode;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.state_q == StStart) begin
+        start_nmag = dut.u_engine.nmag_i;
+        start_seen = 1'b1;
+      end
+      if (dut.state_q == StAlign && prev_state == StFetch) begin
+        fetch_lanes = prev_lanes;
+        align_lanes = dut.opl_q;
+        align_seen  = 1'b1;
+      end
+      if (dut.ped_decode) n_decode++;
+    end
+    prev_state = dut.state_q;
+    prev_lanes = dut.opl_q;
   end
 
   // --------------------------------------------------------------------------
@@ -498,18 +532,19 @@ module tb_ctx;
   endfunction
 
   function automatic bit mode_has_result(input mode_e mode);
-    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_REDUCE, MODE_BATCH};
+    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_REDUCE, MODE_BATCH,
+                        MODE_PEDHASH};
   endfunction
 
   function automatic bit mode_claims(input mode_e mode);
-    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD};
+    return mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD, MODE_PEDHASH};
   endfunction
 
   function automatic logic [MAX_SLOTS-1:0] expected_mask(input bdl_desc_t d);
     logic [MAX_SLOTS-1:0] mask;
     int count;
     mask  = '0;
-    count = (d.mode == MODE_COMMITN) ? int'(d.num_bases) : 2;
+    count = (d.mode inside {MODE_COMMITN, MODE_PEDHASH}) ? int'(d.num_bases) : 2;
     if (d.mode == MODE_BUILD) return '0;
     for (int b = 0; b < count; b++) mask[d.slots[b]] = 1'b1;
     return mask;
@@ -523,8 +558,8 @@ module tb_ctx;
   endfunction
 
   function automatic int blinded_count(input bdl_desc_t d);
-    return (d.mode == MODE_COMMIT2) ? 2 : (d.mode == MODE_COMMITN) ? int'(d.num_bases)
-         : (d.mode == MODE_VARMUL) ? 1 : 0;
+    return (d.mode == MODE_COMMIT2) ? 2 : (d.mode inside {MODE_COMMITN, MODE_PEDHASH}) ?
+        int'(d.num_bases) : (d.mode == MODE_VARMUL) ? 1 : 0;
   endfunction
 
   function automatic int words_per_scalar(input curve_e curve);
@@ -541,7 +576,8 @@ module tb_ctx;
     logic [7:0] used;
     used = '0;
     if (d.mode == MODE_COMMIT2) used = 8'h03;
-    if (d.mode == MODE_COMMITN) for (int b = 0; b < int'(d.num_bases); b++) used[b] = 1'b1;
+    if (d.mode inside {MODE_COMMITN, MODE_PEDHASH})
+      for (int b = 0; b < int'(d.num_bases); b++) used[b] = 1'b1;
     return used;
   endfunction
 
@@ -551,13 +587,94 @@ module tb_ctx;
     return value;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // PEDHASH scalars, from the definition of the hash
+  // --------------------------------------------------------------------------
+  function automatic int ped_segment_count(input int bits);
+    return (bits + PedSegBits - 1) / PedSegBits;
+  endfunction
+
+  // Operand beats that the ring reads: r only for a commitment without a key
+  function automatic int ped_first_beat(input bdl_desc_t d);
+    return (d.ped_commit && !d.key_sel[0].en) ? 0 : PedMsgBeat;
+  endfunction
+
+  function automatic int ped_end_beat(input bdl_desc_t d);
+    return PedMsgBeat + (int'(d.msg_len) + 63) / 64;
+  endfunction
+
+  // Bit k of the message, zero at and past its length
+  function automatic bit ped_bit(input int k);
+    if (k >= int'(job_desc.msg_len)) return 1'b0;
+    return job_beats[PedMsgBeat+k/64][k%64];
+  endfunction
+
+  // Chunk j of segment i gives e = (1 - 2 s2) (1 + s0 + 2 s1), or nothing
+  // when it lies past the padded message. P and N hold e + 4 and 4 in the
+  // chunk's 4-bit field, and the scalar is the sum of e 16^j mod 2^256.
+  task automatic ped_expected(output fe_t [7:0] pmag, output fe_t [7:0] nmag,
+                              output fe_t [7:0] scalar);
+    int bits;
+    int k;
+    int e;
+    pmag   = '0;
+    nmag   = '0;
+    scalar = '0;
+    bits   = int'(job_desc.msg_len);
+    for (int i = 0; i < ped_segment_count(bits); i++) begin
+      for (int j = 0; j < int'(PedSegChunks); j++) begin
+        k = 3 * (int'(PedSegChunks) * i + j);
+        if (k < bits) begin
+          e = 1 + int'(ped_bit(k)) + 2 * int'(ped_bit(k + 1));
+          if (ped_bit(k + 2)) e = -e;
+          pmag[i][4*j+:4] = 4'(e + 4);
+          nmag[i][4*j+:4] = 4'd4;
+          if (e > 0) scalar[i] = scalar[i] + (fe_t'(e) << (4 * j));
+          else scalar[i] = scalar[i] - (fe_t'(-e) << (4 * j));
+        end
+      end
+    end
+  endtask
+
+  // Lanes as fetched, before the decode
+  task automatic ped_fetched(output fe_t [7:0] lanes);
+    lanes = '0;
+    for (int b = ped_first_beat(job_desc); b < ped_end_beat(job_desc); b++) begin
+      lanes[b/4][(b%4)*64+:64] = job_beats[b];
+    end
+    if (job_desc.key_sel[0].en) lanes[0] = keys[job_desc.key_sel[0].slot][255:0];
+  endtask
+
+  // Lanes after the decode: P of each segment, then r in base S
+  task automatic ped_decoded(output fe_t [7:0] opl, output fe_t [7:0] oph);
+    fe_t [7:0] pmag;
+    fe_t [7:0] nmag;
+    fe_t [7:0] scalar;
+    fe_t [7:0] fetched;
+    int segments;
+    ped_expected(pmag, nmag, scalar);
+    ped_fetched(fetched);
+    segments = ped_segment_count(int'(job_desc.msg_len));
+    opl = '0;
+    oph = '0;
+    for (int b = 0; b < segments; b++) opl[b] = pmag[b];
+    if (job_desc.ped_commit) begin
+      opl[segments] = fetched[0];
+      if (job_desc.key_sel[0].en) oph[segments] = keys[job_desc.key_sel[0].slot][511:256];
+    end
+  endtask
+
   // Operand buffer as the engine should see it
   task automatic expected_operands(output fe_t [7:0] opl, output fe_t [7:0] oph, output fe_t pt);
     int nbeats;
-    opl    = '0;
-    oph    = '0;
-    pt     = '0;
+    opl = '0;
+    oph = '0;
+    pt  = '0;
     if (job_desc.mode == MODE_BATCH) return;
+    if (job_desc.mode == MODE_PEDHASH) begin
+      ped_decoded(opl, oph);
+      return;
+    end
     nbeats = int'(opnd_beats(job_desc.mode, job_desc.num_bases));
     for (int b = 0; b < nbeats; b++) begin
       if (mode_has_point(job_desc.mode)) begin
@@ -604,13 +721,19 @@ module tb_ctx;
   endtask
 
   task automatic drive_operands();
+    int first;
     int nbeats;
+    first  = 0;
     nbeats = int'(opnd_beats(job_desc.mode, job_desc.num_bases));
+    if (job_desc.mode == MODE_PEDHASH) begin
+      first  = ped_first_beat(job_desc);
+      nbeats = ped_end_beat(job_desc);
+    end
     while (!job_over && n_fetch == job_fetch_base) @(negedge clk);
     if (job_over) return;
     @(negedge clk);
-    for (int b = 0; b < nbeats; b++) begin
-      if (job_err_after == b || job_over || abort_sent) break;
+    for (int b = first; b < nbeats; b++) begin
+      if (job_err_after == b - first || job_over || abort_sent) break;
       repeat ($urandom_range(0, job_gap_max)) @(negedge clk);
       if (abort_sent) break;
       opnd.valid = 1'b1;
@@ -688,7 +811,8 @@ module tb_ctx;
       fail($sformatf("abort in state %b not ended within %0d cycles", abort_state, ZEROIZE_MAX));
     end else if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
                  || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0
-                 || dut.u_engine.mask_word_i != '0 || result != '0 || done.has_result) begin
+                 || dut.u_engine.mask_word_i != '0 || dut.u_engine.nmag_i != '0
+                 || dut.ped_lanes != '0 || result != '0 || done.has_result) begin
       fail("aborted job not zeroized");
     end
   endtask
@@ -703,7 +827,8 @@ module tb_ctx;
     padded = 4 * ((n + 3) / 4);
     curve  = BDL_CFG_DEFAULT.curve[job_desc.curve];
     if (batch_rows.size() != 2 * padded)
-      fail($sformatf("batch of %0d: %0d rows written, expected %0d", n, batch_rows.size(), 2 * padded));
+      fail($sformatf(
+           "batch of %0d: %0d rows written, expected %0d", n, batch_rows.size(), 2 * padded));
     for (int i = 0; i < padded; i++) begin
       for (int half = 0; half < 2; half++) begin
         if (i < n) begin
@@ -714,8 +839,13 @@ module tb_ctx;
         if (!batch_rows.exists(int'(BatchBase) + 26 * i + half))
           fail($sformatf("batch of %0d: row of base %0d half %0d missing", n, i, half));
         else if (batch_rows[int'(BatchBase)+26*i+half] != expected)
-          fail($sformatf("batch of %0d: row of base %0d half %0d holds %h", n, i, half,
-                         batch_rows[int'(BatchBase)+26*i+half]));
+          fail($sformatf(
+               "batch of %0d: row of base %0d half %0d holds %h",
+               n,
+               i,
+               half,
+               batch_rows[int'(BatchBase)+26*i+half]
+               ));
       end
     end
   endtask
@@ -771,15 +901,24 @@ module tb_ctx;
     int base_rows;
     int base_req_rise;
     int base_req_fall;
+    bit pedhash;
+    bit exp_decode;
+    int base_decode;
+    mode_e exp_eng_mode;
+    fe_t [7:0] exp_pmag;
+    fe_t [7:0] exp_nmag;
+    fe_t [7:0] exp_scalar;
+    fe_t [7:0] exp_lanes;
+    fe_t [7:0] exp_lanes_high;
 
-    latency          = int'(dut.u_engine.latency);
-    fault_at         = int'(dut.u_engine.fault_at);
-    invalid          = dut.u_engine.invalid;
-    mismatch         = dut.u_engine.mismatch;
-    batch            = (job_desc.mode == MODE_BATCH);
-    base_rows        = n_row_writes;
-    base_req_rise    = n_batch_req_rise;
-    base_req_fall    = n_batch_req_fall;
+    latency       = int'(dut.u_engine.latency);
+    fault_at      = int'(dut.u_engine.fault_at);
+    invalid       = dut.u_engine.invalid;
+    mismatch      = dut.u_engine.mismatch;
+    batch         = (job_desc.mode == MODE_BATCH);
+    base_rows     = n_row_writes;
+    base_req_rise = n_batch_req_rise;
+    base_req_fall = n_batch_req_fall;
     batch_rows.delete();
     build_ok         = dut.u_engine.build_ok;
 
@@ -798,6 +937,9 @@ module tb_ctx;
     base_mask_loads  = dut.u_engine.mask_loads;
     base_mask_faults = n_mask_fault;
     drops_seen       = '0;
+    base_decode      = n_decode;
+    start_seen       = 1'b0;
+    align_seen       = 1'b0;
     entropy_log.delete();
 
     fork
@@ -815,7 +957,7 @@ module tb_ctx;
         (!mode_claims(job_desc.mode) || claim_answer == CLAIM_OK);
     // A mask fault in the fetch follows the mask load, and one in the run
     // acts as an engine fault
-    exp_mask_load = exp_fetch && job_desc.mode inside {MODE_COMMIT2, MODE_COMMITN};
+    exp_mask_load = exp_fetch && job_desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH};
     mask_fetch = exp_mask_load && dut.u_engine.mask_fault_after != 0;
     exp_start = exp_fetch && job_err_after < 0 && !mask_fetch
         && !(job_abort_at inside {AT_FETCH, AT_ENTROPY, AT_ALIGN});
@@ -869,8 +1011,12 @@ module tb_ctx;
 
     // Batch area request, records and padding
     if (n_batch_req_rise != base_req_rise + int'(exp_req) || n_batch_req_fall != n_batch_req_rise)
-      fail($sformatf("batch area requested %0d times, dropped %0d times, expected %0d",
-                     n_batch_req_rise - base_req_rise, n_batch_req_fall - base_req_fall, exp_req));
+      fail($sformatf(
+           "batch area requested %0d times, dropped %0d times, expected %0d",
+           n_batch_req_rise - base_req_rise,
+           n_batch_req_fall - base_req_fall,
+           exp_req
+           ));
     if (exp_start && batch) check_batch_rows();
     else if (!batch && n_row_writes != base_rows) fail("rows written outside a batch");
     if (exp_start && batch && last_start_cycle <= last_row_cycle)
@@ -945,9 +1091,15 @@ module tb_ctx;
       exp_start_cycle = ready_cycle + 2 + int'(2'(2'd2 - ready_phase));
       if (last_start_phase != 2'd0) fail("engine started outside phase 0");
       if (last_start_cycle != exp_start_cycle)
-        fail($sformatf("%s: start in cycle %0d, expected %0d (rows %0d, operands %0d, entropy %0d)",
-                       job_desc.mode.name(), last_start_cycle, exp_start_cycle, last_row_cycle,
-                       last_opnd_done_cycle, last_entropy_cycle));
+        fail($sformatf(
+             "%s: start in cycle %0d, expected %0d (rows %0d, operands %0d, entropy %0d)",
+             job_desc.mode.name(),
+             last_start_cycle,
+             exp_start_cycle,
+             last_row_cycle,
+             last_opnd_done_cycle,
+             last_entropy_cycle
+             ));
       expected_operands(exp_opl, exp_oph, exp_pt);
       exp_z = (entropy_log.size() > 0) ? FE_W'(entropy_log[0] | 32'd1) : '0;
       if (dut.u_engine.snap_opl != exp_opl)
@@ -959,6 +1111,40 @@ module tb_ctx;
         fail("result wrong");
     end
     if (!exp_result && last_done_result != '0) fail("result buffer not empty at handshake");
+
+    // PEDHASH: N words from the descriptor take, the lanes before and after
+    // the decode cycle, and the engine's routine
+    pedhash = (job_desc.mode == MODE_PEDHASH);
+    exp_pmag = '0;
+    exp_nmag = '0;
+    exp_scalar = '0;
+    if (pedhash) ped_expected(exp_pmag, exp_nmag, exp_scalar);
+    if (!start_seen || start_nmag != exp_nmag) fail("N words wrong in the start cycle");
+    exp_decode = pedhash && exp_fetch && job_err_after < 0 && !mask_fetch &&
+        !(job_abort_at inside {AT_FETCH, AT_ENTROPY});
+    if (n_decode != base_decode + int'(exp_decode))
+      fail($sformatf("%0d decode cycles, expected %0d", n_decode - base_decode, exp_decode));
+    if (exp_decode) begin
+      ped_fetched(exp_lanes);
+      if (!align_seen || fetch_lanes != exp_lanes) fail("PEDHASH lanes wrong as fetched");
+      ped_decoded(exp_lanes, exp_lanes_high);
+      if (align_lanes != exp_lanes)
+        fail($sformatf(
+             "PEDHASH lanes wrong after the decode (%0d bits, commitment %0d)",
+             job_desc.msg_len,
+             job_desc.ped_commit
+             ));
+      for (int b = 0; b < MAX_BASES; b++) begin
+        if (exp_pmag[b] - exp_nmag[b] != exp_scalar[b]) fail("P - N is not the segment scalar");
+      end
+    end
+    if (exp_start) begin
+      exp_eng_mode = !pedhash ? job_desc.mode : job_desc.ped_u ? MODE_PEDHASH_U : MODE_PEDHASH;
+      if (dut.u_engine.snap_nmag != exp_nmag) fail("N words wrong at the engine start");
+      if (dut.u_engine.snap_mode != exp_eng_mode)
+        fail($sformatf(
+             "engine routine %s, expected %s", dut.u_engine.snap_mode.name(), exp_eng_mode.name()));
+    end
 
     // Mask copies, mask faults and drops
     if (dut.u_engine.mask_loads != base_mask_loads + int'(exp_mask_load))
@@ -1018,19 +1204,20 @@ module tb_ctx;
     dut.u_engine.mask_fault_at    = 0;
     dut.u_engine.mask_bad_bases   = '0;
     for (int slot = 0; slot < MAX_SLOTS; slot++) slot_masks[slot] = random_masks();
-    hash_gap_max                  = $urandom_range(0, 6);
-    hash_fault_after              = 0;
-    res_busy_knob                 = 1'b0;
-    res_cancel_knob               = 1'b0;
-    res_fault_after               = 0;
+    hash_gap_max     = $urandom_range(0, 6);
+    hash_fault_after = 0;
+    res_busy_knob    = 1'b0;
+    res_cancel_knob  = 1'b0;
+    res_fault_after  = 0;
     for (int w = 0; w < KEY_W / 32; w++) hash_value[32*w+:32] = $urandom;
   endtask
 
   task automatic random_job(input mode_e mode);
     int scalars;
-    job_desc            = '0;
-    job_desc.mode       = mode;
-    job_desc.curve      = curve_e'($urandom_range(0, 1));
+    int bits;
+    job_desc       = '0;
+    job_desc.mode  = mode;
+    job_desc.curve = curve_e'($urandom_range(0, 1));
     if (mode == MODE_COMMITN) job_desc.num_bases = BASES_W'($urandom_range(1, 8));
     else if (mode == MODE_BATCH) job_desc.num_bases = BASES_W'($urandom_range(1, BATCH_MAX));
     else job_desc.num_bases = BASES_W'(2);
@@ -1048,6 +1235,30 @@ module tb_ctx;
     end
     for (int b = 0; b < MaxBeats; b++) job_beats[b] = {$urandom, $urandom};
     default_knobs();
+    // Lengths over the whole range, and near the segment edges
+    if (mode == MODE_PEDHASH) begin
+      if ($urandom_range(0, 1) == 0) bits = $urandom_range(1, PedBitsMax);
+      else bits = $urandom_range(1, 8) * PedSegBits - $urandom_range(0, 2);
+      ped_shape(bits, (ped_segment_count(bits) < MAX_BASES) && ($urandom_range(0, 1) == 0));
+      job_desc.ped_u = 1'($urandom_range(0, 1));
+    end
+  endtask
+
+  // Length, commitment and base count of a PEDHASH, r from a key slot at times
+  task automatic ped_shape(input int bits, input bit commit);
+    job_desc.msg_len    = 16'(bits);
+    job_desc.ped_commit = commit;
+    job_desc.num_bases  = BASES_W'(ped_segment_count(bits) + int'(commit));
+    job_desc.key_sel    = '0;
+    if (commit && $urandom_range(0, 2) == 0)
+      job_desc.key_sel[0] = '{en: 1'b1, slot: 3'($urandom), scalar: 3'd0};
+  endtask
+
+  // Ones in every message bit from the length on, which the decoder must ignore
+  task automatic ped_ones_past();
+    for (int k = int'(job_desc.msg_len); k < 64 * (int'(PED_BEATS_MAX) - PedMsgBeat); k++) begin
+      job_beats[PedMsgBeat+k/64][k%64] = 1'b1;
+    end
   endtask
 
   task automatic load_keys();
@@ -1481,6 +1692,108 @@ module tb_ctx;
   endtask
 
   // --------------------------------------------------------------------------
+  // PEDHASH jobs
+  // --------------------------------------------------------------------------
+  task automatic test_pedhash();
+    int partial[7] = '{1, 2, 4, 8, 188, 190, 1324};
+    int edges[4] = '{189, 378, 1323, 1512};
+    abort_at_e points[7] = '{AT_START, AT_FETCH, AT_ENTROPY, AT_ALIGN, AT_RUN, AT_ZERO, AT_DONE};
+    load_keys();
+
+    // Every segment count, with and without the commitment
+    for (int segments = 1; segments <= 8; segments++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (segments + c > 8) continue;
+        random_job(MODE_PEDHASH);
+        ped_shape($urandom_range(PedSegBits * (segments - 1) + 1, PedSegBits * segments), c);
+        job_desc.curve = curve_e'((segments + c) % 2);
+        run_job();
+      end
+    end
+
+    // Partial last chunks and bytes, and the segment edges, with ones past
+    // the message
+    foreach (partial[i]) begin
+      random_job(MODE_PEDHASH);
+      ped_shape(partial[i], i % 2);
+      ped_ones_past();
+      run_job();
+    end
+    foreach (edges[i]) begin
+      random_job(MODE_PEDHASH);
+      ped_shape(edges[i], edges[i] < PedBitsMax);
+      ped_ones_past();
+      run_job();
+    end
+
+    // NoteCommit with r from memory and from a key slot, and MerkleCRH
+    random_job(MODE_PEDHASH);
+    ped_shape(582, 1'b1);
+    job_desc.ped_u   = 1'b1;
+    job_desc.key_sel = '0;
+    run_job();
+    random_job(MODE_PEDHASH);
+    ped_shape(582, 1'b1);
+    job_desc.ped_u      = 1'b1;
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd5, scalar: 3'd0};
+    run_job();
+    random_job(MODE_PEDHASH);
+    ped_shape(516, 1'b0);
+    job_desc.ped_u = 1'b1;
+    run_job();
+    for (int j = 0; j < 20; j++) begin
+      random_job(MODE_PEDHASH);
+      run_job();
+    end
+
+    // An invalid key slot for r, slot statuses, a bus error and mask faults
+    random_job(MODE_PEDHASH);
+    ped_shape(582, 1'b1);
+    keys_valid[6] = 1'b0;
+    job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd6, scalar: 3'd0};
+    run_job();
+    load_keys();
+    random_job(MODE_PEDHASH);
+    claim_answer = CLAIM_SLOT;
+    run_job();
+    random_job(MODE_PEDHASH);
+    claim_answer = CLAIM_BUSY;
+    run_job();
+    random_job(MODE_PEDHASH);
+    job_err_after = $urandom_range(0, ped_end_beat(job_desc) - ped_first_beat(job_desc) - 1);
+    run_job();
+    random_job(MODE_PEDHASH);
+    dut.u_engine.mask_fault_after = 2;
+    dut.u_engine.mask_bad_bases   = 8'($urandom);
+    run_job();
+    random_job(MODE_PEDHASH);
+    dut.u_engine.mask_fault_at  = dut.u_engine.latency / 2;
+    dut.u_engine.mask_bad_bases = 8'hFF;
+    run_job();
+
+    // Aborts in every state
+    foreach (points[p]) begin
+      for (int j = 0; j < 2; j++) begin
+        random_job(MODE_PEDHASH);
+        job_abort_at = points[p];
+        unique case (points[p])
+          AT_FETCH: job_abort_delay = $urandom_range(0, 3);
+          AT_RUN:   job_abort_delay = $urandom_range(0, dut.u_engine.latency - 2);
+          AT_ZERO:  job_abort_delay = $urandom_range(0, ZeroCycles - 1);
+          AT_DONE: begin
+            job_abort_delay = $urandom_range(0, 3);
+            job_done_delay  = job_abort_delay + 2;
+          end
+          default:  job_abort_delay = 0;
+        endcase
+        if (points[p] == AT_ENTROPY) entropy_on = 1'b0;
+        run_job();
+        entropy_on = 1'b1;
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // HASH jobs
   // --------------------------------------------------------------------------
   int n_hash_start;
@@ -1591,21 +1904,20 @@ module tb_ctx;
     jobs_run++;
 
     // Expected outcome, in the order of the specification's checks
-    dest        = job_desc.key_sel[1].en;
-    prefix_bad  = job_desc.key_sel[0].en && !keys_valid[job_desc.key_sel[0].slot];
+    dest = job_desc.key_sel[1].en;
+    prefix_bad = job_desc.key_sel[0].en && !keys_valid[job_desc.key_sel[0].slot];
     prefix      = !job_desc.key_sel[0].en ? PREFIX_NONE :
         job_desc.key_sel[0].scalar[0] ? PREFIX_64 : PREFIX_32;
-    blocks      = int'(hash_blocks(prefix, job_desc.msg_len));
-    faulty      = (hash_fault_after != 0) || (res_fault_after != 0 && dest);
+    blocks = int'(hash_blocks(prefix, job_desc.msg_len));
+    faulty = (hash_fault_after != 0) || (res_fault_after != 0 && dest);
     early_abort = job_abort_at inside {AT_FETCH, AT_ENTROPY, AT_ALIGN, AT_RUN};
-    reserve     = dest && job_abort_at != AT_START && !prefix_bad;
+    reserve = dest && job_abort_at != AT_START && !prefix_bad;
     complete    = job_abort_at != AT_START && !prefix_bad && !(dest && res_busy_knob) &&
         !early_abort && job_err_after < 0 && !faulty;
     exp_start   = !dest && (complete || job_abort_at == AT_RUN) && !prefix_bad &&
         job_abort_at != AT_START && job_err_after < 0 && !faulty;
-    exp_write   = dest && complete;
-    exp_end     = reserve && !res_busy_knob &&
-        (!exp_write || job_abort_at inside {AT_ZERO, AT_DONE});
+    exp_write = dest && complete;
+    exp_end = reserve && !res_busy_knob && (!exp_write || job_abort_at inside {AT_ZERO, AT_DONE});
     if (job_abort_at == AT_START) exp_code = ST_ABORTED;
     else if (prefix_bad) exp_code = ST_KEY;
     else if (dest && res_busy_knob) exp_code = ST_BUSY;
@@ -1620,12 +1932,19 @@ module tb_ctx;
 
     if (n_done != base_done + 1) fail($sformatf("HASH: %0d done handshakes", n_done - base_done));
     if (last_done.code != exp_code)
-      fail($sformatf("HASH (%0d bytes, prefix %s, dest %0d) ended with %s, expected %s (abort %s)",
-                     job_desc.msg_len, prefix.name(), dest, last_done.code.name(), exp_code.name(),
-                     job_abort_at.name()));
+      fail($sformatf(
+           "HASH (%0d bytes, prefix %s, dest %0d) ended with %s, expected %s (abort %s)",
+           job_desc.msg_len,
+           prefix.name(),
+           dest,
+           last_done.code.name(),
+           exp_code.name(),
+           job_abort_at.name()
+           ));
     if (last_done.cycles != exp_cycles)
-      fail($sformatf("HASH %s: cycles %0d, expected %0d", last_done.code.name(), last_done.cycles,
-                     exp_cycles));
+      fail($sformatf(
+           "HASH %s: cycles %0d, expected %0d", last_done.code.name(), last_done.cycles, exp_cycles
+           ));
     if (last_done.has_result != (exp_code == ST_OK && !dest)) fail("HASH has_result wrong");
     if (last_done.index != 8'd0) fail("HASH status index not zero");
 
@@ -1647,8 +1966,12 @@ module tb_ctx;
     if (n_key_write != base_key_write + int'(exp_write))
       fail($sformatf("%0d digest writes, expected %0d", n_key_write - base_key_write, exp_write));
     if (n_key_end != base_key_end + int'(exp_end))
-      fail($sformatf("%0d reservation ends, expected %0d (abort %s)", n_key_end - base_key_end,
-                     exp_end, job_abort_at.name()));
+      fail($sformatf(
+           "%0d reservation ends, expected %0d (abort %s)",
+           n_key_end - base_key_end,
+           exp_end,
+           job_abort_at.name()
+           ));
 
     // Reduction of the digest, entropy, claims and clearing
     if (n_start != base_start + int'(exp_start)) fail("HASH engine start count wrong");
@@ -1727,7 +2050,7 @@ module tb_ctx;
     foreach (points[p]) begin
       for (int d = 0; d < 2; d++) begin
         random_hash_job();
-        job_desc.key_sel    = '0;
+        job_desc.key_sel = '0;
         if (d == 1) job_desc.key_sel[1] = '{en: 1'b1, slot: 3'($urandom), scalar: 3'd0};
         if (d == 1 && points[p] == AT_RUN) continue;
         job_abort_at = points[p];
@@ -1758,6 +2081,7 @@ module tb_ctx;
     errors            = 0;
     cycle             = 0;
     jobs_run          = 0;
+    n_decode          = 0;
     ready_phases_seen = '0;
     desc_valid        = 1'b0;
     desc              = '0;
@@ -1793,6 +2117,7 @@ module tb_ctx;
     test_illegal_state();
     test_reset();
     test_hash();
+    test_pedhash();
 
     repeat (10) @(negedge clk);
     $display("%0d jobs run", jobs_run);
