@@ -28,6 +28,9 @@ bind bdl_ctx bdl_zero_ctx_chk u_zero_ctx_chk (
     .z_i         (z_q),
     .rho_i       (rho_q),
     .mask_word_i (mask_word_q),
+    .chunks_i    (u_segdec.chunk_q),
+    .tails_i     ({u_segdec.tail_three_q, u_segdec.tail_two_q}),
+    .commit_i    (u_segdec.commit_q),
     .result_i    (result_q),
     .has_result_i(has_result_q),
     .pick_i      (`BDL_ZERO_PICK)

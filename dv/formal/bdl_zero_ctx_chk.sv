@@ -4,14 +4,17 @@
 
 // A job end or an abort must reach, within ZEROIZE_MAX cycles, a cycle in
 // which the context is idle or offers its done, the operand buffer, the key
-// copies, the Z word, the rho words and the mask word are zero, the engine
-// has been cleared since its last start or mask load and the hash unit since
-// its last start. The result buffer must be zero too, except after a clean end
-// with a result, which the buffer holds until the ring has written it. The
-// engine and hash unit proofs show that a cleared unit holds only zeros.
+// copies, the Z word, the rho words, the mask word and the segment decoder's
+// registers are zero, the engine has been cleared since its last start or mask
+// load and the hash unit since its last start. The result buffer must be zero
+// too, except after a clean end with a result, which the buffer holds until
+// the ring has written it. The engine and hash unit proofs show that a cleared
+// unit holds only zeros.
 module bdl_zero_ctx_chk
   import bdl_pkg::*;
-(
+#(
+    localparam int unsigned ChunksW = PED_SEG_CHUNKS * PED_SEG_MAX
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -34,6 +37,9 @@ module bdl_zero_ctx_chk
     input logic [         31:0] z_i,
     input rho_t [MAX_BASES-1:0] rho_i,
     input logic [         31:0] mask_word_i,
+    input logic [  ChunksW-1:0] chunks_i,
+    input logic [          1:0] tails_i,
+    input logic                 commit_i,
     input fe_t                  result_i,
     input logic                 has_result_i,
 
@@ -89,10 +95,11 @@ module bdl_zero_ctx_chk
   // The proof reads bit 0 of every 64-bit word and of every 32-bit entropy
   // word, and bits 1:0 of the Z word, whose bit 0 is forced high. Each such
   // bit stands for its word, whose bits share one write enable, one clear and
-  // a free data source.
+  // a free data source. The decoder's registers are read whole.
   always_comb begin
-    operands_zero = (z_i[1:0] == '0) && !mask_word_i[0];
-    result_zero   = 1'b1;
+    operands_zero = (z_i[1:0] == '0) && !mask_word_i[0] && (chunks_i == '0) && (tails_i == '0) &&
+        !commit_i;
+    result_zero = 1'b1;
     for (int word = 0; word < BLIND_MAX / 32; word++) begin
       for (int base = 0; base < MAX_BASES; base++) begin
         operands_zero &= !rho_i[base][word*32];
@@ -111,7 +118,7 @@ module bdl_zero_ctx_chk
   end
 `else
   assign operands_zero = (opl_i == '0) && (pt_i == '0) && (key_hi_i == '0) && (z_i == '0) &&
-      (rho_i == '0) && (mask_word_i == '0);
+      (rho_i == '0) && (mask_word_i == '0) && (chunks_i == '0) && (tails_i == '0) && !commit_i;
   assign result_zero = (result_i == '0);
 `endif
 
