@@ -556,6 +556,163 @@ package bdl_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Windowed Pedersen hash
+  // --------------------------------------------------------------------------
+  // Message of a PEDHASH, bit k of M at [k], in the whole beats that carry it
+  localparam int unsigned PED_MSG_W = 64 * ((PED_BITS_MAX + 63) / 64);
+  typedef logic [PED_MSG_W-1:0] ped_msg_t;
+
+  // Segment scalar as two magnitudes, P - N = <M_i>
+  typedef struct packed {
+    fe_t pos;
+    fe_t neg;
+  } ped_mag_t;
+
+  function automatic int unsigned ped_segment_count(input int unsigned bit_len);
+    /*verilator no_inline_task*/
+    return (bit_len + PED_SEG_BITS - 1) / PED_SEG_BITS;
+  endfunction
+
+  // Operand bytes 32 on, bits at or past N cleared
+  function automatic ped_msg_t ped_message(input opnd_t opnd, input int unsigned bit_len);
+    /*verilator no_inline_task*/
+    ped_msg_t msg = opnd[256+:PED_MSG_W];
+    for (int unsigned k = bit_len; k < PED_MSG_W; k++) msg[k] = 1'b0;
+    return msg;
+  endfunction
+
+  // Chunk j of segment i: e = (1 - 2 s2)(1 + s0 + 2 s1), zero when missing
+  function automatic int ped_chunk(input ped_msg_t msg, input int unsigned bit_len,
+                                   input int unsigned seg, input int unsigned j);
+    /*verilator no_inline_task*/
+    int unsigned k = PED_SEG_BITS * seg + PED_CHUNK_BITS * j;
+    int magnitude;
+    if (k >= bit_len) return 0;
+    magnitude = 1 + int'(msg[k]) + ((k + 1 < bit_len) ? 2 * int'(msg[k+1]) : 0);
+    if (k + 2 < bit_len && msg[k+2]) return -magnitude;
+    return magnitude;
+  endfunction
+
+  // Positive and negative chunks summed apart, each below 2^250.1
+  function automatic ped_mag_t ped_magnitudes(input ped_msg_t msg, input int unsigned bit_len,
+                                              input int unsigned seg);
+    /*verilator no_inline_task*/
+    ped_mag_t res = '0;
+    int e;
+    for (int unsigned j = 0; j < PED_SEG_CHUNKS; j++) begin
+      e = ped_chunk(msg, bit_len, seg, j);
+      if (e > 0) res.pos += fe_t'(e) << (PED_DIGIT_W * j);
+      if (e < 0) res.neg += fe_t'(-e) << (PED_DIGIT_W * j);
+    end
+    return res;
+  endfunction
+
+  // Decoder form: field j of P holds e + 4 and of N holds 4, both zero for
+  // a missing chunk
+  function automatic ped_mag_t ped_decoder_fields(input ped_msg_t msg, input int unsigned bit_len,
+                                                  input int unsigned seg);
+    /*verilator no_inline_task*/
+    ped_mag_t res = '0;
+    for (int unsigned j = 0; j < PED_SEG_CHUNKS; j++) begin
+      if (PED_SEG_BITS * seg + PED_CHUNK_BITS * j < bit_len) begin
+        res.pos[PED_DIGIT_W*j+:PED_DIGIT_W] = PED_DIGIT_W'(ped_chunk(msg, bit_len, seg, j) + 4);
+        res.neg[PED_DIGIT_W*j+:PED_DIGIT_W] = PED_DIGIT_W'(4);
+      end
+    end
+    return res;
+  endfunction
+
+  // <M_i> mod l
+  function automatic fe_t ped_segment_scalar(input curve_e c, input ped_msg_t msg,
+                                             input int unsigned bit_len, input int unsigned seg);
+    /*verilator no_inline_task*/
+    ped_mag_t m = ped_magnitudes(msg, bit_len, seg);
+    return mod_sub(m.pos, m.neg, order_l(c));
+  endfunction
+
+  // Sum <M_i> G_i, plus r R at base S for a commitment; the encoding, or
+  // the canonical affine x for the u output
+  function automatic fe_t pedhash(input curve_e c, input int unsigned bit_len, input ped_msg_t msg,
+                                  input logic commit, input fe_t r, input point_t [7:0] base,
+                                  input logic u_out);
+    /*verilator no_inline_task*/
+    int unsigned segments = ped_segment_count(bit_len);
+    ped_msg_t masked = msg;
+    point_t acc = identity();
+    for (int unsigned k = bit_len; k < PED_MSG_W; k++) masked[k] = 1'b0;
+    for (int unsigned i = 0; i < segments; i++) begin
+      acc = pt_add(c, acc, pt_mul(c, ped_segment_scalar(c, masked, bit_len, i), base[i]));
+    end
+    if (commit) acc = pt_add(c, acc, pt_mul(c, reduce_scalar(c, r), base[segments]));
+    return u_out ? acc.x : compress(acc);
+  endfunction
+
+  // r of a PEDHASH: operand bytes 0 to 31, or the key reduced mod l
+  function automatic fe_t ped_r(input bdl_desc_t desc, input opnd_t opnd, input key_t [7:0] keys);
+    /*verilator no_inline_task*/
+    if (desc.key_sel[0].en) return reduce_wide(desc.curve, keys[desc.key_sel[0].slot]);
+    return opnd_fe(opnd, 0);
+  endfunction
+
+  // Descriptor of mode 8: n = S + c, bases 0 to S - 1 the generators and
+  // base S the slot of R
+  function automatic bdl_desc_t ped_desc(input curve_e c, input int unsigned bit_len,
+                                         input logic commit, input logic u_out,
+                                         input logic [7:0][2:0] slots, input logic key_en = 1'b0,
+                                         input logic [2:0] key_slot = '0);
+    /*verilator no_inline_task*/
+    bdl_desc_t d = '0;
+    d.mode       = MODE_PEDHASH;
+    d.curve      = c;
+    d.num_bases  = base_idx_t'(ped_segment_count(bit_len) + int'(commit));
+    d.slots      = slots;
+    d.key_sel[0] = '{en: key_en, slot: key_slot, scalar: 3'd0};
+    d.msg_len    = 16'(bit_len);
+    d.ped_commit = commit;
+    d.ped_u      = u_out;
+    return d;
+  endfunction
+
+  // Descriptor bytes of mode 8
+  function automatic desc_raw_t ped_encode_desc(input bdl_desc_t d);
+    /*verilator no_inline_task*/
+    desc_raw_t r = '0;
+    r[7:0]   = d.mode;
+    r[15:8]  = 8'(d.curve);
+    r[23:16] = 8'(d.num_bases);
+    r[31:24] = 8'(d.build_slot);
+    r[47:32] = d.tag;
+    for (int k = 0; k < MAX_BASES; k++) r[64+8*k+:8] = 8'(d.slots[k]);
+    for (int s = 0; s < 2; s++) begin
+      r[128+16*s+:8] = {d.key_sel[s].en, 4'd0, d.key_sel[s].slot};
+      r[136+16*s+:8] = 8'(d.key_sel[s].scalar);
+    end
+    r[160+:16] = d.msg_len;
+    r[176+:8]  = 8'(d.ped_commit);
+    r[184+:8]  = 8'(d.ped_u);
+    r[192+:64] = d.opnd_addr;
+    r[256+:64] = d.result_addr;
+    r[320+:64] = d.status_addr;
+    return r;
+  endfunction
+
+  // Refusals of mode 8 that the decoded descriptor can express
+  function automatic logic ped_desc_refused(input bdl_desc_t d, input int unsigned num_slots);
+    /*verilator no_inline_task*/
+    int unsigned n = int'(d.num_bases);
+    int unsigned bit_len = int'(d.msg_len);
+    if (bit_len == 0 || bit_len > PED_BITS_MAX || n == 0 || n > MAX_BASES) return 1'b1;
+    if (n != ped_segment_count(bit_len) + int'(d.ped_commit)) return 1'b1;
+    if (d.key_sel[0].en && !d.ped_commit) return 1'b1;
+    if (d.key_sel[0].scalar != '0 || d.key_sel[1] != '0 || d.build_slot != '0) return 1'b1;
+    for (int unsigned i = 0; i < n; i++) if (int'(d.slots[i]) >= num_slots) return 1'b1;
+    if (d.opnd_addr[2:0] != '0 || d.status_addr[2:0] != '0 || d.result_addr[4:0] != '0) begin
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Random valid points and encodings
   // --------------------------------------------------------------------------
   function automatic fe_t rand_fe();
@@ -648,12 +805,50 @@ package bdl_ref_pkg;
                                        input int unsigned index, input key_t [7:0] keys);
     /*verilator no_inline_task*/
     int unsigned first = (desc.mode == MODE_VARMUL) ? 1 : 0;
+    int unsigned bit_len = int'(desc.msg_len);
+    if (desc.mode == MODE_PEDHASH) begin
+      if (index < ped_segment_count(bit_len)) begin
+        return wide_t'(ped_segment_scalar(desc.curve, ped_message(opnd, bit_len), bit_len, index));
+      end
+      if (desc.key_sel[0].en) return keys[desc.key_sel[0].slot];
+      return wide_t'(opnd_fe(opnd, 0));
+    end
     for (int s = 0; s < 2; s++) begin
       if (desc.key_sel[s].en && desc.key_sel[s].scalar == 3'(index)) begin
         return keys[desc.key_sel[s].slot];
       end
     end
     return wide_t'(opnd_fe(opnd, first + index));
+  endfunction
+
+  function automatic job_expect_t expect_pedhash(
+      input bdl_desc_t desc, input opnd_t opnd, input key_t [7:0] keys, input logic [7:0] key_valid,
+      input slot_model_t [7:0] slots, input int unsigned num_slots);
+    /*verilator no_inline_task*/
+    job_expect_t res = '{code: ST_OK, has_result: 1'b0, result: '0};
+    int unsigned n = int'(desc.num_bases);
+    int unsigned bit_len = int'(desc.msg_len);
+    point_t [7:0] base = '0;
+
+    if (ped_desc_refused(desc, num_slots)) begin
+      res.code = ST_BAD_DESC;
+      return res;
+    end
+    if (desc.key_sel[0].en && !key_valid[desc.key_sel[0].slot]) begin
+      res.code = ST_KEY;
+      return res;
+    end
+    for (int unsigned i = 0; i < n; i++) begin
+      if (!slots[desc.slots[i]].ready || slots[desc.slots[i]].curve != desc.curve) begin
+        res.code = ST_SLOT;
+        return res;
+      end
+      base[i] = slots[desc.slots[i]].base;
+    end
+    res.has_result = 1'b1;
+    res.result = pedhash(desc.curve, bit_len, ped_message(opnd, bit_len), desc.ped_commit,
+                         ped_r(desc, opnd, keys), base, desc.ped_u);
+    return res;
   endfunction
 
   function automatic job_expect_t expect_job(
@@ -670,6 +865,10 @@ package bdl_ref_pkg;
     res.code = ST_OK;
     res.has_result = 1'b0;
     res.result = '0;
+
+    if (desc.mode == MODE_PEDHASH) begin
+      return expect_pedhash(desc, opnd, keys, key_valid, slots, num_slots);
+    end
 
     // Descriptor checks
     if (!(desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD, MODE_REDUCE,
@@ -1077,7 +1276,7 @@ package bdl_ref_pkg;
     row_seq_t rows;
     int cols = int'(comb_columns(c));
     int bases = (mode == MODE_COMMIT2) ? 2 : int'(num_bases);
-    if (!(mode inside {MODE_COMMIT2, MODE_COMMITN})) return rows;
+    if (!(mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH})) return rows;
     if (bases > int'(MAX_BASES)) bases = int'(MAX_BASES);
     for (int j = cols - 1; j >= 0; j--) begin
       if (mode == MODE_COMMIT2) begin
@@ -1166,7 +1365,7 @@ package bdl_ref_pkg;
     if (n > MAX_BASES) n = MAX_BASES;
     for (int unsigned i = 0; i < n; i++) s[i] = job_blinded(desc, opnd, i, keys, entropy.rho[i]);
     unique case (desc.mode)
-      MODE_COMMIT2, MODE_COMMITN: begin
+      MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH: begin
         rows = commit_rows(desc.mode, desc.curve, n, desc.slots, s, slot_masks);
       end
       MODE_VARMUL: rows = varmul_rows(desc.curve, s[0], entropy.var_mask, num_slots, ctx);
@@ -1719,6 +1918,10 @@ package bdl_ref_pkg;
       $display("MODEL %s: R^3 mod M is wrong", name);
       errors++;
     end
+    if (m.nr2 != mod_sub('0, r2, m.modulus)) begin
+      $display("MODEL %s: -R^2 mod M is wrong", name);
+      errors++;
+    end
     prod = m.modulus[63:0] * m.ninv;
     if (prod != '1) begin
       $display("MODEL %s: -M^-1 mod 2^64 is wrong", name);
@@ -1908,6 +2111,179 @@ package bdl_ref_pkg;
     $display("MODEL %0d BLAKE2b vectors read", count);
     return errors;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // PEDHASH check
+  // --------------------------------------------------------------------------
+  // Bit k of M as the interface places it: bit k mod 8 of operand byte
+  // 32 + k / 8, zero at or past N
+  function automatic logic ped_opnd_bit(input opnd_t opnd, input int unsigned bit_len,
+                                        input int unsigned k);
+    /*verilator no_inline_task*/
+    if (k >= bit_len) return 1'b0;
+    return opnd[8*(32+k/8)+k%8];
+  endfunction
+
+  // The definition chunk by chunk on points: e_j (16^j G_i) summed
+  function automatic point_t ped_direct(input curve_e c, input opnd_t opnd,
+                                        input int unsigned bit_len, input point_t [7:0] base);
+    /*verilator no_inline_task*/
+    point_t acc = identity();
+    point_t step;
+    point_t term;
+    int unsigned k;
+    for (int unsigned i = 0; i < ped_segment_count(bit_len); i++) begin
+      step = base[i];
+      for (int unsigned j = 0; j < PED_SEG_CHUNKS; j++) begin
+        k = PED_SEG_BITS * i + PED_CHUNK_BITS * j;
+        if (k >= bit_len) break;
+        term = pt_mul(c, fe_t'(1 + ped_opnd_bit(opnd, bit_len, k) +
+                              2 * ped_opnd_bit(opnd, bit_len, k + 1)), step);
+        if (ped_opnd_bit(opnd, bit_len, k + 2)) term = pt_neg(c, term);
+        acc = pt_add(c, acc, term);
+        for (int d = 0; d < PED_DIGIT_W; d++) step = pt_dbl(c, step);
+      end
+    end
+    return acc;
+  endfunction
+
+  // Montgomery product mod l, R = 2^256
+  function automatic fe_t ped_montmul(input curve_e c, input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    fe_t l = order_l(c);
+    return mod_mul(mod_mul(a, b, l), mod_inv(CFG.curve[c].l.r1, l), l);
+  endfunction
+
+  // Decoder fields and the -R^2 reduction of every segment against <M_i>
+  function automatic int unsigned check_ped_scalars(input string name, input curve_e c,
+                                                    input opnd_t opnd, input int unsigned bit_len);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    bdl_mod_t lm = CFG.curve[c].l;
+    ped_msg_t msg = ped_message(opnd, bit_len);
+    ped_mag_t mag;
+    ped_mag_t fields;
+    fe_t k;
+    for (int unsigned i = 0; i < ped_segment_count(bit_len); i++) begin
+      mag = ped_magnitudes(msg, bit_len, i);
+      fields = ped_decoder_fields(msg, bit_len, i);
+      if (wide_t'(fields.pos) + wide_t'(mag.neg) != wide_t'(fields.neg) + wide_t'(mag.pos)) begin
+        $display("MODEL %s: decoder fields of segment %0d of N = %0d miss <M_i>", name, i, bit_len);
+        errors++;
+      end
+      if ((fields.pos >> PED_MAG_W) != '0 || (fields.neg >> PED_MAG_W) != '0) begin
+        $display("MODEL %s: decoder fields of segment %0d exceed 252 bits", name, i);
+        errors++;
+      end
+      for (int unsigned j = 0; j < PED_SEG_CHUNKS; j++) begin
+        if (fields.pos[PED_DIGIT_W*j+:PED_DIGIT_W] > 4'd8) begin
+          $display("MODEL %s: decoder field %0d of segment %0d is above 8", name, j, i);
+          errors++;
+        end
+      end
+      k = ped_montmul(c, mod_add(ped_montmul(c, fields.pos, lm.r2),
+                                 ped_montmul(c, fields.neg, lm.nr2), lm.modulus), fe_t'(1));
+      if (k != ped_segment_scalar(c, msg, bit_len, i)) begin
+        $display("MODEL %s: -R^2 reduction of segment %0d of N = %0d gives %h", name, i, bit_len,
+                 k);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
+  // Single chunks whose values are known, then random messages with set
+  // bits past N against the definition on points
+  function automatic int unsigned check_pedhash_curve(input string name, input curve_e c);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    int unsigned lengths[7] = '{1, 4, 8, 188, 190, 378, 582};
+    point_t [7:0] base;
+    opnd_t opnd;
+    int unsigned n;
+    bdl_desc_t desc;
+    fe_t r;
+    fe_t got;
+    point_t want;
+
+    for (int i = 0; i < 8; i++) base[i] = rand_point(c);
+
+    // 0 gives G, 1 gives 2 G, 111 gives -4 G, 0000 gives 17 G
+    opnd = '1;
+    opnd[256+:4] = 4'b0000;
+    if (pedhash(c, 1, ped_message(opnd, 1), 1'b0, '0, base, 1'b0) != compress(base[0]) ||
+        pedhash(c, 4, ped_message(opnd, 4), 1'b0, '0, base, 1'b0) !=
+        compress(pt_mul(c, fe_t'(17), base[0]))) begin
+      $display("MODEL %s: chunks of zero bits are not +1", name);
+      errors++;
+    end
+    opnd[256+:3] = 3'b111;
+    if (pedhash(c, 1, ped_message(opnd, 1), 1'b0, '0, base, 1'b0) !=
+        compress(pt_dbl(c, base[0])) ||
+        pedhash(c, 3, ped_message(opnd, 3), 1'b0, '0, base, 1'b1) !=
+        pt_neg(c, pt_mul(c, fe_t'(4), base[0])).x) begin
+      $display("MODEL %s: chunks 1 and 111 are not +2 and -4", name);
+      errors++;
+    end
+
+    foreach (lengths[i]) begin
+      for (int b = 0; b < OPND_BYTES / 32; b++) opnd[256*b+:256] = rand_fe();
+      n = ped_segment_count(lengths[i]);
+      r = rand_fe();
+      opnd[255:0] = r;
+      errors += check_ped_scalars(name, c, opnd, lengths[i]);
+      want = ped_direct(c, opnd, lengths[i], base);
+      got = pedhash(c, lengths[i], ped_message(opnd, lengths[i]), 1'b0, '0, base, 1'b0);
+      if (got != compress(want)) begin
+        $display("MODEL %s: hash of N = %0d is %h, the definition gives %h", name, lengths[i],
+                 got, compress(want));
+        errors++;
+      end
+      if (n < MAX_BASES) begin
+        want = pt_add(c, want, pt_mul(c, reduce_scalar(c, r), base[n]));
+        got = pedhash(c, lengths[i], opnd[256+:PED_MSG_W], 1'b1, r, base, 1'b1);
+        if (got != want.x) begin
+          $display("MODEL %s: commitment u of N = %0d is %h, the definition gives %h", name,
+                   lengths[i], got, want.x);
+          errors++;
+        end
+      end
+    end
+
+    // Descriptor rules
+    desc = ped_desc(c, 190, 1'b1, 1'b0, '0);
+    if (desc.num_bases != 7'd3 || ped_desc_refused(desc, MAX_SLOTS)) begin
+      $display("MODEL %s: descriptor of N = 190 with r is wrong", name);
+      errors++;
+    end
+    desc.num_bases = 7'd2;
+    if (!ped_desc_refused(desc, MAX_SLOTS)) begin
+      $display("MODEL %s: n = S passes with a commitment", name);
+      errors++;
+    end
+    desc = ped_desc(c, PED_BITS_MAX + 1, 1'b0, 1'b0, '0);
+    desc.num_bases = 7'd8;
+    if (!ped_desc_refused(desc, MAX_SLOTS) || !ped_desc_refused(ped_desc(c, 0, 1'b0, 1'b0, '0),
+                                                                 MAX_SLOTS)) begin
+      $display("MODEL %s: N = 0 or N = 1,513 passes", name);
+      errors++;
+    end
+    desc = ped_desc(c, 8, 1'b0, 1'b0, '0, 1'b1, 3'd2);
+    if (!ped_desc_refused(desc, MAX_SLOTS)) begin
+      $display("MODEL %s: a key for r passes without a commitment", name);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  task automatic check_pedhash();
+    /*verilator no_inline_task*/
+    int unsigned errors;
+    errors = check_pedhash_curve("Ed25519", CURVE_ED25519) +
+        check_pedhash_curve("Jubjub", CURVE_JUBJUB);
+    if (errors != 0) $fatal(1, "MODEL PEDHASH check failed with %0d errors", errors);
+    $display("MODEL PEDHASH checked against its definition");
+  endtask
 
   // Stops the run before any test trusts a wrong constant, recoding or digest
   task automatic check_constants();

@@ -7,6 +7,7 @@ module tb_model;
 
   initial begin
     check_constants();
+    check_pedhash();
     $display("PASS tb_model");
     $finish;
   end
