@@ -84,6 +84,7 @@ module bdl_cover
   desc_raw_t   desc_raw     [2];
   logic [63:0] last_desc    [2];
   int unsigned opnd_expected[2];
+  int unsigned opnd_limit   [2];
   int unsigned opnd_seen    [2];
   logic        result_open  [2];
   logic        status_open  [2];
@@ -114,7 +115,7 @@ module bdl_cover
     t.ctx  = 1'b0;
     for (int k = 0; k < 2; k++) begin
       if (job_active[k] && addr >= desc_addr(k, 3) &&
-          addr < desc_addr(k, 3) + 64'(8 * opnd_expected[k])) begin
+          addr < desc_addr(k, 3) + 64'(8 * opnd_limit[k])) begin
         t.kind = XFER_OPND;
         t.ctx  = 1'(k);
       end else if (in_ring(k, addr)) begin
@@ -178,6 +179,12 @@ module bdl_cover
   logic       cov_empty;
   logic       cov_full_blocks;
   cancel_e    cov_cancel;
+  int unsigned cov_segments;
+  logic       cov_commit;
+  logic       cov_r_key;
+  logic       cov_u;
+  int unsigned cov_len_mod3;
+  int unsigned cov_len_mod8;
 
   // ==========================================================================
   // Covergroups
@@ -192,6 +199,7 @@ module bdl_cover
       bins validate = {MODE_VALIDATE};
       bins batch = {MODE_BATCH};
       bins hash = {MODE_HASH};
+      bins pedhash = {MODE_PEDHASH};
     }
     cp_curve: coverpoint cov_curve {
       bins ed25519 = {CURVE_ED25519};
@@ -397,6 +405,42 @@ module bdl_cover
     }
   endgroup
 
+  // PEDHASH jobs that end with OK: segments and commitment on each curve,
+  // the source of r, the output kind and the length's residues
+  covergroup cg_pedhash;
+    cp_curve: coverpoint cov_curve {
+      bins ed25519 = {CURVE_ED25519};
+      bins jubjub = {CURVE_JUBJUB};
+    }
+    cp_segments: coverpoint cov_segments {
+      bins segments[] = {[1 : PED_SEG_MAX]};
+    }
+    cp_commit: coverpoint cov_commit {
+      bins hash = {1'b0};
+      bins commitment = {1'b1};
+    }
+    x_shape: cross cp_curve, cp_segments, cp_commit {
+      ignore_bins too_many = binsof (cp_segments) intersect {PED_SEG_MAX} &&
+          binsof (cp_commit) intersect {1'b1};
+    }
+    cp_r_source: coverpoint cov_r_key iff (cov_commit) {
+      bins memory = {1'b0};
+      bins key_slot = {1'b1};
+    }
+    x_curve_r_source: cross cp_curve, cp_r_source;
+    cp_output: coverpoint cov_u {
+      bins encoding = {1'b0};
+      bins u = {1'b1};
+    }
+    x_curve_output: cross cp_curve, cp_output;
+    cp_len_mod3: coverpoint cov_len_mod3 {
+      bins residue[] = {[0 : 2]};
+    }
+    cp_len_mod8: coverpoint cov_len_mod8 {
+      bins residue[] = {[0 : 7]};
+    }
+  endgroup
+
   cg_mode_curve  mode_curve_cov = new;
   cg_status_code status_code_cov = new;
   cg_abort_state abort_state_cov = new;
@@ -412,6 +456,7 @@ module bdl_cover
   cg_hash        hash_cov = new;
   cg_hash_cancel hash_cancel_cov = new;
   cg_hash_busy   hash_busy_cov = new;
+  cg_pedhash     pedhash_cov = new;
 
   // ==========================================================================
   // Sampling
@@ -457,7 +502,17 @@ module bdl_cover
       return;
     end
 
-    if (mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_BUILD} && code != ST_KEY) begin
+    if (mode == MODE_PEDHASH && code == ST_OK) begin
+      cov_segments = int'(ped_segments(ped_len_t'(raw[175:160])));
+      cov_commit   = raw[176];
+      cov_r_key    = raw[135];
+      cov_u        = raw[184];
+      cov_len_mod3 = int'(raw[175:160]) % 3;
+      cov_len_mod8 = int'(raw[162:160]);
+      pedhash_cov.sample();
+    end
+
+    if (mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH, MODE_BUILD} && code != ST_KEY) begin
       cov_claim = (code == ST_SLOT) ? OUTCOME_SLOT : (code == ST_BUSY) ? OUTCOME_BUSY : OUTCOME_OK;
       slot_claim_cov.sample();
     end
@@ -534,6 +589,7 @@ module bdl_cover
       desc_raw[k]      = '0;
       last_desc[k]     = '1;
       opnd_expected[k] = 0;
+      opnd_limit[k]    = 0;
       opnd_seen[k]     = 0;
       result_open[k]   = 1'b0;
       status_open[k]   = 1'b0;
@@ -632,6 +688,13 @@ module bdl_cover
                                                      desc_raw[t.ctx][22:16]));
               if (desc_raw[t.ctx][7:0] == MODE_HASH) begin
                 opnd_expected[t.ctx] = (int'(desc_raw[t.ctx][175:160]) + 7) / 8;
+              end
+              opnd_limit[t.ctx] = opnd_expected[t.ctx];
+              // A PEDHASH reads r only from memory, and its message from beat 4
+              if (desc_raw[t.ctx][7:0] == MODE_PEDHASH) begin
+                opnd_limit[t.ctx] = int'(PED_MSG_BEAT) + (int'(desc_raw[t.ctx][175:160]) + 63) / 64;
+                opnd_expected[t.ctx] = opnd_limit[t.ctx] -
+                    ((desc_raw[t.ctx][176] && !desc_raw[t.ctx][135]) ? 0 : int'(PED_MSG_BEAT));
               end
               hash_cancels[t.ctx]  = '0;
               batch_waited[t.ctx]  = desc_raw[t.ctx][7:0] == MODE_BATCH &&

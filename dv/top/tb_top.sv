@@ -737,6 +737,7 @@ module tb_top;
       raw[160+:16]  = 16'(j.msg_len);
       raw[384+:128] = j.person;
     end
+    if (j.desc.mode == MODE_PEDHASH) raw = ped_encode_desc(j.desc);
     return raw ^ j.raw_xor;
   endfunction
 
@@ -862,6 +863,11 @@ module tb_top;
     if (j.desc.mode == MODE_HASH) begin
       return $sformatf("HASH_%s_%s_%0d", j.desc.curve.name(),
                        pick_text(j.desc.key_sel[1].en, "KEY", "SCALAR"), hash_job_blocks(j));
+    end
+    // A PEDHASH counts per segment count and commitment
+    if (j.desc.mode == MODE_PEDHASH) begin
+      return $sformatf("PEDHASH_%s_S%0d_C%0d", j.desc.curve.name(),
+                       ped_segment_count(int'(j.desc.msg_len)), j.desc.ped_commit);
     end
     return $sformatf("%s_%s_%0d", j.desc.mode.name(), j.desc.curve.name(), n);
   endfunction
@@ -2268,6 +2274,8 @@ module tb_top;
   `include "test_hash_errors.svh"
   `include "test_hash_span.svh"
   `include "test_done_fault.svh"
+  `include "test_ped_common.svh"
+  `include "test_ped_model.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2333,6 +2341,7 @@ module tb_top;
       "hash_errors":      test_hash_errors();
       "hash_span":        test_hash_span();
       "done_fault":       test_done_fault();
+      "ped_model":        test_ped_model();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
