@@ -14,6 +14,9 @@
 //   set_latency(cycles)                     take the first beat of a read
 //                                           burst no earlier than cycles
 //                                           edges after its AR handshake
+//   set_write_latency(cycles)               take the response of a write
+//                                           burst no earlier than cycles
+//                                           edges after its last W beat
 //   add_error(write, lo, hi, resp, sticky)  answer resp for bursts touching
 //                                           bytes lo..hi (one-shot unless
 //                                           sticky)
@@ -63,8 +66,9 @@ module bdl_axi_mem #(
   } window_t;
 
   typedef struct {
-    axi_id_t    id;
-    logic [1:0] resp;
+    axi_id_t         id;
+    logic [1:0]      resp;
+    longint unsigned due;
   } bresp_t;
 
   logic        [7:0] mem            [logic    [63:0]];
@@ -88,6 +92,7 @@ module bdl_axi_mem #(
   bit                reseed = 1'b0;
   int unsigned       seed_value = 0;
   int unsigned       read_latency = 0;
+  int unsigned       write_latency = 0;
   longint unsigned   edges = 0;
   int unsigned       reads_out = 0;
   int unsigned       reads_peak = 0;
@@ -142,6 +147,10 @@ module bdl_axi_mem #(
 
   task automatic set_latency(input int unsigned cycles);
     read_latency = cycles;
+  endtask
+
+  task automatic set_write_latency(input int unsigned cycles);
+    write_latency = cycles;
   endtask
 
   task automatic add_error(input bit write, input logic [63:0] lo, input logic [63:0] hi,
@@ -375,6 +384,7 @@ module bdl_axi_mem #(
         if (wr_q[0].beat > wr_q[0].len) begin
           bresp.id   = wr_id_q[0];
           bresp.resp = wr_q[0].resp;
+          bresp.due  = edges + longint'((write_latency > 1) ? write_latency - 1 : 0);
           b_q[bresp.id].push_back(bresp);
           void'(wr_q.pop_front());
           void'(wr_id_q.pop_front());
@@ -399,7 +409,7 @@ module bdl_axi_mem #(
     // Next B from a random ID
     if (!b_busy) begin
       for (int i = 0; i < NumIds; i++) begin
-        if (b_q[i].size() != 0) ids.push_back(i);
+        if (b_q[i].size() != 0 && b_q[i][0].due <= edges) ids.push_back(i);
       end
       if ((ids.size() != 0) && !hold_b && pass(stall_b)) begin
         id = ids[$urandom_range(ids.size()-1)];
