@@ -52,8 +52,12 @@
   // Key slot that the background HASH jobs write
   localparam int BackgroundKey = 7;
 
-  // VARMUL, COMMIT2, COMMITN, REDUCE and HASH in turn, on the two slots of
-  // the curve; the HASH goes to a scalar or to a key slot
+  // PEDHASH jobs only, for a span measured beside them
+  static bit background_ped_only = 1'b0;
+
+  // VARMUL, COMMIT2, COMMITN, REDUCE, HASH and PEDHASH in turn, on the two
+  // slots of the curve; the HASH goes to a scalar or to a key slot, and r of
+  // a PEDHASH comes from memory or from that key slot
   static function automatic job_t background_job(input int unsigned step);
     job_t            j;
     fe_t  [7:0]      s;
@@ -63,7 +67,7 @@
 
     for (int i = 0; i < MAX_BASES; i++) s[i] = rand_fe();
     for (int i = 0; i < count; i++) bases[i] = 3'(first + $urandom_range(0, 1));
-    unique case (step % 5)
+    unique case (background_ped_only ? 5 : step % 6)
       0: begin
         j = job_point(1, MODE_VARMUL, background_curve, compress(rand_point(background_curve)),
                       s[0]);
@@ -71,13 +75,24 @@
       1: j = job_commit(1, background_curve, 2, slot_list(first, first + 1), s);
       2: j = job_commitn(1, background_curve, count, bases, s);
       3: j = job_reduce(1, background_curve, rand_wide());
-      default: begin
+      4: begin
         j = new_job(1, MODE_HASH, background_curve);
         j.msg_len = $urandom_range(0, 2048);
         j.msg_seed = $urandom();
         j.person = {$urandom(), $urandom(), $urandom(), $urandom()};
         j.msg_offset = 64'(8 * $urandom_range(0, 15));
-        if (step % 2 == 0) j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(BackgroundKey), scalar: 3'd0};
+        if (step / 6 % 2 == 0) j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(BackgroundKey), scalar: 3'd0};
+      end
+      default: begin
+        for (int i = count; i < MAX_BASES; i++) bases[i] = 3'(first + $urandom_range(0, 1));
+        j = job_ped(1, background_curve, $urandom_range(int'(PED_SEG_BITS) * (count - 1) + 1,
+                                                        int'(PED_SEG_BITS) * count),
+                    1'(count < MAX_BASES && $urandom_range(0, 1) == 1), 1'($urandom_range(0, 1)),
+                    bases);
+        ped_fill(j);
+        if (j.desc.ped_commit && key_valid[BackgroundKey] && $urandom_range(0, 1) == 1) begin
+          ped_key_r(j, BackgroundKey);
+        end
       end
     endcase
     return j;
