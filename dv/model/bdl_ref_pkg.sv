@@ -630,11 +630,10 @@ package bdl_ref_pkg;
     return mod_sub(m.pos, m.neg, order_l(c));
   endfunction
 
-  // Sum <M_i> G_i, plus r R at base S for a commitment; the encoding, or
-  // the canonical affine x for the u output
-  function automatic fe_t pedhash(input curve_e c, input int unsigned bit_len, input ped_msg_t msg,
-                                  input logic commit, input fe_t r, input point_t [7:0] base,
-                                  input logic u_out);
+  // Sum <M_i> G_i, plus r R at base S for a commitment
+  function automatic point_t pedhash_point(input curve_e c, input int unsigned bit_len,
+                                           input ped_msg_t msg, input logic commit, input fe_t r,
+                                           input point_t [7:0] base);
     /*verilator no_inline_task*/
     int unsigned segments = ped_segment_count(bit_len);
     ped_msg_t masked = msg;
@@ -644,6 +643,15 @@ package bdl_ref_pkg;
       acc = pt_add(c, acc, pt_mul(c, ped_segment_scalar(c, masked, bit_len, i), base[i]));
     end
     if (commit) acc = pt_add(c, acc, pt_mul(c, reduce_scalar(c, r), base[segments]));
+    return acc;
+  endfunction
+
+  // The encoding, or the canonical affine x for the u output
+  function automatic fe_t pedhash(input curve_e c, input int unsigned bit_len, input ped_msg_t msg,
+                                  input logic commit, input fe_t r, input point_t [7:0] base,
+                                  input logic u_out);
+    /*verilator no_inline_task*/
+    point_t acc = pedhash_point(c, bit_len, msg, commit, r, base);
     return u_out ? acc.x : compress(acc);
   endfunction
 
@@ -2113,6 +2121,163 @@ package bdl_ref_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // PEDHASH vectors
+  // --------------------------------------------------------------------------
+  // One line of the vector files: label curve N S c r message encoding x,
+  // then the generator id and the encoding of each base
+  typedef struct {
+    string       label;
+    curve_e      curve;
+    int unsigned bit_len;
+    int unsigned segments;
+    logic        commit;
+    fe_t         r;
+    ped_msg_t    msg;
+    fe_t         enc;
+    fe_t         x;
+    int unsigned id      [8];
+    fe_t         base_enc[8];
+  } ped_vector_t;
+
+  typedef ped_vector_t ped_vector_q_t[$];
+
+  function automatic int hex_digit(input byte ch);
+    /*verilator no_inline_task*/
+    if (ch >= "0" && ch <= "9") return int'(ch - "0");
+    if (ch >= "a" && ch <= "f") return int'(ch - "a") + 10;
+    if (ch >= "A" && ch <= "F") return int'(ch - "A") + 10;
+    return -1;
+  endfunction
+
+  // Byte string, byte 0 first; a bad digit gives ok 0
+  function automatic ped_msg_t hex_message(input string text, output logic ok);
+    /*verilator no_inline_task*/
+    ped_msg_t msg = '0;
+    int high;
+    int low;
+    ok = text.len() % 2 == 0 && text.len() / 2 <= PED_MSG_W / 8;
+    for (int i = 0; ok && i < text.len() / 2; i++) begin
+      high = hex_digit(text[2*i]);
+      low  = hex_digit(text[2*i+1]);
+      if (high < 0 || low < 0) ok = 1'b0;
+      else msg[8*i+:8] = 8'(16 * high + low);
+    end
+    return msg;
+  endfunction
+
+  // Vectors of one file; the count of bad lines in errors
+  function automatic ped_vector_q_t ped_read_vectors(input string path,
+                                                     output int unsigned errors);
+    /*verilator no_inline_task*/
+    ped_vector_q_t vectors;
+    ped_vector_t v;
+    string line;
+    string message;
+    int fd;
+    int unsigned curve_id;
+    int unsigned commit;
+    logic [255:0] enc_text;
+    logic [255:0] base_text[8];
+    logic ok;
+
+    errors = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("MODEL cannot open %s", path);
+      errors = 1;
+      return vectors;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(
+              line,
+              "%s %d %d %d %d %h %s %h %h %d %d %d %d %d %d %d %d %h %h %h %h %h %h %h %h",
+              v.label, curve_id, v.bit_len, v.segments, commit, v.r, message, enc_text, v.x,
+              v.id[0], v.id[1], v.id[2], v.id[3], v.id[4], v.id[5], v.id[6], v.id[7],
+              base_text[0], base_text[1], base_text[2], base_text[3], base_text[4],
+              base_text[5], base_text[6], base_text[7]
+          ) != 25 || curve_id > 1 || commit > 1) begin
+        $display("MODEL bad PEDHASH vector line: %s", line);
+        errors++;
+        continue;
+      end
+      v.curve  = curve_e'(curve_id);
+      v.commit = 1'(commit);
+      v.msg    = hex_message(message, ok);
+      if (!ok || message.len() != 2 * ((v.bit_len + 7) / 8)) begin
+        $display("MODEL bad PEDHASH message in line: %s", line);
+        errors++;
+        continue;
+      end
+      v.enc = fe_t'(text_bytes(512'(enc_text), 32));
+      for (int b = 0; b < 8; b++) v.base_enc[b] = fe_t'(text_bytes(512'(base_text[b]), 32));
+      vectors.push_back(v);
+    end
+    $fclose(fd);
+    if (vectors.size() == 0) begin
+      $display("MODEL %s holds no vectors", path);
+      errors++;
+    end
+    return vectors;
+  endfunction
+
+  // The bases of a vector as points; a base that fails to decode counts
+  function automatic int unsigned ped_vector_bases(input ped_vector_t v,
+                                                   output point_t [7:0] base);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    int unsigned n = v.segments + int'(v.commit);
+    decoded_t dec;
+    base = '0;
+    for (int unsigned b = 0; b < MAX_BASES; b++) begin
+      if (b >= n) begin
+        if (v.id[b] != 255 || v.base_enc[b] != '0) errors++;
+        continue;
+      end
+      dec = decompress(v.curve, v.base_enc[b]);
+      if (dec.verdict != DEC_OK) errors++;
+      base[b] = dec.pt;
+    end
+    return errors;
+  endfunction
+
+  // Both output kinds of every vector, and the descriptor shape it implies
+  function automatic int unsigned check_ped_vectors(input string path);
+    /*verilator no_inline_task*/
+    int unsigned errors;
+    ped_vector_q_t vectors = ped_read_vectors(path, errors);
+    point_t [7:0] base;
+    point_t acc;
+    bdl_desc_t desc;
+    foreach (vectors[i]) begin
+      if (ped_vector_bases(vectors[i], base) != 0) begin
+        $display("MODEL %s vector %0d: a base is unused yet named, or does not decode", path, i);
+        errors++;
+        continue;
+      end
+      desc = ped_desc(vectors[i].curve, vectors[i].bit_len, vectors[i].commit, 1'b0, '0);
+      if (ped_segment_count(vectors[i].bit_len) != vectors[i].segments ||
+          ped_desc_refused(desc, MAX_SLOTS)) begin
+        $display("MODEL %s vector %0d: N = %0d, S = %0d, c = %0d is no valid job", path, i,
+                 vectors[i].bit_len, vectors[i].segments, vectors[i].commit);
+        errors++;
+        continue;
+      end
+      acc = pedhash_point(vectors[i].curve, vectors[i].bit_len, vectors[i].msg,
+                          vectors[i].commit, vectors[i].r, base);
+      if (compress(acc) != vectors[i].enc || acc.x != vectors[i].x) begin
+        $display("MODEL %s vector %0d (%s, N = %0d): gives %h and x %h", path, i,
+                 vectors[i].label, vectors[i].bit_len, compress(acc), acc.x);
+        errors++;
+      end
+    end
+    $display("MODEL %0d PEDHASH vectors of %s read", vectors.size(), path);
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // PEDHASH check
   // --------------------------------------------------------------------------
   // Bit k of M as the interface places it: bit k mod 8 of operand byte
@@ -2279,10 +2444,17 @@ package bdl_ref_pkg;
   task automatic check_pedhash();
     /*verilator no_inline_task*/
     int unsigned errors;
+    string random_path = "dv/tests/cases/pedersen_random.txt";
+    string sapling_path = "dv/tests/cases/pedersen_sapling.txt";
     errors = check_pedhash_curve("Ed25519", CURVE_ED25519) +
         check_pedhash_curve("Jubjub", CURVE_JUBJUB);
     if (errors != 0) $fatal(1, "MODEL PEDHASH check failed with %0d errors", errors);
     $display("MODEL PEDHASH checked against its definition");
+    void'($value$plusargs("pedersen_random=%s", random_path));
+    void'($value$plusargs("pedersen_sapling=%s", sapling_path));
+    errors = check_ped_vectors(random_path) + check_ped_vectors(sapling_path);
+    if (errors != 0) $fatal(1, "MODEL PEDHASH vector check failed with %0d errors", errors);
+    $display("MODEL PEDHASH vectors checked");
   endtask
 
   // Stops the run before any test trusts a wrong constant, recoding or digest
