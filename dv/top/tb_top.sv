@@ -2276,6 +2276,9 @@ module tb_top;
   `include "test_done_fault.svh"
   `include "test_ped_common.svh"
   `include "test_ped_model.svh"
+  `include "test_ped_sapling.svh"
+  `include "test_ped_errors.svh"
+  `include "test_ped_span.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2342,6 +2345,9 @@ module tb_top;
       "hash_span":        test_hash_span();
       "done_fault":       test_done_fault();
       "ped_model":        test_ped_model();
+      "ped_sapling":      test_ped_sapling();
+      "ped_errors":       test_ped_errors();
+      "ped_span":         test_ped_span();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
