@@ -179,7 +179,7 @@ module bdl_cover
   logic       cov_empty;
   logic       cov_full_blocks;
   cancel_e    cov_cancel;
-  int unsigned cov_segments;
+  int unsigned cov_shape;
   logic       cov_commit;
   logic       cov_r_key;
   logic       cov_u;
@@ -412,17 +412,12 @@ module bdl_cover
       bins ed25519 = {CURVE_ED25519};
       bins jubjub = {CURVE_JUBJUB};
     }
-    cp_segments: coverpoint cov_segments {
-      bins segments[] = {[1 : PED_SEG_MAX]};
+    // Segment count S, plus 16 for a commitment
+    cp_shape: coverpoint cov_shape {
+      bins hash[] = {[1 : PED_SEG_MAX]};
+      bins commitment[] = {[17 : 16 + PED_SEG_MAX - 1]};
     }
-    cp_commit: coverpoint cov_commit {
-      bins hash = {1'b0};
-      bins commitment = {1'b1};
-    }
-    x_shape: cross cp_curve, cp_segments, cp_commit {
-      ignore_bins too_many = binsof (cp_segments) intersect {PED_SEG_MAX} &&
-          binsof (cp_commit) intersect {1'b1};
-    }
+    x_curve_shape: cross cp_curve, cp_shape;
     cp_r_source: coverpoint cov_r_key iff (cov_commit) {
       bins memory = {1'b0};
       bins key_slot = {1'b1};
@@ -503,8 +498,8 @@ module bdl_cover
     end
 
     if (mode == MODE_PEDHASH && code == ST_OK) begin
-      cov_segments = int'(ped_segments(ped_len_t'(raw[175:160])));
       cov_commit   = raw[176];
+      cov_shape    = int'(ped_segments(ped_len_t'(raw[175:160]))) + (cov_commit ? 16 : 0);
       cov_r_key    = raw[135];
       cov_u        = raw[184];
       cov_len_mod3 = int'(raw[175:160]) % 3;
