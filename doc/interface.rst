@@ -38,6 +38,12 @@ memory, optionally preceded by the first bytes of a key slot, and either
 reduces it modulo l into a scalar in memory or writes it whole into a key
 slot (section 6.8). Each context has its own hash unit.
 
+A PEDHASH job computes the windowed Pedersen hash of Sapling over generators
+held in table slots, optionally with a commitment term, and writes the
+encoding or the affine x-coordinate of the point (section 6.9). It serves
+Sapling's note commitment and Merkle-tree hash on Jubjub and computes the
+same construction on Ed25519.
+
 2. Ports
 ========
 
@@ -235,9 +241,11 @@ Bytes     Field   Meaning
 ========  ======  ===========================================================
 0         mode    job mode (section 6)
 1         curve   0 Ed25519, 1 Jubjub
-2         bases   base count, 2 for COMMIT2, 1 to 8 for COMMITN, 1 to 64
-                  for BATCH, zero for HASH, ignored otherwise
-3         build   slot written by BUILD, zero for HASH, ignored otherwise
+2         bases   base count, 2 for COMMIT2, 1 to 8 for COMMITN and
+                  PEDHASH, 1 to 64 for BATCH, zero for HASH, ignored
+                  otherwise
+3         build   slot written by BUILD, zero for HASH and PEDHASH,
+                  ignored otherwise
 4-5       tag     copied into the status word
 6-7       zero
 8-15      slots   byte k is the slot of base k, zero for HASH
@@ -245,9 +253,13 @@ Bytes     Field   Meaning
                   bits 6:3 zero
 17, 19    scalar  scalar index replaced by key select 0 and 1. In HASH,
                   byte 17 is the prefix length (0 for 32 bytes, 1 for 64
-                  bytes) and byte 19 is zero
-20-21     length  HASH: message length L in bytes, otherwise zero
-22-23     zero
+                  bytes) and byte 19 is zero. Both are zero in PEDHASH.
+20-21     length  HASH: message length L in bytes. PEDHASH: message length
+                  N in bits. Otherwise zero
+22        commit  PEDHASH: 1 for a commitment (term r*R), 0 for a hash.
+                  Otherwise zero
+23        output  PEDHASH: 0 for the encoding, 1 for the affine
+                  x-coordinate. Otherwise zero
 24-31     opnd    operand address, the message address in HASH
 32-39     result  result address
 40-47     status  status address
@@ -260,12 +272,16 @@ Bytes     Field   Meaning
 A descriptor that fails any check below ends with status BAD_DESC. The engine
 writes that status word, advances CONS and fetches nothing else for it.
 
-* The mode is 0 to 7 and the curve is 0 or 1.
+* The mode is 0 to 8 and the curve is 0 or 1.
 * COMMIT2 has base count 2, COMMITN has base count 1 to 8 and BATCH has base
   count 1 to 64.
+* PEDHASH has N from 1 to 1,512, commit byte 0 or 1, output byte 0 or 1,
+  and base count n = S + c, where S = ceil(N / 189) and c is the commit
+  byte, so n is at most 8.
 * Every slot of a used base, and the build slot of BUILD, is below the
   number of table slots (CONFIG[3:0]).
-* Key selects are enabled only in COMMIT2, COMMITN, VARMUL and HASH. In the
+* Key selects are enabled only in COMMIT2, COMMITN, VARMUL, HASH and
+  PEDHASH. In the
   first three, the scalar index of an enabled select is below the mode's
   scalar count (2, the base count, 1), and the two selects do not name the
   same scalar. REDUCE, BUILD, VALIDATE and BATCH take no key select, so a
@@ -274,6 +290,9 @@ writes that status word, advances CONS and fetches nothing else for it.
   (section 6.8). A prefix needs a destination, so a key slot never leaves
   the block even as a digest. Byte 17 is 0 or 1, and 0 when the prefix is
   not enabled. Bytes 2, 3, 8 to 15 and 19 are zero.
+* In PEDHASH, key select 0 may be enabled only in a commitment, where the
+  key replaces r, and key select 1 is not enabled. Bytes 3, 17, 19 and 48 to
+  63 are zero.
 * The operand address is 8-byte aligned, in HASH also when L is 0. The
   result address of a mode with a result, HASH without a destination among
   them, is 32-byte aligned, so the 32-byte result never crosses a 4 KiB
@@ -319,10 +338,13 @@ Mode  Name      Operands (bytes)        Slots used     Result
 7     HASH      message of L bytes      none           digest mod l (32 bytes),
                 (section 6.8)                          or the digest into the
                                                        destination key slot
+8     PEDHASH   r (0-31), message of N  bases 0 to     encoding or affine x of
+                bits from byte 32       count-1        the Pedersen hash or
+                (section 6.9)                          commitment
 ====  ========  ======================  =============  =========================
 
-G and H are the points from which the named slots were built. A COMMIT2 or
-COMMITN base may name the same slot twice.
+G and H are the points from which the named slots were built. A COMMIT2,
+COMMITN or PEDHASH base may name the same slot twice.
 
 6.2 Encodings
 -------------
@@ -553,6 +575,70 @@ ceil(T / 128)) blocks. A block whose bytes have not all arrived waits before
 its first cycle, and the wait counts toward the span only. The count is a
 constant per curve, output kind and block count, listed in the README.
 
+6.9 Windowed Pedersen hash
+--------------------------
+
+A PEDHASH job computes the Pedersen hash of a bit string M of N bits (N = 1
+to 1,512), or its windowed Pedersen commitment with randomness r, as the
+Zcash protocol specification defines them for Sapling. M is padded with zero
+bits to a multiple of 3 and split into chunks of three bits (s0, s1, s2),
+s0 being the first. The chunks are grouped into segments of 63 chunks, the
+last of which may be shorter, so the job has S = ceil(N / 189) segments.
+Chunk j of a segment has the value e_j = (1 - 2 s2)(1 + s0 + 2 s1), and
+segment i has the scalar <M_i> = sum of e_j 16^j. Base i, for i below S,
+holds the generator G_i of segment i, and in a commitment base S holds R.
+The result point is
+
+    sum over i < S of <M_i> G_i, plus r R in a commitment.
+
+A chunk that starts at or past bit N is missing and contributes nothing. It
+is not a chunk of three zero bits, whose value is +1.
+
+The operands are laid out as below. Operand beat k is the 8 bytes at the
+operand address plus 8k.
+
+=============  ===============================================================
+Bytes          Content
+=============  ===============================================================
+0-31           r, a little-endian 256-bit integer, read only in a commitment
+               without key select 0 (beats 0 to 3)
+32 onward      M in ceil(N / 8) bytes, bit k of M in bit (k mod 8) of byte
+               32 + floor(k / 8), read in every job (beats 4 to
+               3 + ceil(N / 64))
+=============  ===============================================================
+
+Bits at or past N in the last message byte, and the rest of the last beat,
+are ignored: the engine forces every message bit at or past N to zero before
+it forms chunks, so the padding bits of the last chunk are zero whatever
+memory holds. With key select 0, r is the 512-bit key of the named slot
+reduced modulo l, as every key scalar is. Each segment scalar and r are
+reduced modulo l and blinded (section 11.3) as COMMITN scalars, in base
+order.
+
+The message is read in bursts of at most 8 beats that never cross a 64-byte
+boundary, with at most two reads outstanding per context (section 6.7).
+SLVERR or DECERR on an operand read ends the job with BUS_ERR.
+
+The result is 32 bytes, selected by the output byte: the encoding of the
+point (section 6.2), or its affine x-coordinate as a canonical
+little-endian integer below p with bit 255 zero, which is the value
+Sapling's Extract_J returns. Either is written only after the release
+checks of every result (section 7.3). The slots, their claims, the rebuild
+locks and the statuses SLOT and KEY are those of COMMITN with n bases, and
+so are the meetings of its requests (section 13). A PEDHASH never ends
+INVALID, because its slots hold points that BUILD validated.
+
+Sapling's note commitment hashes 582 bits with S = 4 and c = 1 over the
+slots of its four generators and R, and its Merkle-tree hash hashes 516 bits
+with S = 3 and c = 0. Both use the x-coordinate output. The host places the
+personalization bits at the front of M.
+
+The compute count is a constant per curve and base count, so per curve, S
+and c, and is listed in the README. With an idle other context, a memory
+that never stalls and an entropy source that always offers a word, the span
+is a constant per curve, S, c, source of r, number of operand beats read and
+offset of the operand address within its 64-byte line.
+
 7. Errors, abort and alarm
 ==========================
 
@@ -593,6 +679,10 @@ In HASH the hash unit stops at once, the outstanding message reads are
 drained, and its buffers, chaining value, working vector, byte counter,
 prefix copy and digest are zeroized with the context, as they are at every
 job end.
+
+In PEDHASH the message, r, the segment scalars and the registers of the
+segment decoder are job secrets, because a note's value and address are
+private. They are zeroized with the context, within the same 64 cycles.
 
 7.3 Faults and alarm
 --------------------
@@ -735,14 +825,16 @@ Words               Use
 next B/32 for each  rho of the scalar, least significant word first (word q
 blinded scalar      gives bits 32q + 31 to 32q), with B = BLIND_W. The
                     scalars come in descriptor order, v then r for COMMIT2,
-                    scalar 0 to n - 1 for COMMITN and k for VARMUL.
+                    scalar 0 to n - 1 for COMMITN, the S segment scalars
+                    and then r for PEDHASH, and k for VARMUL.
 last, BUILD         mask word, bits [5t+4:5t] give m_t of table t = 0 to 3,
                     bits 31:20 unused
 last, VARMUL        mask word, bits 2:0 give the k-table mask m, bits 31:3
                     unused
 ==================  ==========================================================
 
-The word count of each mode is listed below, with n the base count of COMMITN.
+The word count of each mode is listed below, with n the base count of COMMITN
+and PEDHASH.
 Ed25519 COMMITN with 8 bases takes 33 words.
 
 ========  ========  ========
@@ -752,6 +844,7 @@ BATCH     1         1
 COMMIT2   9         5
 HASH      1         1
 COMMITN   1 + 4n    1 + 2n
+PEDHASH   1 + 4n    1 + 2n
 VARMUL    6         4
 BUILD     2         2
 REDUCE    1         1
@@ -767,7 +860,7 @@ The words are job secrets and are zeroized with the context (section 7.2).
 
 After its reduction modulo l, every scalar k that drives a secret point
 multiplication is replaced by k' = k + rho l. These are v and r of COMMIT2,
-every scalar of COMMITN and k of VARMUL. rho is BLIND_W bits wide and formed
+every scalar of COMMITN and PEDHASH and k of VARMUL. rho is BLIND_W bits wide and formed
 from the scalar's entropy words with bit 0 replaced by the complement of bit
 0 of k. l is odd, so k' is always odd, which both recodings need. REDUCE,
 BUILD and VALIDATE are not blinded, and neither is the lP check, whose scalar
@@ -944,13 +1037,22 @@ count
 HASH of 65,535 bytes to a scalar, compute count        at most 27,000
 HASH span, no stalls, read latency up to 32 cycles     at most the compute
                                                        count plus 100
+PEDHASH compute count with base count n                at most the COMMITN
+                                                       count for n plus 300
+PEDHASH note commitment on Jubjub (582 bits, S = 4,    at most 20,500
+c = 1), compute count
+PEDHASH Merkle-tree hash on Jubjub (516 bits, S = 3,   at most 15,000
+c = 0), compute count
+PEDHASH span, no stalls, read and write latencies up   at most the compute
+to 32 cycles                                           count plus 250
 =====================================================  ===================
 
 The 64-cycle abort bound holds during blinding and during the masked walk of
 a BUILD, whose slot is then left EMPTY, and in every phase of BATCH,
 including its wait for the batch area and the record intake, and in every
-phase of HASH. The COMMIT2 target also holds while the other context reads
-the 64 records of a BATCH or streams the 65,535-byte message of a HASH.
+phase of HASH and PEDHASH. The COMMIT2 target also holds while the other
+context reads the 64 records of a BATCH, streams the 65,535-byte message of
+a HASH or runs PEDHASH jobs.
 
 The compute phase of HASH starts with the first block of the hash unit, which
 waits for its bytes but not for the Z word, and the REDUCE routine of a HASH
