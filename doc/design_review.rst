@@ -543,3 +543,65 @@ form.
      - The engine forms the index once and passes it on, and the register
        sits under the assertion guard.
      - ``memop`` unit test, top tests ``batch_model``, ``batch_reject``
+
+8. Review of the windowed Pedersen hash
+=======================================
+
+The PEDHASH mode of release 1.4 was reviewed before design work by a
+reviewer who had only the requirements and the plan. The reviewer worked
+note commitments and Merkle-tree hashes, message lengths at the segment and
+byte edges, the scalar formation, blinding, the u output, the descriptor
+checks, slots, aborts and the budgets through the mode. Four findings, DR24
+to DR27, are listed below in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR24
+     - N = 188 gives a last chunk of bits 186 to 188. Bit 188 lies past N
+       in the last byte, but the decoder masked only whole chunks, so a host
+       that leaves that bit at 1 turns the chunk's +(1 + s0 + 2 s1) into its
+       negative and the hash is wrong. N = 1, 4, 8, 190 and 1,324 fail the
+       same way.
+     - medium
+     - The decoder forces every message bit at or past N to zero before it
+       forms chunks, and chunk j is missing when 3j is at least N. Both
+       masks are thermometer decodes of N.
+     - top test ``ped_model`` (N = 1, 2, 4, 8, 188, 190, 1,324 with c = 0
+       and all-ones bytes past the message), ``segdec`` unit test
+   * - DR25
+     - With r read from memory the message started at lane bit 256, and
+       with r from a key slot or no commitment at lane bit 0, so a decoder
+       wired to one position read r's bits as chunks, or lost the first
+       256 message bits, in the other.
+     - low
+     - The message always starts at operand byte 32 and lane bit 256.
+       Operand bytes 0 to 31 hold r and are read only when r comes from
+       memory, and base S takes its scalar from lane 0 or the key copy.
+     - top tests ``ped_sapling`` (note commitment with r from memory and
+       from a key slot, Merkle-tree hash), ``ped_model``
+   * - DR26
+     - With S = 2, N = 190 reads 3 message beats and N = 378 reads 6, and r
+       from memory adds 4 beats, so a testbench that checks one span per
+       curve, S and c sees spread in an idle system.
+     - low
+     - The compute count is a constant per curve, S and c. The idle span is
+       a constant per curve, S, c, source of r, operand beat count and line
+       offset, and the budget states read and write latencies up to 32.
+     - top test ``ped_span`` (zero spread of the count over N within S, r
+       source and data, and of the idle span within each group of equal
+       reads)
+   * - DR27
+     - A segment count formed by compares against multiples of 189
+       saturates at 8, so N = 1,600 with no commitment and n = 8 passed the
+       check n = S + c and hashed bits 0 to 1,511 only.
+     - low
+     - N above 1,512 is BAD_DESC.
+     - top test ``ped_errors`` (N = 0, 1,513, 2,047, n one above and one
+       below S + c), ``bus`` unit test
