@@ -54,7 +54,7 @@
  * ----------------------------------------------------------------------------
  */
 #define BDL_ID_VALUE            0x42444C45u
-#define BDL_VERSION_VALUE       0x00010300u
+#define BDL_VERSION_VALUE       0x00010400u
 
 #define BDL_CONFIG_SLOTS_SHIFT  0u
 #define BDL_CONFIG_SLOTS_MASK   0x0000000Fu
@@ -128,7 +128,8 @@ enum bdl_mode {
   BDL_MODE_REDUCE   = 4,
   BDL_MODE_VALIDATE = 5,
   BDL_MODE_BATCH    = 6,
-  BDL_MODE_HASH     = 7
+  BDL_MODE_HASH     = 7,
+  BDL_MODE_PEDHASH  = 8
 };
 
 enum bdl_curve {
@@ -167,6 +168,8 @@ enum bdl_status {
 #define BDL_DESC_BASE_SLOTS     8u
 #define BDL_DESC_KEY_SEL        16u
 #define BDL_DESC_MSG_LEN        20u
+#define BDL_DESC_PED_COMMIT     22u
+#define BDL_DESC_PED_OUTPUT     23u
 #define BDL_DESC_OPND_ADDR      24u
 #define BDL_DESC_RESULT_ADDR    32u
 #define BDL_DESC_STATUS_ADDR    40u
@@ -195,6 +198,19 @@ struct bdl_key_sel {
 #define BDL_HASH_BLOCK_BYTES    128u
 #define BDL_HASH_BLOCK_CYCLES   50u
 
+/* PEDHASH: msg_len holds N in bits, bases n = S + c with S = ceil(N / 189),
+ * r in operand bytes 0 to 31 (read only in a commitment without key select
+ * 0) and the message from operand byte 32, bit k in bit k % 8 of byte
+ * 32 + k / 8. Key select 0 replaces r and keeps a zero scalar byte.
+ */
+#define BDL_PED_BITS_MAX        1512u
+#define BDL_PED_SEGMENT_BITS    189u
+#define BDL_PED_MSG_OFFSET      32u
+#define BDL_PED_HASH            0u
+#define BDL_PED_COMMIT          1u
+#define BDL_PED_OUT_ENCODING    0u
+#define BDL_PED_OUT_X           1u
+
 struct bdl_desc {
   uint8_t            mode;
   uint8_t            curve;
@@ -205,7 +221,8 @@ struct bdl_desc {
   uint8_t            base_slot[BDL_MAX_BASES];
   struct bdl_key_sel key_sel[BDL_KEY_SELECTS];
   uint16_t           msg_len;
-  uint16_t           reserved1;
+  uint8_t            ped_commit;
+  uint8_t            ped_output;
   uint64_t           opnd_addr;
   uint64_t           result_addr;
   uint64_t           status_addr;
