@@ -544,7 +544,7 @@ form.
        sits under the assertion guard.
      - ``memop`` unit test, top tests ``batch_model``, ``batch_reject``
 
-8. Review of the windowed Pedersen hash
+9. Review of the windowed Pedersen hash
 =======================================
 
 The PEDHASH mode of release 1.4 was reviewed before design work by a
