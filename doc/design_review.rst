@@ -545,20 +545,11 @@ form.
      - ``memop`` unit test, top tests ``batch_model``, ``batch_reject``
 
 8. Findings on release 1.3
-===================
+==========================
+
 A review of release 1.3 found the faults below in its timing, its structure,
 its documents and its synthesis recipe. They are named RH1 to RH4 and listed
 in the same form.
-=======
-9. Review of the windowed Pedersen hash
-=======================================
-
-The PEDHASH mode of release 1.4 was reviewed before design work by a
-reviewer who had only the requirements and the plan. The reviewer worked
-note commitments and Merkle-tree hashes, message lengths at the segment and
-byte edges, the scalar formation, blinding, the u output, the descriptor
-checks, slots, aborts and the budgets through the mode. Four findings, DR24
-to DR27, are listed below in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -569,7 +560,6 @@ to DR27, are listed below in the same form.
      - Severity
      - Fix
      - Covered by
-<<<<<<< HEAD
    * - RH1
      - An 8 KiB HASH message that starts 32 bytes off a 64-byte line, hashed
        to a scalar at a read latency of 32 cycles, had a span of its
@@ -610,7 +600,26 @@ to DR27, are listed below in the same form.
        and the paths between units in the whole netlist, and fails on the
        lesser slack. The whole-netlist figure is printed as well.
      - ``make synth``, ``make synth-mul``
-=======
+
+9. Review of the windowed Pedersen hash
+=======================================
+
+The PEDHASH mode of release 1.4 was reviewed before design work by a
+reviewer who had only the requirements and the plan. The reviewer worked
+note commitments and Merkle-tree hashes, message lengths at the segment and
+byte edges, the scalar formation, blinding, the u output, the descriptor
+checks, slots, aborts and the budgets through the mode. Four findings, DR24
+to DR27, are listed below in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - DR24
      - N = 188 gives a last chunk of bits 186 to 188. Bit 188 lies past N
        in the last byte, but the decoder masked only whole chunks, so a host
@@ -653,4 +662,3 @@ to DR27, are listed below in the same form.
      - N above 1,512 is BAD_DESC.
      - top test ``ped_errors`` (N = 0, 1,513, 2,047, n one above and one
        below S + c), ``bus`` unit test
->>>>>>> pdoc
