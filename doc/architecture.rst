@@ -350,3 +350,34 @@ state codes, so that a flipped bit ends the context's job with FAULT. A
 record holds the destination and the prefix slot, whose KEY_CLEAR also
 cancels the write, and it takes a written digest back when an abort comes
 before the commit point.
+
+9. Windowed Pedersen hash
+=========================
+
+PEDHASH computes the Sapling Pedersen hash of a message of up to 1,512 bits,
+or its windowed Pedersen commitment, as a COMMITN over generator slots whose
+scalars are formed from the message. The ring reads r into operand lane 0
+when it comes from memory, and the message always from lane bit 256 (DR25),
+so its 1,512 bits fit in lanes 1 to 6.
+
+The segment decoder ``bdl_segdec`` sits beside the context. In the cycle the
+context takes the descriptor, it loads one register per chunk with the
+chunk's presence, a thermometer decode of N by compares, and two registers
+with the number of bits in the last chunk. In the last cycle of the fetch it
+forms every segment at once from fixed lane positions. A message bit at or
+past N is forced to zero (DR24), and each present chunk j of segment i gives
+the 4-bit field e_j + 4 in P_i and the field 4 in N_i, so P_i - N_i =
+<M_i> with no carry between fields. A missing chunk is zero in both. The
+context writes P_i into lane i and moves r from lane 0 into lane S in that
+cycle, and N_i, which depends on N alone, comes straight from the chunk
+registers on the engine's offset input.
+
+The routine reduces each base's scalar as MontMul(P, R^2 mod l) +
+MontMul(h, R^3 mod l) + MontMul(N, -R^2 mod l), where h is the high half of
+a key scalar and is zero for a segment, and then blinds it and runs COMMITN's
+comb over the n bases. The result is either encoded or written as the
+canonical affine x after the same release checks. The compute count
+therefore depends on the curve and n alone.
+
+The message, the lanes, r and the chunk registers are job secrets and are
+cleared with the context's other operands.
