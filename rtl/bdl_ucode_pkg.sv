@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 7542;
+  localparam int unsigned UCODE_DEPTH = 7610;
   localparam int unsigned UCODE_AW = 13;
 
   // l windows per group of the VARMUL spread
@@ -28,6 +28,10 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 13'd70;
   localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 13'd5271;
   localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 13'd5283;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_ED25519 = 13'd7542;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_JUBJUB = 13'd7552;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_ED25519 = 13'd7547;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_JUBJUB = 13'd7557;
 
   function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,
                                                 input bdl_pkg::curve_e curve);
@@ -41,6 +45,8 @@ package bdl_ucode_pkg;
       bdl_pkg::MODE_REDUCE: return jubjub ? ENTRY_REDUCE_JUBJUB : ENTRY_REDUCE_ED25519;
       bdl_pkg::MODE_VALIDATE: return jubjub ? ENTRY_VALIDATE_JUBJUB : ENTRY_VALIDATE_ED25519;
       bdl_pkg::MODE_BATCH: return jubjub ? ENTRY_BATCH_JUBJUB : ENTRY_BATCH_ED25519;
+      bdl_pkg::MODE_PEDHASH: return jubjub ? ENTRY_PEDHASH_JUBJUB : ENTRY_PEDHASH_ED25519;
+      bdl_pkg::MODE_PEDHASH_U: return jubjub ? ENTRY_PEDHASH_U_JUBJUB : ENTRY_PEDHASH_U_ED25519;
       default: return ENTRY_NONE;
     endcase
   endfunction

@@ -70,6 +70,7 @@ PT = sim.SRC_PT
 ENTROPY = sim.SRC_Z
 OPLI = sim.SRC_OPLI
 OPHI = sim.SRC_OPHI
+OPNI = sim.SRC_OPNI
 FONE = 7
 
 
@@ -661,6 +662,16 @@ def reduce_scalar(a, dst, low, high, temp):
     a.mul(dst, low, K("K_R2"), order=1)
     a.mul(temp, high, K("K_R3"), order=1)
     a.add(dst, dst, temp, order=1)
+    a.mul(dst, dst, ONE, order=1)
+
+
+def reduce_segment(a, dst, low, high, offset, temps):
+    """(h 2^256 + w - o) mod l, with o below 2^256 taken off by -R^2 mod l."""
+    a.mul(dst, low, K("K_R2"), order=1)
+    a.mul(temps[0], high, K("K_R3"), order=1)
+    a.mul(temps[1], offset, K("K_NR2"), order=1)
+    a.add(temps[0], temps[0], temps[1], order=1)
+    a.add(dst, dst, temps[0], order=1)
     a.mul(dst, dst, ONE, order=1)
 
 
@@ -1402,9 +1413,8 @@ def release_ops(a):
     a.tb(2, 0)
 
 
-def encode(a):
-    """Affine result from r0, r1 and the inverse in r4, checked and written."""
-    a.label("encode")
+def affine_check(a):
+    """Affine x and y in r0, r1, a fault unless the point is on the curve."""
     a.mul(0, 0, 4)
     a.mul(1, 1, 4)
     a.mul(2, 0, 0)
@@ -1416,10 +1426,26 @@ def encode(a):
     a.eq(0, 3, 5)
     negate_flag(a, 0)
     a.tb(2, 0)
+
+
+def encode(a):
+    """Affine result from r0, r1 and the inverse in r4, checked and written."""
+    a.label("encode")
+    affine_check(a)
     a.mul(6, 0, ONE)
     a.mul(7, 1, ONE)
     a.bit(1, 6, 0)
     a.res(7, 1)
+    a.ret()
+
+
+def encode_u(a):
+    """Plain affine x with bit 255 clear, after the checks of the encoding."""
+    a.label("encode_u")
+    affine_check(a)
+    a.mul(6, 0, ONE)
+    a.fset(1, 0)
+    a.res(6, 1)
     a.ret()
 
 
@@ -1454,13 +1480,17 @@ def commit2(a, curve):
     a.ret()
 
 
-def commitn(a, curve):
+def commitn(a, curve, name="commitn", segments=False):
+    """Scalars of every base, then the comb. With segments, the PEDHASH offsets are taken off."""
     tag = CURVE_TAGS[curve.index]
-    a.label("commitn_" + tag)
+    a.label("%s_%s" % (name, tag))
     a.fset(FONE, 1)
     a.loop(1, nbase=True)
     a.assume_blind()
-    reduce_scalar(a, 10, OPLI, OPHI, 11)
+    if segments:
+        reduce_segment(a, 10, OPLI, OPHI, OPNI, (11, 12))
+    else:
+        reduce_scalar(a, 10, OPLI, OPHI, 11)
     a.scl(0, 10, by_counter=True)
     a.blnd(0, by_counter=True)
     a.endl(1)
@@ -1966,7 +1996,9 @@ def batch_subroutines(a):
 # Program
 # =============================================================================
 MODE_ORDER = ["MODE_COMMIT2", "MODE_COMMITN", "MODE_VARMUL", "MODE_BUILD", "MODE_REDUCE", "MODE_VALIDATE",
-              "MODE_BATCH"]
+              "MODE_BATCH", "MODE_PEDHASH", "MODE_PEDHASH_U"]
+FIRST_MODES = MODE_ORDER[:6]
+LATE_MODES = MODE_ORDER[7:]
 
 
 class Program:
@@ -1982,7 +2014,7 @@ class Program:
         # job routines, one per mode and curve
         for curve in sim.CURVES:
             tag = CURVE_TAGS[curve.index]
-            for mode in MODE_ORDER[:-1]:
+            for mode in FIRST_MODES:
                 a.label("%s_%s" % (mode, tag))
                 self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
                 getattr(self, "_" + mode.lower())(a, tag)
@@ -2015,6 +2047,17 @@ class Program:
             a.label("batch_decomp_" + CURVE_TAGS[curve.index])
             batch_decompress(a, curve)
             a.ret()
+
+        # PEDHASH after BATCH, for the same reason
+        for curve in sim.CURVES:
+            tag = CURVE_TAGS[curve.index]
+            for mode in LATE_MODES:
+                a.label("%s_%s" % (mode, tag))
+                self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
+                getattr(self, "_" + mode.lower())(a, tag)
+        for curve in sim.CURVES:
+            commitn(a, curve, "pedhash", segments=True)
+        encode_u(a)
         a.resolve()
         self.words = a.words
         self.labels = a.labels
@@ -2036,6 +2079,18 @@ class Program:
     def _mode_commitn(self, a, tag):
         a.call("commitn_" + tag)
         self._finish(a, tag)
+
+    def _mode_pedhash(self, a, tag):
+        a.call("pedhash_" + tag)
+        self._finish(a, tag)
+
+    @staticmethod
+    def _mode_pedhash_u(a, tag):
+        a.call("pedhash_" + tag)
+        a.call("release")
+        a.call("inv_" + tag)
+        a.call("encode_u")
+        a.end()
 
     def _mode_varmul(self, a, tag):
         a.fset(FONE, 1)

@@ -145,6 +145,7 @@ SRC_PT = PK.src["SRC_PT"]
 SRC_Z = PK.src["SRC_Z"]
 SRC_OPLI = PK.src["SRC_OPLI"]
 SRC_OPHI = PK.src["SRC_OPHI"]
+SRC_OPNI = PK.src["SRC_OPNI"]
 
 BATCH_COUNTS = (1, 2, 3, 4, 5, 8)
 BATCH_TIMED = (1, 2, 8, 16, 32, 64)
@@ -152,6 +153,13 @@ BATCH_PHASES = {"batch_reduce": "reduction", "batch_decomp": "decompression", "b
                 "batch_main": "main loop", "batch_join": "finish"}
 FLAG_RES = 16
 DIGIT_RES = 24
+
+PED_CHUNK_BITS = PK.consts["PED_CHUNK_BITS"]
+PED_SEG_CHUNKS = PK.consts["PED_SEG_CHUNKS"]
+PED_SEG_BITS = PED_CHUNK_BITS * PED_SEG_CHUNKS
+PED_MARGIN = 300
+# Sapling jobs: curve, message bits, commitment, budget of the u output
+PED_NAMED = {"NoteCommit": (1, 582, 1, 20500), "MerkleCRH": (1, 516, 0, 15000)}
 
 # ALU ops by the sources and state they use
 READS_A = {"A_ADD", "A_SUB", "A_CNEG", "A_CSEL", "A_MOV", "A_CLR255", "A_EQ", "A_LTM", "A_BIT",
@@ -536,6 +544,49 @@ def padded(n):
 
 
 # =============================================================================
+# Windowed Pedersen hash
+# =============================================================================
+def ped_segments(length):
+    return -(-length // PED_SEG_BITS)
+
+
+def ped_hash_scalars(bits):
+    """<M_i> of each segment, as the Zcash protocol specification defines them."""
+    bits = list(bits) + [0] * (-len(bits) % PED_CHUNK_BITS)
+    chunks = [bits[k:k + PED_CHUNK_BITS] for k in range(0, len(bits), PED_CHUNK_BITS)]
+    out = []
+    for first in range(0, len(chunks), PED_SEG_CHUNKS):
+        total = 0
+        for j, (s0, s1, s2) in enumerate(chunks[first:first + PED_SEG_CHUNKS]):
+            total += (1 - 2 * s2) * (1 + s0 + 2 * s1) * 16 ** j
+        out.append(total)
+    return out
+
+
+def ped_magnitudes(message, length):
+    """Pairs (P_i, N_i) of the segment decoder from the message bytes.
+
+    Bits at or past the length are cleared first. A present chunk j has
+    e_j + 4 in field j of P_i and 4 in field j of N_i, a missing chunk zero
+    in both.
+    """
+    value = int.from_bytes(message, "little") & ((1 << length) - 1)
+    pairs = []
+    for i in range(ped_segments(length)):
+        pos = neg = 0
+        for j in range(PED_SEG_CHUNKS):
+            k = PED_CHUNK_BITS * (PED_SEG_CHUNKS * i + j)
+            if k >= length:
+                break
+            chunk = (value >> k) & 7
+            magnitude = 1 + (chunk & 1) + 2 * ((chunk >> 1) & 1)
+            pos |= (4 - magnitude if chunk & 4 else 4 + magnitude) << (4 * j)
+            neg |= 4 << (4 * j)
+        pairs.append((pos, neg))
+    return pairs
+
+
+# =============================================================================
 # Machine
 # =============================================================================
 class SimError(Exception):
@@ -544,7 +595,7 @@ class SimError(Exception):
 
 class Job:
     def __init__(self, mode, curve, num_bases=1, slots=None, build_slot=0, opl=None, oph=None,
-                 pt=0, z=1, num_slots=8, ctx=0, rho=None, masks=None, mask_word=0):
+                 pt=0, z=1, num_slots=8, ctx=0, rho=None, masks=None, mask_word=0, nmag=None):
         self.mode = mode
         self.curve = curve
         self.num_bases = num_bases
@@ -552,6 +603,7 @@ class Job:
         self.build_slot = build_slot
         self.opl = (opl or []) + [0] * (8 - len(opl or []))
         self.oph = (oph or []) + [0] * (8 - len(oph or []))
+        self.nmag = (nmag or []) + [0] * (8 - len(nmag or []))
         self.pt = pt
         self.z = z
         self.num_slots = num_slots
@@ -613,6 +665,7 @@ class Machine:
             KC["K_SQRTM1"]: cfg["sqrtm1_m"],
             KC["K_GX"]: cfg["gx_m"],
             KC["K_GY"]: cfg["gy_m"],
+            KC["K_NR2"]: -R * R % mod,
         }
         if k not in table:
             raise SimError("undefined constant %d" % k)
@@ -641,6 +694,8 @@ class Machine:
             return job.opl[self.counters[1] % 8]
         if code == SRC_OPHI:
             return job.oph[self.counters[1] % 8]
+        if code == SRC_OPNI:
+            return job.nmag[self.counters[1] % 8]
         raise SimError("undefined source 0x%02x" % code)
 
     # table RAM addressing
@@ -1069,6 +1124,7 @@ class Checker:
         self.cycles = {}
         self.calls = {}
         self.batch_phases = {}
+        self.ped_rows = []
         self.ctx = 0
 
     def fail(self, what, detail):
@@ -1357,10 +1413,104 @@ class Checker:
         if digits != set(range(-8, 9)):
             self.fail("MODE_BATCH", "%s digits %s not covered" % (curve.name, sorted(digits)))
 
+    def ped_pool(self, curve):
+        """Eight generator slots with random masks, and the RAM that holds them."""
+        rng = self.rng
+        points = [curve.mul(rng.randrange(1, curve.l), curve.g) for _ in range(8)]
+        masks = [tuple(rng.getrandbits(5) for _ in range(4)) for _ in range(8)]
+        return points, masks, self.slot_ram(curve, points, masks)
+
+    def ped_message(self, length):
+        """Message bytes with random bits past the length up to the end of its last beat."""
+        rng = self.rng
+        size = 8 * -(-length // 64)
+        tail = (1 << (8 * size)) - (1 << length)
+        if rng.getrandbits(1):
+            tail &= rng.getrandbits(8 * size)
+        bits = [rng.getrandbits(1) for _ in range(length)]
+        value = sum(bit << k for k, bit in enumerate(bits)) | tail
+        return bits, value.to_bytes(size, "little")
+
+    def ped_length(self, segments):
+        rng = self.rng
+        low, high = PED_SEG_BITS * (segments - 1) + 1, PED_SEG_BITS * segments
+        return rng.choice([low, high, rng.randint(low, high), rng.randint(low, high)])
+
+    def check_pedhash(self, curve, pool, segments, commit, u_out, length=None, wide_r=False):
+        """One PEDHASH job against the sum of <M_i> G_i + r R."""
+        rng = self.rng
+        points, masks, ram = pool
+        n = segments + commit
+        length = length or self.ped_length(segments)
+        bits, message = self.ped_message(length)
+        pairs = ped_magnitudes(message, length)
+        slots = [rng.randrange(8) for _ in range(n)]
+        opl = [pos for pos, _ in pairs]
+        oph = [0] * segments
+        nmag = [neg for _, neg in pairs]
+        scalars = ped_hash_scalars(bits)
+        if commit:
+            low = rng.choice([rng.getrandbits(256), curve.l - 1, 0, (1 << 256) - 1])
+            high = rng.getrandbits(256) if wide_r else 0
+            opl.append(low)
+            oph.append(high)
+            scalars.append((high << 256) + low)
+        expect = (0, 1)
+        for base, k in enumerate(scalars):
+            expect = curve.add(expect, curve.mul(k % curve.l, points[slots[base]]))
+        mode = "MODE_PEDHASH_U" if u_out else "MODE_PEDHASH"
+        job = Job(MODES[mode], curve.index, num_bases=n, slots=slots + [0] * (8 - n), opl=opl, oph=oph,
+                  nmag=nmag, z=rng.getrandbits(256), rho=self.entropy(curve, n),
+                  masks=[masks[slot] for slot in slots])
+        name = "%s_%d" % (mode, n)
+        machine = self.run(name, job, dict(ram))
+        result = expect[0] if u_out else curve.encode(expect)
+        if machine and machine.result != result:
+            self.fail(name, "%s N=%d c=%d %s result %x expected %x" % (
+                curve.name, length, commit, "key r" if wide_r else "r", machine.result, result))
+
+    def check_pedhashes(self, curve):
+        for n in range(1, 9):
+            self.check_commit(curve, n, "MODE_COMMITN")
+        pool = self.ped_pool(curve)
+        named = {(ped_segments(length), commit): length
+                 for index, length, commit, _ in PED_NAMED.values() if index == curve.index}
+        for u_out in (0, 1):
+            for commit in (0, 1):
+                for segments in range(1, 9 - commit):
+                    length = named.get((segments, commit)) if u_out else None
+                    for wide_r in ((0, 1) if commit else (0,)):
+                        self.check_pedhash(curve, pool, segments, commit, u_out, length, wide_r)
+
+    def count(self, name, curve):
+        """Cycle count of a routine in context 0, None when it did not run."""
+        return self.cycles.get((name, CURVES[curve].name, 0), (None,))[0]
+
+    def ped_budgets(self):
+        """PEDHASH counts against COMMITN plus the margin, and the named Jubjub jobs."""
+        rows = []
+        for curve in CURVES:
+            for n in range(1, 9):
+                commitn = self.count("MODE_COMMITN_%d" % n, curve.index)
+                counts = [self.count("MODE_PEDHASH_%d" % n, curve.index),
+                          self.count("MODE_PEDHASH_U_%d" % n, curve.index)]
+                if commitn is None or None in counts:
+                    continue
+                rows.append((curve.name, n, commitn, counts))
+                for mode, count in zip(("MODE_PEDHASH", "MODE_PEDHASH_U"), counts):
+                    if count > commitn + PED_MARGIN:
+                        self.fail(mode, "%s n=%d count %d above COMMITN %d + %d" % (
+                            curve.name, n, count, commitn, PED_MARGIN))
+        for job, (curve, length, commit, budget) in PED_NAMED.items():
+            count = self.count("MODE_PEDHASH_U_%d" % (ped_segments(length) + commit), curve)
+            if count is not None and count > budget:
+                self.fail("MODE_PEDHASH_U", "%s count %d above %d" % (job, count, budget))
+        return rows
+
     def check_all(self, only=None):
         for curve in CURVES:
             for mode in ["MODE_REDUCE", "MODE_COMMIT2", "MODE_COMMITN", "MODE_VALIDATE",
-                         "MODE_VARMUL", "MODE_BUILD", "MODE_BATCH"]:
+                         "MODE_VARMUL", "MODE_BUILD", "MODE_BATCH", "MODE_PEDHASH"]:
                 if only and mode not in only:
                     continue
                 if not self.program.has(MODES[mode], curve.index):
@@ -1377,8 +1527,11 @@ class Checker:
                             self.check_commit(curve, count, mode)
                     elif mode == "MODE_BATCH":
                         self.check_batches(curve, big=run == 0)
+                    elif mode == "MODE_PEDHASH":
+                        self.check_pedhashes(curve)
                     else:
                         self.check_varmul(curve, mode)
+        self.ped_rows = self.ped_budgets()
         return self.errors
 
     def report(self):
@@ -1404,6 +1557,17 @@ class Checker:
                 if n in BATCH_TIMED:
                     print("%-8s %4d %8d %s" % (curve, n, sum(phases.values()),
                                               " ".join("%13d" % phases.get(name, 0) for name in names)))
+        if self.ped_rows:
+            print()
+            print("%-8s %4s %8s %8s %8s %8s" % ("pedhash", "n", "commitn", "encoding", "u", "budget"))
+            for curve, n, commitn, counts in self.ped_rows:
+                print("%-8s %4d %8d %8d %8d %8d" % (curve, n, commitn, counts[0], counts[1], commitn + PED_MARGIN))
+            for job, (curve, length, commit, budget) in PED_NAMED.items():
+                n = ped_segments(length) + commit
+                count = self.count("MODE_PEDHASH_U_%d" % n, curve)
+                if count is not None:
+                    print("%-10s %-8s N=%d n=%d u output %d cycles, budget %d" % (
+                        job, CURVES[curve].name, length, n, count, budget))
 
 
 def main():
