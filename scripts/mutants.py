@@ -63,6 +63,7 @@ UNITS = {
     "frf":        ("datapath", ["rtl/bdl_frf.sv", "rtl/bdl_alu.sv"], "frf"),
     "scalar":     ("datapath", ["rtl/bdl_scalar.sv"], "scalar"),
     "hash":       ("datapath", ["rtl/bdl_hash.sv"], "hash"),
+    "segdec":     ("datapath", ["rtl/bdl_segdec.sv"], "segdec"),
 }
 
 # Fixed operator list, tried in this order on the right-hand side of a line
