@@ -38,6 +38,14 @@ module tb_gate;
   localparam int HashPrefixSlot = 5;
   localparam int HashDestSlot = 6;
 
+  // Sapling's PEDHASH shapes on Jubjub and their count targets (the
+  // datasheet, section 12)
+  localparam int unsigned NoteBits = 582;
+  localparam int unsigned MerkleBits = 516;
+  localparam int unsigned NoteBudget = 20_500;
+  localparam int unsigned MerkleBudget = 15_000;
+  localparam int PedKeySlot = 3;
+
   // ==========================================================================
   // Clock, reset and the block
   // ==========================================================================
@@ -254,8 +262,10 @@ module tb_gate;
     return j;
   endfunction
 
-  function automatic job_t job_build(input int k, input int slot, input fe_t enc);
+  function automatic job_t job_build(input int k, input int slot, input fe_t enc,
+                                     input curve_e curve = CURVE_ED25519);
     job_t j = new_job(k, MODE_BUILD);
+    j.desc.curve = curve;
     j.desc.build_slot = 3'(slot);
     j.opnd[255:0] = enc;
     return j;
@@ -305,6 +315,21 @@ module tb_gate;
   function automatic void hash_set_keys(inout job_t j, input int prefix_slot, input int dest_slot);
     j.desc.key_sel[0] = '{en: 1'b1, slot: 3'(prefix_slot), scalar: 3'd0};
     j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(dest_slot), scalar: 3'd0};
+  endfunction
+
+  // Message and r of the operands, every bit past the message set, so that
+  // a design that reads them fails
+  function automatic job_t job_pedhash(input int k, input int unsigned bit_len, input logic commit,
+                                       input logic [7:0][2:0] slot_list, input ped_msg_t msg,
+                                       input fe_t r);
+    job_t j = new_job(k, MODE_PEDHASH);
+    logic [15:0] tag = j.desc.tag;
+    j.desc = ped_desc(CURVE_JUBJUB, bit_len, commit, 1'b1, slot_list);
+    j.desc.tag = tag;
+    j.opnd = '1;
+    j.opnd[255:0] = r;
+    for (int unsigned b = 0; b < bit_len; b++) j.opnd[256+b] = msg[b];
+    return j;
   endfunction
 
   function automatic int unsigned hash_job_blocks(input job_t j);
@@ -373,7 +398,7 @@ module tb_gate;
     end
     for (int b = 0; b < 4; b++) u_mem.write_word(j.desc.result_addr + 64'(8 * b), Poison);
     u_mem.write_word(j.desc.status_addr, '0);
-    raw = encode_desc(j.desc);
+    raw = (j.desc.mode == MODE_PEDHASH) ? ped_encode_desc(j.desc) : encode_desc(j.desc);
     for (int b = 0; b < DESC_BEATS; b++) begin
       u_mem.write_word(RingArea + ContextStride * k + 64'(DESC_BYTES) * slot_offset + 64'(8 * b),
                        raw[64*b+:64]);
@@ -810,6 +835,144 @@ module tb_gate;
     if (alarm !== 1'b0) fail("alarm raised");
   endtask
 
+  // --------------------------------------------------------------------------
+  // notecommit: PEDHASH of NoteCommit's and MerkleCRH's shapes on Jubjub
+  // --------------------------------------------------------------------------
+  // Encoding of one Sapling generator of the file, checked against its
+  // affine coordinates
+  task automatic sapling_generator(input string path, input string name, output fe_t enc);
+    string line;
+    string label;
+    int fd;
+    int unsigned curve_id;
+    int unsigned id;
+    logic [255:0] enc_text;
+    fe_t x;
+    fe_t y;
+    decoded_t dec;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %s %h %h %h", curve_id, id, label, enc_text, x, y) != 6) begin
+        fail($sformatf("bad generator line: %s", line));
+      end
+      if (curve_id != 32'(CURVE_JUBJUB) || label != name) continue;
+      $fclose(fd);
+      dec = decompress(CURVE_JUBJUB, le_bytes(enc_text));
+      if (dec.verdict != DEC_OK || dec.pt.x != x || dec.pt.y != y) begin
+        fail($sformatf("Jubjub generator %s does not decode to its coordinates", name));
+      end
+      enc = le_bytes(enc_text);
+      return;
+    end
+    $fclose(fd);
+    fail($sformatf("%s holds no Jubjub generator %s", path, name));
+  endtask
+
+  // Message and r of the first vector of a label in the Sapling file
+  task automatic sapling_vector(input string path, input string label, output ped_vector_t v);
+    ped_vector_q_t vectors;
+    int unsigned errors;
+    vectors = ped_read_vectors(path, errors);
+    if (errors != 0) fail($sformatf("%s has %0d bad lines", path, errors));
+    foreach (vectors[i]) begin
+      if (vectors[i].label == label && vectors[i].curve == CURVE_JUBJUB) begin
+        v = vectors[i];
+        return;
+      end
+    end
+    fail($sformatf("%s holds no %s vector", path, label));
+  endtask
+
+  function automatic logic [7:0][2:0] base_slots(input int list[$]);
+    logic [7:0][2:0] slot_list = '0;
+    foreach (list[i]) slot_list[i] = 3'(list[i]);
+    return slot_list;
+  endfunction
+
+  function automatic ped_msg_t rand_message();
+    ped_msg_t msg;
+    for (int i = 0; i < $bits(ped_msg_t) / 32; i++) msg[32*i+:32] = $urandom();
+    return msg;
+  endfunction
+
+  task automatic check_ped_pair(input string label, input job_t first, input job_t second,
+                                input int unsigned budget);
+    if (first.sw.code != ST_OK || second.sw.code != ST_OK) begin
+      fail($sformatf(
+           "%s ended %s and %s", label, first.sw.code.name(), second.sw.code.name()));
+    end
+    if (first.sw.cycles != second.sw.cycles) begin
+      fail($sformatf("%s counts differ: %0d and %0d", label, first.sw.cycles, second.sw.cycles));
+    end
+    if (first.sw.cycles > budget) begin
+      fail($sformatf("%s count %0d above its budget %0d", label, first.sw.cycles, budget));
+    end
+  endtask
+
+  task automatic test_notecommit();
+    string generators = "dv/tests/cases/pedersen_generators.txt";
+    string vectors = "dv/tests/cases/pedersen_sapling.txt";
+    ped_vector_t note;
+    ped_vector_t merkle;
+    fe_t g0;
+    fe_t h;
+    fe_t r;
+    job_t build0, build1, memory_job, key_job, vector_job, random_job;
+    longint unsigned start;
+
+    void'($value$plusargs("pedersen_generators=%s", generators));
+    void'($value$plusargs("pedersen_sapling=%s", vectors));
+    sapling_vector(vectors, "note", note);
+    sapling_vector(vectors, "merkle", merkle);
+    if (note.bit_len != NoteBits || merkle.bit_len != MerkleBits) begin
+      fail($sformatf("Sapling vectors of %0d and %0d bits", note.bit_len, merkle.bit_len));
+    end
+
+    // G_0 in slot 0 and R in slot 1, both contexts at once, with random
+    // stalls on every AXI4 channel
+    u_mem.set_stalls(20, 20, 20, 20, 20);
+    start  = cycle;
+    sapling_generator(generators, "G0", g0);
+    sapling_generator(generators, "R", h);
+    build0 = job_build(0, 0, g0, CURVE_JUBJUB);
+    build1 = job_build(1, 1, h, CURVE_JUBJUB);
+    run_pair(build0, build1, 150_000);
+    measured("build_pair_cycles", cycle - start);
+    measured("build_jubjub_compute_cycles", build0.sw.cycles);
+
+    // NoteCommit's shape. Context 0 takes the message and rcm of a Sapling
+    // vector with r from memory. Context 1 takes a random message and r from
+    // a key slot, whose 512 bits are r plus a random multiple of l.
+    r = rand_scalar(CURVE_JUBJUB);
+    key_write(PedKeySlot, wide_t'(r) + wide_t'(order_l(CURVE_JUBJUB)) * wide_t'(rand_fe() >> 6));
+    memory_job = job_pedhash(0, NoteBits, 1'b1, base_slots('{0, 0, 0, 0, 1}),
+                             note.msg, note.r);
+    key_job = job_pedhash(1, NoteBits, 1'b1, base_slots('{0, 1, 0, 1, 1}),
+                          rand_message(), rand_fe());
+    key_job.desc.key_sel[0] = '{en: 1'b1, slot: 3'(PedKeySlot), scalar: 3'd0};
+    start = cycle;
+    run_pair(memory_job, key_job, 40_000);
+    check_ped_pair("NoteCommit", memory_job, key_job, NoteBudget);
+    measured("notecommit_pair_cycles", cycle - start);
+    measured("notecommit_jubjub_compute_cycles", memory_job.sw.cycles);
+
+    // MerkleCRH's shape, a Sapling vector's message and a random one
+    vector_job = job_pedhash(0, MerkleBits, 1'b0, base_slots('{0, 1, 0}),
+                             merkle.msg, rand_fe());
+    random_job = job_pedhash(1, MerkleBits, 1'b0, base_slots('{1, 1, 0}),
+                             rand_message(), rand_fe());
+    start = cycle;
+    run_pair(vector_job, random_job, 30_000);
+    check_ped_pair("MerkleCRH", vector_job, random_job, MerkleBudget);
+    measured("merklecrh_pair_cycles", cycle - start);
+    measured("merklecrh_jubjub_compute_cycles", vector_job.sw.cycles);
+    if (alarm !== 1'b0) fail("alarm raised");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -851,6 +1014,7 @@ module tb_gate;
         "commit2_ed25519": test_commit2();
         "batch4":          test_batch4();
         "hash2":           test_hash2();
+        "notecommit":      test_notecommit();
         default:           fail($sformatf("unknown test %s", test_name));
       endcase
     end
