@@ -136,8 +136,7 @@
   // Idle spans
   // --------------------------------------------------------------------------
   // A group of jobs with equal operand reads: curve, S, c, source of r,
-  // beat count and offset of the operands in their 64-byte line. Its jobs
-  // differ in N, data, output kind and context.
+  // beat count and offset of the operands in their 64-byte line
   typedef struct {
     string       name;
     curve_e      curve;
@@ -148,31 +147,42 @@
     int unsigned offset;
   } ped_group_t;
 
+  // Two jobs in context 0 that differ in N, data and output kind, then one
+  // in context 1. The compute phase of context k starts in a cycle of frame
+  // phase k (the datasheet, section 12), so with the operands in at one
+  // phase the span of context 1 is that of context 0 plus 1 or minus 3.
   static task automatic ped_span_group(input ped_group_t g);
     job_t j;
+    int k;
+    int unsigned pick;
     longint span_ref = 0;
     int unsigned beats_ref = 0;
-    for (int i = 0; i < 2; i++) begin
-      j = job_ped(i, g.curve, g.lengths[i], g.commit, g.u_out[i], ped_span_slots(g.curve));
-      ped_fill(j, 1'(i));
+    for (int i = 0; i < 3; i++) begin
+      k = (i == 2) ? 1 : 0;
+      pick = (i == 0) ? 0 : 1;
+      j = job_ped(k, g.curve, g.lengths[pick], g.commit, g.u_out[i%2], ped_span_slots(g.curve));
+      ped_fill(j, 1'(i % 2));
       if (g.key_r) ped_key_r(j, 1 + $urandom_range(0, PedSpanKeys - 1));
       j.fixed_addr = 1'b1;
-      j.desc.opnd_addr = default_opnd_addr(i, prod[i]) + 64'(g.offset);
-      j.desc.result_addr = default_result_addr(i, prod[i]);
-      j.desc.status_addr = default_status_addr(i, prod[i]);
+      j.desc.opnd_addr = default_opnd_addr(k, prod[k]) + 64'(g.offset);
+      j.desc.result_addr = default_result_addr(k, prod[k]);
+      j.desc.status_addr = default_status_addr(k, prod[k]);
       run_job(j);
       if (j.sw.code != ST_OK) fail($sformatf("%s ended with %s", g.name, j.sw.code.name()));
       if (i == 0) begin
         span_ref = j.span;
         beats_ref = ped_beats_read(j);
         measured($sformatf("pedhash_%s_beats", g.name), longint'(beats_ref));
-        measured($sformatf("pedhash_%s_span_idle", g.name), j.span);
-      end else begin
-        if (ped_beats_read(j) != beats_ref) fail($sformatf("%s mixes operand reads", g.name));
-        if (j.span != span_ref) begin
-          target_missed($sformatf("%s span %0d in context 1, %0d in context 0", g.name, j.span,
-                                  span_ref));
-        end
+      end else if (ped_beats_read(j) != beats_ref) begin
+        fail($sformatf("%s mixes operand reads", g.name));
+      end
+      if (i != 1) measured($sformatf("pedhash_%s_span_idle_ctx%0d", g.name, k), j.span);
+      if (i == 1 && j.span != span_ref) begin
+        target_missed($sformatf("%s span %0d and %0d in context 0", g.name, span_ref, j.span));
+      end
+      if (i == 2 && j.span != span_ref + 1 && j.span != span_ref - 3) begin
+        target_missed($sformatf("%s span %0d in context 1, %0d in context 0", g.name, j.span,
+                                span_ref));
       end
       if (j.span > longint'(j.sw.cycles) + PedSpanMargin) begin
         target_missed($sformatf("%s span %0d, count %0d", g.name, j.span, j.sw.cycles));
