@@ -203,6 +203,12 @@ module bdl_segdec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !job_q |-> (nmag_o == '0) && (lanes_o == '0));
 
+  // No output shows the last chunk's bit counts while the mask is zero, so
+  // they are checked here
+  a_idle_registers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !job_q |-> (chunk_q == '0) && !tail_two_q && !tail_three_q && !commit_q);
+
   // The masks follow from the decoded length alone
   a_mask_thermometer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (chunk_q & (chunk_q + 1'b1)) == '0);
