@@ -291,8 +291,8 @@ writes that status word, advances CONS and fetches nothing else for it.
   the block even as a digest. Byte 17 is 0 or 1, and 0 when the prefix is
   not enabled. Bytes 2, 3, 8 to 15 and 19 are zero.
 * In PEDHASH, key select 0 may be enabled only in a commitment, where the
-  key replaces r, and key select 1 is not enabled. Bytes 3, 17, 19 and 48 to
-  63 are zero.
+  key replaces r, and key select 1 is not enabled. Bytes 3, 17, 18, 19 and
+  48 to 63 are zero.
 * The operand address is 8-byte aligned, in HASH also when L is 0. The
   result address of a mode with a result, HASH without a destination among
   them, is 32-byte aligned, so the 32-byte result never crosses a 4 KiB
@@ -636,8 +636,8 @@ personalization bits at the front of M.
 The compute count is a constant per curve and base count, so per curve, S
 and c, and is listed in the README. With an idle other context, a memory
 that never stalls and an entropy source that always offers a word, the span
-is a constant per curve, S, c, source of r, number of operand beats read and
-offset of the operand address within its 64-byte line.
+is a constant per context, curve, S, c, source of r, number of operand beats
+read and offset of the operand address within its 64-byte line.
 
 7. Errors, abort and alarm
 ==========================
@@ -1020,7 +1020,9 @@ points, the entropy words, the phase in which the operands arrived or the
 other context's load. Waiting for entropy lengthens the span from descriptor
 accepted to status written and never the compute count. With an idle other
 context, a memory that never stalls and an entropy source that always offers
-a word, the span is also a constant.
+a word, the span is also a constant in each context. The spans of the two
+contexts can differ by a few cycles, because each context starts its compute
+phase in its own frame phase.
 
 The targets are listed below. They hold with the hardening, which is always
 on, and the COMMIT2 span holds with the other context busy.
