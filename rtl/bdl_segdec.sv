@@ -45,7 +45,10 @@ module bdl_segdec
   // would save about 420 flops but put an AND-OR between the flops and the
   // multiplier's operand network. The bit count of the last chunk and the
   // commitment flag add three flops, and the segment count is read from the
-  // mask.
+  // mask. The length is registered as the descriptor is taken and expanded
+  // in the next cycle, because the descriptor arrives late in its cycle.
+  ped_len_t    length_q;
+  logic        expand_q;
   chunk_mask_t chunk_q;
   logic        tail_two_q;  // last chunk holds bit 1
   logic        tail_three_q;  // last chunk holds bit 2
@@ -72,28 +75,43 @@ module bdl_segdec
 
   always_comb begin
     for (int unsigned g = 0; g < Chunks; g++) begin
-      chunk_d[g] = (32'(bit_len_i) > g * ChunkW);
+      chunk_d[g] = (32'(length_q) > g * ChunkW);
     end
   end
 
-  assign len_residue = residue3(bit_len_i);
+  assign len_residue = residue3(length_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      length_q <= '0;
+      expand_q <= 1'b0;
+      commit_q <= 1'b0;
+    end else if (wipe_i) begin
+      length_q <= '0;
+      expand_q <= 1'b0;
+      commit_q <= 1'b0;
+    end else begin
+      expand_q <= load_i;
+      if (load_i) begin
+        length_q <= bit_len_i;
+        commit_q <= commit_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chunk_q      <= '0;
       tail_two_q   <= 1'b0;
       tail_three_q <= 1'b0;
-      commit_q     <= 1'b0;
     end else if (wipe_i) begin
       chunk_q      <= '0;
       tail_two_q   <= 1'b0;
       tail_three_q <= 1'b0;
-      commit_q     <= 1'b0;
-    end else if (load_i) begin
+    end else if (expand_q) begin
       chunk_q      <= chunk_d;
       tail_two_q   <= (len_residue != 2'd1);
       tail_three_q <= (len_residue == 2'd0);
-      commit_q     <= commit_i;
     end
   end
 
@@ -173,9 +191,9 @@ module bdl_segdec
     end else if (wipe_i) begin
       job_q <= 1'b0;
       len_q <= '0;
-    end else if (load_i) begin
+    end else if (expand_q) begin
       job_q <= 1'b1;
-      len_q <= bit_len_i;
+      len_q <= length_q;
     end
   end
 
@@ -190,7 +208,8 @@ module bdl_segdec
                (int'(num_bases_i) == load_bases));
 
   a_load_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !wipe_i && !decode_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_i |-> !wipe_i && !decode_i && !expand_q);
 
   a_decode_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decode_i |-> job_q && !wipe_i);
@@ -207,7 +226,8 @@ module bdl_segdec
   // they are checked here
   a_idle_registers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !job_q |-> (chunk_q == '0) && !tail_two_q && !tail_three_q && !commit_q);
+    !job_q && !expand_q |-> (chunk_q == '0) && !tail_two_q && !tail_three_q && !commit_q &&
+                            (length_q == '0));
 
   // The masks follow from the decoded length alone
   a_mask_thermometer :
@@ -225,7 +245,7 @@ module bdl_segdec
 
     a_lane_r :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_q && (b == segments) |-> (lanes_o[b] == lanes_i[0]));
+      job_q && commit_q && (b == segments) |-> (lanes_o[b] == lanes_i[0]));
 
     // A P field is zero wherever its N field is
     a_fields_present :

@@ -31,6 +31,7 @@ bind bdl_ctx bdl_zero_ctx_chk u_zero_ctx_chk (
     .chunks_i    (u_segdec.chunk_q),
     .tails_i     ({u_segdec.tail_three_q, u_segdec.tail_two_q}),
     .commit_i    (u_segdec.commit_q),
+    .length_i    (u_segdec.length_q),
     .result_i    (result_q),
     .has_result_i(has_result_q),
     .pick_i      (`BDL_ZERO_PICK)

@@ -40,6 +40,7 @@ module bdl_zero_ctx_chk
     input logic [  ChunksW-1:0] chunks_i,
     input logic [          1:0] tails_i,
     input logic                 commit_i,
+    input ped_len_t             length_i,
     input fe_t                  result_i,
     input logic                 has_result_i,
 
@@ -98,7 +99,7 @@ module bdl_zero_ctx_chk
   // a free data source. The decoder's registers are read whole.
   always_comb begin
     operands_zero = (z_i[1:0] == '0) && !mask_word_i[0] && (chunks_i == '0) && (tails_i == '0) &&
-        !commit_i;
+        !commit_i && (length_i == '0);
     result_zero = 1'b1;
     for (int word = 0; word < BLIND_MAX / 32; word++) begin
       for (int base = 0; base < MAX_BASES; base++) begin
@@ -118,7 +119,8 @@ module bdl_zero_ctx_chk
   end
 `else
   assign operands_zero = (opl_i == '0) && (pt_i == '0) && (key_hi_i == '0) && (z_i == '0) &&
-      (rho_i == '0) && (mask_word_i == '0) && (chunks_i == '0) && (tails_i == '0) && !commit_i;
+      (rho_i == '0) && (mask_word_i == '0) && (chunks_i == '0) && (tails_i == '0) && !commit_i &&
+      (length_i == '0);
   assign result_zero = (result_i == '0);
 `endif
 

@@ -482,7 +482,7 @@ module tb_ctx;
     reset_held = !rst_n;
   end
 
-  // The decoder's N words in the start cycle, the lanes of the last fetch
+  // The decoder's N words in the cycle after the start, the lanes of the last fetch
   // cycle and of the first align cycle, and the decode cycles
   logic [3:0] prev_state;
   fe_t [7:0] prev_lanes;
@@ -495,7 +495,7 @@ module tb_ctx;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.state_q == StStart) begin
+      if (prev_state == StStart) begin
         start_nmag = dut.u_engine.nmag_i;
         start_seen = 1'b1;
       end
@@ -1119,7 +1119,7 @@ module tb_ctx;
     exp_nmag = '0;
     exp_scalar = '0;
     if (pedhash) ped_expected(exp_pmag, exp_nmag, exp_scalar);
-    if (!start_seen || start_nmag != exp_nmag) fail("N words wrong in the start cycle");
+    if (!start_seen || start_nmag != exp_nmag) fail("N words wrong in the cycle after the start");
     exp_decode = pedhash && exp_fetch && job_err_after < 0 && !mask_fetch &&
         !(job_abort_at inside {AT_FETCH, AT_ENTROPY});
     if (n_decode != base_decode + int'(exp_decode))

@@ -282,6 +282,8 @@ module tb_segdec;
     bit_len   = ped_len_t'($urandom);
     num_bases = base_idx_t'($urandom);
     commit    = 1'($urandom);
+    // The masks follow one cycle after the load
+    @(negedge clk);
   endtask
 
   task automatic wipe_job(input int unsigned cycles);
