@@ -315,7 +315,10 @@ def proof_config(base, work, top, mutated):
                      f"opt -fast\n"
                      f"async2sync\n"
                      f"setundef -init -zero\n")
-    partitions = "[collect *]\njoin *\n"
+    # Wires inside generate blocks are not cut points, so that a unit built
+    # of many small blocks (the segment decoder has four wires per chunk,
+    # about 2,000) is not split into a partition for each of them.
+    partitions = "[match *]\ngold-nomatch g_*\n\n[collect *]\njoin *\n"
     strategies = ("[strategy induction]\nuse sby\nengine smtbmc yices\ndepth 2\nxprop off\n\n"
                   "[strategy pdr]\nuse sby\nengine abc pdr\nxprop off\n")
     return "\n".join(sides) + "\n" + partitions + "\n" + strategies
