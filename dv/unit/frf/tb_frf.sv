@@ -861,6 +861,9 @@ module tb_frf;
       clear = $urandom % 500 == 0;
       tick();
     end
+    // One idle cycle, so that the last random op writes its entry before
+    // the next step loads the bank through the product port
+    tick();
   endtask
 
   // --------------------------------------------------------------------------
