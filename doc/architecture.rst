@@ -360,10 +360,11 @@ scalars are formed from the message. The ring reads r into operand lane 0
 when it comes from memory, and the message always from lane bit 256 (DR25),
 so its 1,512 bits fit in lanes 1 to 6.
 
-The segment decoder ``bdl_segdec`` sits beside the context. In the cycle the
-context takes the descriptor, it loads one register per chunk with the
-chunk's presence, a thermometer decode of N by compares, and two registers
-with the number of bits in the last chunk. In the last cycle of the fetch it
+The segment decoder ``bdl_segdec`` sits beside the context. It registers N
+in the cycle the context takes the descriptor, because the descriptor
+arrives late in that cycle, and in the next cycle loads one register per
+chunk with the chunk's presence, a thermometer decode of N by compares, and
+two registers with the number of bits in the last chunk. In the last cycle of the fetch it
 forms every segment at once from fixed lane positions. A message bit at or
 past N is forced to zero (DR24), and each present chunk j of segment i gives
 the 4-bit field e_j + 4 in P_i and the field 4 in N_i, so P_i - N_i =

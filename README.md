@@ -44,13 +44,13 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.3 of the block, and the VERSION register reads
-0x0001_0300. The patch number counts releases that fix or verify without a
-new job mode, and the minor number new job modes. Release 1.3 adds the hash
-mode HASH and mends the findings of the review of release 1.2 (the
-context's layout, a result lost to a fault at the job's end, synthesis and
-gate-level runs of the final RTL, and the Jubjub VARMUL margin). Its
-features are listed below.
+This is release 1.4 of the block, and the VERSION register reads
+0x0001_0400. The patch number counts releases that fix or verify without a
+new job mode, and the minor number new job modes. Release 1.4 adds the
+windowed Pedersen hash mode PEDHASH and mends the findings of the review of
+release 1.3 (the HASH span at a line offset, the size of the context
+controller, the block diagram and the synthesis recipe). Its features are
+listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
@@ -65,6 +65,15 @@ features are listed below.
   KEY_CLEAR of the destination or prefix, or the alarm, cancels the write.
   Each context has its own hash unit, which takes 50 cycles per 128-byte
   block and reads the message only into its free buffer space.
+- Windowed Pedersen hash (PEDHASH): the Sapling Pedersen hash of a message
+  of 1 to 1,512 bits over up to eight generator slots, optionally with the
+  commitment term r R, as Sapling's note commitment (582 bits, five slots)
+  and Merkle-tree hash (516 bits, three slots) use it, on both curves. The
+  result is the encoding or the affine x-coordinate. A segment decoder beside
+  each context forms every segment's scalar in one cycle from fixed bit
+  positions of the operand lanes, with the bits past N forced to zero, and
+  the job then runs as COMMITN with blinded scalars, r coming from memory or
+  from a key slot.
 - Batch verification (BATCH) over 1 to 64 records of a compressed point and
   a 256-bit scalar: the encoding of S, the sum of (c_i mod l) P_i, by an
   interleaved product with shared doublings and radix-16 Booth digits, with
@@ -136,8 +145,8 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 69 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
-| `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, with a report of slack, cells and area per unit; fails while the clock is missed |
+| `make mutants` | the 85 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, each unit timed alone and the paths between units in the whole netlist, with a report of slack, cells and area per unit; fails while either misses the clock |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (see Layout) |
 | `make pnr-ports` | the paths from an input to an output of each layout unit, timed without wires |
@@ -153,39 +162,44 @@ arithmetic.
 
 ### Cycles
 
-The figures below are the `MEASURED` lines of the `make test` in one
-two-core `.ci/run` of the final tree of release 1.3 (commit 1c8d608), from
+The figures below are the `MEASURED` lines of one `make test JOBS=5` of the
+final RTL of release 1.4 (commit c329c60) on a shared 8-core machine, from
 the logs of the top-level tests `timing` (in the group `group_spans`),
 `varmul_span_ed`, `varmul_span_jj`, `batch_claims`, `hash_span`,
-`abort_tail` and `abort_hardened`, with the hardening on. Compute cycles are
+`ped_span`, `abort_tail` and `abort_hardened`, with the hardening on. Compute cycles are
 the status-word count. The span runs from descriptor accepted to status
 written at the ports. Spans under backpressure vary from run to run, and
 the figures are those of one run.
 
 For the loaded spans, context 1 runs a background loop of real jobs
-(VARMUL, COMMIT2, COMMITN with one to eight bases, REDUCE and HASH in turn,
+(VARMUL, COMMIT2, COMMITN with one to eight bases, REDUCE, HASH and
+PEDHASH of random shape in turn,
 each checked against the reference model, on slots built by the test) under
 the same backpressure as the measured jobs. The loop starts before the
 first measured job is accepted and stops after the last one has ended, and
 the test fails if any gap between two of its jobs inside a measured span is
-over 64 cycles. The longest gap seen was 25 cycles.
+over 64 cycles. The longest gap seen was 27 cycles.
 
 | Quantity | Ed25519 | Jubjub | Target |
 |---|---|---|---|
 | COMMIT2 compute cycles | 10,189 | 10,350 | |
-| COMMIT2 span, idle | 10,228 | 10,389 | |
-| COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,397 | at most 11,000 |
-| COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,407 | at most 11,000 |
-| COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,286 | 10,413 | at most 11,000 |
-| COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH (test `hash_span`) | 10,282 | 10,414 | at most 11,000 |
+| COMMIT2 span, idle | 10,224 | 10,385 | |
+| COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,405 | at most 11,000 |
+| COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,417 | at most 11,000 |
+| COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,281 | 10,415 | at most 11,000 |
+| COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH (test `hash_span`) | 10,283 | 10,413 | at most 11,000 |
+| COMMIT2 span, 30 % stalls, other context running PEDHASH jobs (test `ped_span`) | 10,274 | 10,402 | at most 11,000 |
 | VARMUL compute cycles | 35,421 | 34,290 | |
-| VARMUL span, idle | 35,460 | 34,329 | at most 36,000 |
-| VARMUL span, random AXI backpressure, other context running jobs | 35,495 | 34,351 | at most 36,000 |
+| VARMUL span, idle | 35,456 | 34,325 | at most 36,000 |
+| VARMUL span, random AXI backpressure, other context running jobs | 35,492 | 34,340 | at most 36,000 |
 | abort to aborted status written (test `timing`) | 12 | 12 | at most 64 |
 | abort while the scalars are blinded, to idle (test `abort_hardened`) | 15 to 20 | 17 to 23 | at most 64 |
 | abort of VARMUL in its final inversion, to idle (test `abort_tail`) | 21 to 25 | 17 to 24 | at most 64 |
+| abort of PEDHASH with eight segments, to idle (test `ped_span`) | 21 | 18 | at most 64 |
 
-Every span meets its target. The status-word counts showed zero spread over random inputs, rho
+Every span meets its target. The first operand read of every mode now
+leaves in the cycle the context starts its fetch, one cycle earlier than in
+release 1.3, which shortened every idle span by four cycles. The status-word counts showed zero spread over random inputs, rho
 at both extremes, all four start phases and the other context's load, and
 the idle span showed zero spread (tests `timing`, `varmul_span_ed` and
 `varmul_span_jj`). Every top-level test also compares each job's count with
@@ -249,14 +263,63 @@ never stalls and entropy always offered.
 | one block with a 64-byte prefix to a key slot, compute count | 50 | at most 60 |
 | 65,535 bytes (512 blocks) to a scalar, compute count | 25,658 | at most 27,000 |
 | 65,535 bytes with a 32-byte prefix (513 blocks) to a key slot, compute count | 25,650 | |
-| span of that job at a read latency of 32 cycles | 25,712 | at most the count plus 100 |
-| span of 8 KiB starting 32 bytes off a 64-byte line to a scalar, latency 32, context 0 / 1 | 3,358 / 3,359 (count 3,258) | at most the count plus 100 |
-| COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH, Ed25519 / Jubjub | 10,284 / 10,412 | at most 11,000 |
+| span of that job at a read latency of 32 cycles | 25,710 | at most the count plus 100 |
+| span of 8 KiB starting 32 bytes off a 64-byte line to a scalar (count 3,258), latency 8, context 0 / 1 | 3,310 / 3,307 | at most the count plus 100 |
+| the same, latency 16, context 0 / 1 | 3,326 / 3,323 | at most the count plus 100 |
+| the same, latency 32, context 0 / 1 | 3,358 / 3,355 | at most the count plus 100 |
+| COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH, Ed25519 / Jubjub | 10,283 / 10,413 | at most 11,000 |
 
-The 8 KiB span of context 1 misses its budget by one cycle (Known issues).
+Release 1.3 missed the 8 KiB budget in context 1 by one cycle, because the
+first block needs three bursts (4, 8 and 4 of its beats) and the third
+waited for the first under the limit of two reads per context (finding
+RH1). The first message read now leaves in the cycle the context starts the
+fetch, the manager grants a context's next read in the cycle that the last
+beat of one of its reads is taken, and a block starts in the cycle after its
+last beat is written. Context 0 now meets the budget with no cycle to spare
+(Known issues).
 An abort ended a HASH within 18 to 23 cycles in the message stream, the
 final block and the REDUCE routine (test `hash_errors`), and the hash unit
 held only zeros 5 to 8 cycles after the abort.
+
+PEDHASH runs COMMITN's routine with one more product per base, so its
+compute count is a constant per curve and base count n = S + c, two cycles
+per base above COMMITN's. The counts below are the `MEASURED` lines of
+`make test ONLY=top_ped_span` (test `ped_span`), and `python3
+scripts/gen_ucode.py --check` prints the same figures. Every count showed
+zero spread over the data, N within S, the source of r, the output kind,
+both contexts and the other context's load (tests `ped_span`, `ped_model`,
+`ped_sapling`). The budget is COMMITN's count for n bases plus 300.
+
+| n = S + c | Ed25519 | COMMITN, Ed25519 | Jubjub | COMMITN, Jubjub |
+|---|---|---|---|---|
+| 1 | 8,840 | 8,838 | 9,153 | 9,151 |
+| 2 | 11,956 | 11,952 | 11,885 | 11,881 |
+| 3 | 15,070 | 15,064 | 14,615 | 14,609 |
+| 4 | 18,186 | 18,178 | 17,347 | 17,339 |
+| 5 | 21,300 | 21,290 | 20,077 | 20,067 |
+| 6 | 24,416 | 24,404 | 22,809 | 22,797 |
+| 7 | 27,530 | 27,516 | 25,539 | 25,525 |
+| 8 | 30,646 | 30,630 | 28,271 | 28,255 |
+
+The two Sapling jobs and the spans are listed below, with the budgets of the
+architecture. The idle spans were measured with an idle other context, no
+stalls, read and write latencies of 32 cycles and entropy always offered.
+Each is a constant within its context, and context 1's is one cycle longer,
+because each context starts its compute phase in its own frame phase.
+
+| Quantity | Cycles | Budget |
+|---|---|---|
+| note commitment on Jubjub (582 bits, S = 4, c = 1, u output), compute count | 20,077 | at most 20,500 |
+| Merkle-tree hash on Jubjub (516 bits, S = 3, c = 0, u output), compute count | 14,615 | at most 15,000 |
+| note commitment, r from memory (14 beats), idle span, context 0 / 1 | 20,211 / 20,212 | at most the count plus 250 |
+| note commitment, r from a key slot (10 beats), idle span, context 0 / 1 | 20,207 / 20,208 | at most the count plus 250 |
+| Merkle-tree hash (9 beats), idle span, context 0 / 1 | 14,745 / 14,746 | at most the count plus 250 |
+| Ed25519, S = 8, c = 0, 24 beats from 24 bytes into a line, idle span, context 0 / 1 | 30,816 / 30,817 | at most the count plus 250 |
+| Ed25519, S = 1, c = 1, 5 beats from 40 bytes into a line, idle span, context 0 / 1 | 12,082 / 12,083 | at most the count plus 250 |
+
+An abort ended a PEDHASH within 18 to 24 cycles in the operand read, the
+segment scalars, the comb and the final inversion (tests `ped_errors` and
+`ped_span`).
 
 The compute cycles of every routine are constants. The table below is
 printed by the instruction-level model (`python3 scripts/gen_ucode.py
@@ -271,6 +334,8 @@ blinding in the scalar unit.
 | COMMITN, 1 base | 8,838 | 9,151 |
 | COMMITN, 2 bases | 11,952 | 11,881 |
 | COMMITN, 8 bases | 30,630 | 28,255 |
+| PEDHASH, 1 base | 8,840 | 9,153 |
+| PEDHASH, 8 bases | 30,646 | 28,271 |
 | VARMUL | 35,421 | 34,290 |
 | VALIDATE | 20,310 | 21,762 |
 | BUILD | 67,319 | 67,495 |
@@ -312,80 +377,74 @@ The whole design with all eight table slots was synthesized by `make synth`
 on the same corner, with the SRAM macros' own slow-corner timing, one
 12.5 ns clock and 5.0 ns maximum and 0.5 ns minimum delays on every data
 port (`syn/bdl_ecp_top.sdc`). The reset input has no delay, since it enters
-through the reset synchronizer. The slacks below are those of the netlist
-with ideal clocks, as `make synth` prints them.
+through the reset synchronizer. The synthesis tool's timing estimates the
+length of every wire from the area of the netlist it times, so the same
+gates timed inside the 16.8 mm2 top get longer wires than in the 2.0 mm2
+multiplier alone. Release 1.3 reported +0.018 ns for a multiplier path that
+`make synth-mul` timed at +1.475 ns, and that gap came from the wires alone
+(finding RH4). `make synth` therefore times each unit of the top alone from
+the top's netlist, with wires from that unit's own area, and the paths
+between units in the whole netlist, and fails on the lesser of the two
+slacks. It prints the slack of the whole netlist as well. The slacks below
+are those of the netlist with ideal clocks, from one run of `make synth
+JOBS=3` on the final RTL of release 1.4 (commit b1bde02, the later commits
+change no RTL).
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack | +0.018 ns | at least 0 |
-| Total negative slack | 0.000 ns | 0 |
-| Cells | 934,306 | |
-| Registers | 63,115 | |
-| Area, cells and macros | 16.45 mm2 | |
+| Worst setup slack (`make synth`, lesser of the two below) | +1.137 ns | at least 0 |
+| inside units, each timed alone | +1.137 ns (multiplier, reduced word to settled word) | |
+| between units, whole netlist | +1.191 ns (scheduler to the memory-op unit of context 1) | |
+| whole netlist, every path, for reference | -0.085 ns (multiplier, the same path), total -0.170 ns | |
+| Cells | 969,700 | |
+| Registers | 64,161 | |
+| Area, cells and macros | 16.77 mm2 | |
+
+The multiplier path that the whole netlist times at -0.085 ns is the one
+that `make synth-mul` times at +1.475 ns and the unit timing at +1.137 ns,
+with the same gates. Only the paths between units keep the wires of the
+whole area, which is pessimistic for units that abut.
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
 The ring's read side (`bdl_ring_fetch`) is counted in the ring, and the
-context's intake and HASH control (`bdl_ctx_intake`, `bdl_ctx_hash`) in the
+context's job decode, intake, HASH control and segment decoder
+(`bdl_ctx_job`, `bdl_ctx_intake`, `bdl_ctx_hash`, `bdl_segdec`) in the
 context controller.
 
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
-| multiplier (`bdl_mont_mul`) | 2 | 388,648 | 11,352 | 4,184,923 |
-| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 4,897 | 524 | 5,203,175 |
-| register bank (`bdl_frf`) | 2 | 125,504 | 12,290 | 1,690,044 |
-| hash unit (`bdl_hash`) | 2 | 77,107 | 9,926 | 1,145,606 |
-| context controller with its intake, HASH control and engine glue (`bdl_ctx`) | 2 | 62,050 | 9,932 | 953,670 |
-| scalar unit with blinding (`bdl_scalar`) | 2 | 57,664 | 8,882 | 887,993 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 91,679 | 0 | 806,433 |
-| modular ALU (`bdl_alu`) | 2 | 57,882 | 1,158 | 572,704 |
-| key slots with the HASH reservations (`bdl_keyslot`) | 1 | 35,837 | 4,262 | 528,324 |
-| descriptor ring (`bdl_ring`) | 2 | 12,814 | 2,584 | 215,874 |
-| memory-op unit (`bdl_memop`) | 2 | 4,961 | 620 | 69,294 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,312 | 346 | 58,991 |
-| sequencer (`bdl_pseq`) | 2 | 3,252 | 648 | 54,517 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,315 | 317 | 24,404 |
-| top level with the glue, bus, fault and reset units | 1 | 3,462 | 12 | 24,291 |
-| register port (`bdl_csr`) | 1 | 1,443 | 258 | 23,528 |
-| table builder (`bdl_tbuild`) | 2 | 479 | 4 | 4,641 |
+| multiplier (`bdl_mont_mul`) | 2 | 389,344 | 11,352 | 4,189,735 |
+| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 5,365 | 524 | 5,205,652 |
+| register bank (`bdl_frf`) | 2 | 126,358 | 12,290 | 1,711,507 |
+| context controller with its job decode, intake, HASH control, segment decoder and engine glue (`bdl_ctx`) | 2 | 91,379 | 10,972 | 1,235,302 |
+| hash unit (`bdl_hash`) | 2 | 76,463 | 9,926 | 1,122,949 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 98,354 | 0 | 861,057 |
+| scalar unit with blinding (`bdl_scalar`) | 2 | 53,363 | 8,882 | 854,192 |
+| modular ALU (`bdl_alu`) | 2 | 57,640 | 1,158 | 571,736 |
+| key slots with the HASH reservations (`bdl_keyslot`) | 1 | 37,321 | 4,262 | 530,023 |
+| descriptor ring (`bdl_ring`) | 2 | 13,099 | 2,590 | 218,937 |
+| memory-op unit (`bdl_memop`) | 2 | 5,033 | 620 | 69,794 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,310 | 346 | 58,819 |
+| sequencer (`bdl_pseq`) | 2 | 3,291 | 648 | 54,690 |
+| top level with the glue, bus, fault and reset units | 1 | 4,134 | 12 | 29,188 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,317 | 317 | 24,359 |
+| register port (`bdl_csr`) | 1 | 1,454 | 258 | 23,700 |
+| table builder (`bdl_tbuild`) | 2 | 475 | 4 | 4,550 |
 
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
 grew from about 2,400 to 4,012 words with the hardened routines, to 4,017
 words with the VARMUL tail of release 1.1.1, to 6,288 words with BATCH,
-whose address is 13 bits wide, and to 7,542 words with the unrolled Jubjub
-inversion under the l tail. The batch area adds 1,664 rows to the table RAM,
-built from two 2048x64 and one 1024x64 macro per 64-bit lane and one 4096x8
-macro for the parity bits. HASH adds about 1.15 mm2 in the two hash units,
-most of it the 48 message beats, the working vector and the chaining value
-of each. The ten worst endpoints, as `make synth` prints them, lie in the
-two multipliers, from the reduced word to the settled word, and on the path
-from a context's job register to the table unit's slot masks.
-
-| Start | End | Slack |
-|---|---|---|
-| `u_mul0/reduced_q[835]` | `u_mul0/settled_q[457]` | +0.018 ns |
-| `u_mul1/reduced_q[835]` | `u_mul1/settled_q[457]` | +0.018 ns |
-| `u_mul0/reduced_q[450]` | `u_mul0/settled_q[393]` | +0.086 ns |
-| `u_mul1/reduced_q[450]` | `u_mul1/settled_q[393]` | +0.086 ns |
-| `u_ctx0/job_q[49]` | `u_comb/mask_q[180]` | +0.097 ns |
-| `u_ctx0/job_q[49]` | `u_comb/mask_q[171]` | +0.099 ns |
-| `u_ctx0/job_q[49]` | `u_comb/mask_q[170]` | +0.100 ns |
-| `u_ctx0/job_q[49]` | `u_comb/mask_q[173]` | +0.106 ns |
-| `u_ctx0/job_q[49]` | `u_comb/mask_q[175]` | +0.106 ns |
-| `u_ctx0/job_q[49]` | `u_comb/mask_q[174]` | +0.108 ns |
-
-Successive runs of `make synth` on the same RTL have given different worst
-slacks (from +0.251 ns to +0.499 ns on release 1.0), because the tool trades
-the slack it estimates for area. The figures above are from one run of
-`make synth JOBS=4` on the final RTL of release 1.3 (commit 1c8d608), on a
-machine shared with other work. The first run on the HASH RTL missed the
-clock by 0.258 ns, from the context's HASH cycle counter through a 32-bit
-add of it and the engine's count into the status count. The counter now
-counts on through the REDUCE routine in the cycles the engine counts, so
-the job's count is a select and no add closes the job. The next run, one
-RTL change before the final one, met the clock by +0.150 ns, and the final
-run by +0.018 ns, both on the multipliers.
+whose address is 13 bits wide, to 7,542 words with the unrolled Jubjub
+inversion under the l tail, and to 7,610 words with the PEDHASH routines.
+The batch area adds 1,664 rows to the table RAM, built from two 2048x64 and
+one 1024x64 macro per 64-bit lane and one 4096x8 macro for the parity bits.
+HASH adds about 1.15 mm2 in the two hash units. The segment decoder adds
+about 11,700 cells and 0.12 mm2 to each context (a synthesis of the decoder
+alone), most of it the digit logic of the 504 chunks and the lane select.
+Its 519 registers are one per chunk, two for the last chunk's bit count,
+the commitment flag, and the length of 11 bits with its load flag.
 
 No layout of the whole design has been run, so these slacks are not a
 timing sign-off.
@@ -529,58 +588,55 @@ synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mul | 844cae81b5 | 189,447 | 2,082,273 | 47% | +0.030 | +0.125 | +0.850 | +0.128 | +0.030 | +0.101 | 0 | 0 | yes | pass |
 | comb | d164f2ea58 | 11,382 | 3,198,725 | 63% | +0.444 | +0.299 | +1.351 | +0.212 | +0.444 | +0.444 | 0 | 0 | yes | pass |
-| ctx | 77a0ab35c4 | 193,617 | 2,447,265 | 50% | +0.219 | +0.330 | +0.755 | +0.193 | +0.219 | +0.219 | 0 | 0 | yes | pass |
-| rom | b74519641f | 99,347 | 846,585 | 48% | +0.510 | +0.596 | +3.178 | +0.248 | +0.510 | +0.510 | 0 | 0 | yes | pass |
-| bus | 7c1820fd2b | 16,968 | 268,562 | 52% | +0.464 | +0.340 | +1.040 | +0.197 | +0.932 | +0.464 | 0 | 0 | yes | pass |
+| ctx | c3d4f9f55f | 218,699 | 2,702,756 | 44% | -0.157 | +0.364 | +0.649 | +0.196 | -0.157 | -0.094 | 0 | 0 | yes | FAIL |
+| rom | 299f9cacca | 100,171 | 853,194 | 48% | +0.663 | +0.586 | +3.238 | +0.248 | +0.663 | +0.663 | 0 | 0 | yes | pass |
+| bus | a8fdd6af1b | 17,656 | 272,467 | 52% | +0.517 | +0.322 | +1.072 | +0.197 | +1.378 | +0.517 | 0 | 0 | yes | pass |
 | keyslot | f065a13c2a | 45,715 | 593,539 | 54% | +0.898 | +0.388 | +1.534 | +0.199 | +0.898 | +0.898 | 0 | 0 | yes | pass |
-| csr | 1c8d608350 | 2,410 | 30,649 | 61% | +1.519 | +0.235 | +3.263 | +0.190 | +3.738 | +1.519 | 0 | 0 | yes | pass |
+| csr | 299f9cacca | 2,466 | 30,821 | 61% | +1.524 | +0.232 | +3.260 | +0.183 | +3.345 | +1.524 | 0 | 0 | yes | pass |
 | sched | 428ac2c255 | 10,505 | 97,323 | 13% | +0.095 | +0.234 | +0.478 | +0.171 | +0.095 | +0.095 | 0 | 0 | yes | pass |
 | fault | 428ac2c255 | 60 | 998 | 7% | +3.282 | +0.281 | +3.989 | +0.209 | +3.958 | +3.282 | 0 | 0 | yes | pass |
 | rstsync | 428ac2c255 | 8 | 158 | 1% | +3.395 | +0.527 | +4.033 | +0.220 | none | +3.395 | 0 | 0 | yes | pass |
-| glue | 7c1820fd2b | 91 | 840 | 3% | +1.165 | +0.464 | +1.950 | +0.196 | +1.165 | +1.165 | 0 | 0 | yes | pass |
-| hash | b5b2830f42 | 41,269 | 611,718 | 49% | +1.838 | +0.399 | +3.382 | +0.187 | +1.838 | +1.900 | 0 | 0 | yes | pass |
+| glue | c3d4f9f55f | 96 | 882 | 4% | +0.704 | +0.496 | +1.765 | +0.211 | +0.704 | +0.704 | 0 | 0 | yes | pass |
+| hash | 299f9cacca | 40,191 | 601,250 | 49% | +1.698 | +0.313 | +3.326 | +0.199 | +1.698 | +1.740 | 0 | 0 | yes | pass |
 
-Every unit passes. Release 1.3 changed seven units, and each was laid out
-again by `make pnr PNR_UNITS=<units>` with two to four cores on a shared
-8-core machine: the context, the key slots, the bus, the glue, the register
-port (its VERSION value), the ROM (the Jubjub tail) and the new hash unit.
-The multiplier, table unit, scheduler, fault unit and reset synchronizer
-keep their layouts of earlier releases, because no commit since changed
-their RTL or their port times. A layout takes between about a minute
-(glue, register port, key slots) and 10 minutes (context) with its
-synthesis and equivalence proof, and the multiplier, last laid out in
-release 1.1.2, took 26 min 10 s on four cores, 17 minutes of it in the
-equivalence proof.
+Every unit but the context passes. Release 1.4 changed six units, and each
+was laid out again by `make pnr PNR_UNITS=<units>` with four to six cores
+on a shared 8-core machine: the context (the job split, the segment decoder
+and the new source and constant of its operand network), the bus (the HASH
+read timing and the PEDHASH checks and reads), the hash unit (a block that
+starts on its last beat), the ROM (the PEDHASH routines), the register port
+(its VERSION value) and the glue (the hand-off check accepts PEDHASH). The
+package gained constants and two descriptor bits that no other unit reads,
+so the multiplier, table unit, key slots, scheduler, fault unit and reset
+synchronizer keep their layouts of earlier releases. The commits named in
+the table differ from the final one only outside the unit's RTL, or, for
+the context, in no RTL.
 
-The layout of the context on the final RTL of release 1.2 missed setup at
-the slow corner by 0.142 ns, from the job register to the multiplier
-request `mul_o`, where the curve bit fanned out over the whole context into
-the operand constants and the modulus select, and by 0.094 ns from the
-table claim response `claim_i` to the key copies, whose D pins also carried
-about 1.8 ns of hold buffers for the key data. The engine now keeps its own
-curve register for its operand network and modulus select, the key-select
-decode is registered when the job is taken, the key copies load in every
-start cycle without the claim response in their enable, and the register
-bank forwards a product in the last select before the port. The context
-then passed with +0.007 ns. With HASH the context's clock tree grew to
-1.47 ns at the slow corner, and its next layout missed by 0.152 ns on the
-key select `key_slot_o`, a register driving the port, which no logic
-change inside the context can speed up. The key slots now register the
-read selects themselves, taken from the descriptor that the ring offers in
-the cycle the context takes it, so the key read starts at a register of
-the small key-slot unit and the context has no key-select output. The key
-data then leaves the key slots by 5.5 ns instead of 7.25 ns, which the
-layout of the key slots meets with +0.898 ns, and the context passes with
-+0.219 ns. The hash unit was laid out when its key-prefix input still
-arrived at 7.75 ns, so it now has more slack at that input than the table
-shows.
+The context misses setup at the slow corner in all three layouts of its
+final RTL or the RTL one change before it, each on other paths (Known
+issues). The first, on the RTL before the segment decoder took its length
+in a register, missed by 0.146 ns on one bit of the multiplier request
+`mul_o`, from the engine's curve register through the constants of the
+operand network, and by 0.002 ns from the descriptor's length into the
+decoder's chunk mask, which the register then removed. The second, on the
+final RTL, missed by 0.326 ns from an operand beat `opnd_i` to a lane of
+the intake and by 0.285 ns on `mul_o`. Its first global route had overflowed
+13,014 routing tracks, and the detours left several nets of the operand
+network with over 0.2 pF on the weakest cells, after the last repair. The
+third, with the core at 38 % instead of 45 % utilization, missed by 0.157
+ns from the claim response `claim_i`, which arrives at 8.75 ns, to a copy
+of the slot masks whose D pin also carries 1.8 ns of hold buffers, and by
+0.094 ns on `mul_o`. The context grew from 193,617 to 218,699 cells, and
+its clock tree reaches 1.3 to 1.5 ns, which every input path pays in hold
+buffers and every output path in its arrival. The table lists the third
+layout.
 
 In release 1.1.2 the first layout of the context missed by 0.09 ns on
 `mul_o` and by 0.06 ns on the key select, and both splits then moved 0.25
 ns to the context, from the scheduler's operand gate and from the key slot
 read, so each path still fits one period.
 
-The hold slacks lie between +0.125 and +0.596 ns. Several of them, at both
+The hold slacks lie between +0.125 and +0.586 ns. Several of them, at both
 corners, are below the 0.2 ns repair margin, though none is negative. The
 multiplier has +0.030 ns on its operand input.
 
@@ -605,7 +661,7 @@ timing checks off and the SRAM macros' functional models. It runs outside
 CI, and no netlist is committed. The testbench `dv/gate/tb_gate.sv` drives
 the block at its ports with the bus models of the top-level testbench, and
 shares its run-control and register tasks with it through
-`dv/common/bdl_tb_control.svh`. It holds four tests, listed below.
+`dv/common/bdl_tb_control.svh`. It holds five tests, listed below.
 
 | Test | Checks |
 |---|---|
@@ -613,6 +669,7 @@ shares its run-control and register tasks with it through
 | `commit2_ed25519` | Slot 0 is built from the base point and slot 1 from a public key of the vector file, both contexts at once, with 20 % random stalls on every AXI4 channel. Two COMMIT2 jobs then run at once, hardened as every job is. Scalars (a, 0) must give the vector's public key aB, and two random scalars must give the reference model's result. Both take the same count, and the control outputs stay known throughout. |
 | `batch4` | On Ed25519 and then on Jubjub, the two contexts each queue a BATCH of four records at once, with 20 % random stalls on every AXI4 channel, so that one batch waits for the batch area while the other computes. The bases are random multiples of the generator. In the batch of context 0 the last record cancels the sum of the other three, and the job must end OK with the encoding of the identity. The batch of context 1 has random scalars, two of which together hold every Booth digit from -8 to 8, and must end MISMATCH with the reference model's sum. Status, index byte and result are checked against the model, and both batches of a curve take the same count. |
 | `hash2` | A random key is written into key slot 5 and an old key into key slot 6 through the key window, and KEY_VALID must show both. Both contexts then run a HASH at once, with 20 % random stalls on every AXI4 channel. Context 0 hashes 300 bytes (three blocks) with the personalization `Zcash_RedJubjubH` to a Jubjub scalar, which must equal the reference model's digest reduced mod l. Context 1 hashes a 32-byte prefix of slot 5 and 129 bytes (two blocks) into slot 6 on Ed25519 and must leave its result area untouched. Both end OK with compute counts of 50 cycles per block, plus 58 for the REDUCE routine of the scalar output. KEY_VALID must then show slot 6 valid, and a VARMUL of context 1 with key select 0 on slot 6 must give the model's product of a random point and the digest reduced mod l, which depends on every bit of the digest. |
+| `notecommit` | Two Jubjub slots are built from the real Sapling generators G_0 and R, both contexts at once, with 20 % random stalls on every AXI4 channel. The two-slot build holds only two generators, so the test runs the shape of Sapling's note commitment (582 bits, S = 4, c = 1, u output) with its five bases on those two slots, both contexts at once: context 0 with the message and rcm of a note-commitment vector and r read from memory, context 1 with a random message and r from key slot 3, which holds r plus a multiple of l, beside random bytes in operand bytes 0 to 31. Then both contexts run the shape of the Merkle-tree hash (516 bits, S = 3, c = 0, u output). Every operand bit past N is one. Results are checked against the reference model, the counts of each pair must be equal and within the targets, and the control outputs stay known. |
 
 The tables are built by real BUILD jobs, not loaded through the RAM models,
 so `commit2_ed25519` spends 67,400 of its 77,800 cycles on the two builds.
@@ -621,56 +678,67 @@ planted by hand in a copy of the netlist of release 1.0, made
 `commit2_ed25519` and `reset` fail.
 
 The figures below were measured by one run of `make gate GATE_SYN_JOBS=4`
-on the final RTL of release 1.3 (commit 1c8d608), on 8 cores shared with
-other work. The slack is that of the synthesized netlist with ideal clocks,
+on the final RTL of release 1.4 (commit c329c60), on six cores of a machine
+that ran other work on the other two. The slack is that of the synthesized netlist with ideal clocks,
 not a timing sign-off. Its worst paths lie in the multipliers, from the
 reduced word to the settled word.
 
 | Quantity | Value |
 |---|---|
-| two-slot netlist, cells (registers) | 933,930 (62,934) |
-| worst setup slack reported by synthesis, slow corner | +0.263 ns, total negative 0 |
-| synthesis run time | 71 s |
+| two-slot netlist, cells (registers) | 964,508 (63,980) |
+| worst setup slack reported by synthesis, slow corner | +1.063 ns (units alone +1.181, between units +1.063), whole netlist +0.064 ns, total negative 0 |
+| synthesis run time | 83 s |
 | test `reset`, run time | 3 s |
-| test `commit2_ed25519`, run time (77,801 cycles) | 48 s |
-| test `batch4`, run time (169,746 cycles) | 104 s |
-| test `hash2`, run time (36,063 cycles) | 25 s |
+| test `commit2_ed25519`, run time (77,805 cycles) | 69 s |
+| test `batch4`, run time (169,751 cycles) | 119 s |
+| test `hash2`, run time (36,055 cycles) | 21 s |
+| test `notecommit`, run time (102,745 cycles) | 54 s |
 | BUILD and COMMIT2 compute cycles, Ed25519, on the netlist | 67,319 and 10,189 |
 | BATCH compute cycles for four bases, Ed25519 and Jubjub, on the netlist | 40,474 and 44,218 |
 | HASH compute cycles on the netlist, three blocks to a Jubjub scalar and two blocks to a key slot | 208 and 100 |
+| PEDHASH compute cycles on the netlist, note-commitment and Merkle-tree shapes, Jubjub | 20,077 and 14,615 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
 
 ## Verification
 
-`make test` runs eleven unit testbenches (multiplier, register bank and
+`make test` runs twelve unit testbenches (multiplier, register bank and
 ALU, slot scheduler, sequencer, scalar unit with the blinding, memory-op
 unit with the table builder, register port with key slots and fault unit,
 table RAM with the slot masks, rings with the AXI4 manager, context
-controller, hash unit), the self-check of the reference model against its
-vector files (`model_check`), a random run of the slot-isolation miter with
-its property as concurrent SVA (`slot_iso`), and 48 top-level runs, listed
-with the review findings they cover in `dv/top/README.rst`. Tests that only
+controller, hash unit, segment decoder), the self-check of the reference
+model against its vector files (`model_check`), a random run of the
+slot-isolation miter with its property as concurrent SVA (`slot_iso`), and
+53 top-level runs, listed with the review findings they cover in
+`dv/top/README.rst`. Tests that only
 need READY slots as the ground for their checks run in three groups
 (`group_spans`, `group_faults`, `group_claims`), one run per group, so that
 the slots built for one test serve the next. Each test of a group prints its
 own PASS line, and any test still runs alone with `+test=NAME`. Every run
-passes except `hash_span_line`, the one entry of `dv/known_issues.txt`. New
-in this release are the HASH tests: the `hash` unit test (every vector of
-`dv/tests/cases/blake2b_vectors.txt` with random beat gaps and slow
-readers, clears in mid-block, a forced illegal state), `hash_model` on each
-curve (every vector to a scalar and to a key slot, a derived key used by
-COMMIT2 and VARMUL, compute counts and their budgets), `hash_keys` (every
-key-slot event of DR20 before, during, at the start and at the completion
-of a job, both contexts on one destination, every refused descriptor),
-`hash_errors` (bus errors on the first, a middle and the last message beat,
-aborts in each phase with the hash unit's secrets checked, forced illegal
-states of the unit and of a reservation, reset in mid-stream),
-`hash_span` (the span of DR22 and the COMMIT2 span beside a 64 KiB stream)
-and `hash_span_line`, and `done_fault` (a fault at a job's end, finding
-RG2). The background loop of `group_spans` also runs HASH jobs. The
-digests come from `dv/scripts/gen_blake2b_vectors.py`, which writes
-Python's `hashlib.blake2b` with the personalization set, and the model's
-BLAKE2b must match every vector before a test trusts it. The memory monitor
+passes, and `dv/known_issues.txt` is empty. New in this release are the
+PEDHASH tests: the `segdec` unit test (every N from 1 to 1,512 and the
+segment and byte edges with all-ones, random and zero bytes past the
+message, against a reference of the segment scalars written from the hash's
+definition), PEDHASH jobs in the `ctx` unit test, `ped_model` on each curve
+(every S and c, the DR24 lengths, both r sources and output kinds, both
+contexts, against the model), `ped_sapling` (every note commitment and
+Merkle-tree hash of the Sapling vectors on slots built from the real
+generators), `ped_errors` (every refused descriptor, slot and key statuses,
+bus errors, aborts in each phase, a parity fault in a generator slot, resets)
+and `ped_span` (counts, budgets, idle spans, the COMMIT2 span beside
+PEDHASH jobs, aborts), and `hash_span_line` now runs both contexts at three
+read latencies. The background loop of `group_spans` also runs PEDHASH jobs.
+The PEDHASH vectors come from `dv/scripts/gen_pedersen_vectors.py`, an
+implementation of the Sapling Pedersen hash and windowed commitment from the
+Zcash protocol specification with the generators found by its group hash
+into Jubjub (Python's `hashlib.blake2s`). It reproduces the published
+encodings of the first generators and the published note commitments, and
+`--check --crate` compares its note-commitment and Merkle-tree vectors with
+those printed by the `sapling-crypto` crate 0.9.0 (`dv/scripts/sapling_vectors`),
+which agreed on all 57 vectors the crate can compute (the crate holds six
+generators, so S = 7 and 8 and the Ed25519 vectors rest on the Python alone).
+The model's PEDHASH must match every vector before a test trusts it. The
+HASH digests come from `dv/scripts/gen_blake2b_vectors.py`, which writes
+Python's `hashlib.blake2b` with the personalization set. The memory monitor
 also fails a run when a context has more than two reads outstanding or a
 record or message read is longer than 8 beats. The top-level tests
 are static methods of one class of the testbench (`tb_suite` in
@@ -694,23 +762,31 @@ arm of an if, a case item or a conditional operator. The ranges of
 `dv/coverage_exclusions.txt`, each with its reason, are left out. They are
 functions called only at elaboration and one property.
 
-The figures below are those of the `make coverage` in one two-core
-`.ci/run` of the final tree of release 1.3 (commit 1c8d608, `taskset -c
-6,7`, so with two jobs). All 60 runs passed under Verilator, and the one
-listed known issue (`hash_span_line`) failed as listed and is left out of
-the merge.
+The figures below are those of one `make coverage JOBS=6` of the final RTL
+of release 1.4 (commit 40ec204) on six cores of a shared machine, which took
+27 minutes. All 67 runs passed under Verilator, and no known issue is
+listed.
 
 | Quantity | Value | Target |
 |---|---|---|
-| RTL lines covered | 99.8 % (17,532 of 17,564) | at least 90 % |
-| RTL branches covered | 99.9 % (15,981 of 16,001) | at least 90 % |
-| cover bins of `dv/top/bdl_cover.sv` hit | 190 of 190 | every bin |
-| runs merged | 60 | |
+| RTL lines covered | 99.8 % (17,738 of 17,773) | at least 90 % |
+| RTL branches covered | 99.9 % (16,132 of 16,154) | at least 90 % |
+| cover bins of `dv/top/bdl_cover.sv` hit | 263 of 263 | every bin |
+| runs merged | 67 | |
+
+No line or branch of the segment decoder, the context's job decode or the
+ring's read side is left uncovered. A first two-core `.ci/run` of the
+release failed the `frf` unit test under Verilator: the random sequence,
+changed by the new source, ended on an ALU write that met the first bank
+load of the next step in one cycle, which the bank's assertion refuses.
+The test now gives the last random op an idle cycle.
 
 The bins include each hardened mode on each curve, the mask-parity fault,
 short and long entropy stalls, for BATCH each outcome (OK, MISMATCH,
 INVALID) on each curve, 1 and 64 bases, and a batch accepted while the other
-context held the area, and for HASH each curve, both output kinds, no,
+context held the area, for PEDHASH each curve, segment count with and
+without a commitment, r source, output kind and N mod 3 and mod 8, and for
+HASH each curve, both output kinds, no,
 32-byte and 64-byte prefixes, L = 0, L a multiple of 128, each cancel event
 (a host word, KEY_CLEAR of the destination and of the prefix, the alarm)
 and the BUSY reservation. The context line and branch of a fault that meets
@@ -730,38 +806,38 @@ manager registers let the ring and slot-isolation proofs close by
 k-induction of depth 2, so their run time no longer follows the load of the
 machine as PDR's retries did. With the CONS write of release 1.1.2 the ring
 checker restarts its count from each write that the ring takes, and a lemma
-requires that a ring reporting idle has no transfer in flight. In the
-two-core `.ci/run` of this release the nine proofs took 4 min 36 s of solver
-time (`key_res` 104 s, `ring_order` 50 s, `ring_status` 43 s, `zero_eng`
-31 s, `zero_ctx` 25 s, `batch_own` 9 s, `zero_hash` 9 s, `slot_iso` 3 s,
-`zero_mgr` 2 s), two at a time on one core beside the other work.
+requires that a ring reporting idle has no transfer in flight. In a
+two-core `.ci/run` of release 1.4 the nine proofs took 4 min 17 s of solver
+time (`key_res` 80 s, `zero_ctx` 76 s, `ring_order` 38 s, `ring_status`
+33 s, `zero_eng` 17 s, `batch_own` 5 s, `zero_hash` 5 s, `slot_iso` 2 s,
+`zero_mgr` 1 s), two at a time on one core beside the other work.
 
 | Job | Property | Engine |
 |---|---|---|
 | `slot_iso` | context 0 issues in the same cycles whatever context 1 does | k-induction, depth 2 |
 | `ring_order` | descriptor reads in ring order, one offer a descriptor, CONS equal to the last CONS write taken plus the status writes with OKAY since, no transfer in flight while a ring reports idle, for both rings | k-induction, depth 2 |
 | `ring_status` | one status write per descriptor read, to its status address, with its tag and a legal code, and ABORTED exactly when the abort came before the commit point | k-induction, depth 2 |
-| `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words and mask word zero, and its engine and hash unit cleared, within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
+| `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words, mask word and every register of its segment decoder zero, and its engine and hash unit cleared, within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
 | `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
 | `zero_hash` | a cleared hash unit holds only zeros (block buffers with the prefix copy, chaining value, working vector, message words, byte counts, digest) until its next start | k-induction, depth 2 |
 | `zero_mgr` | the AXI4 manager's data registers are zero whenever they hold no beat | abc pdr |
 | `batch_own` | the batch area is never granted to both contexts, a grant follows a request and ends the cycle after it drops, a lone request on a free area is granted the next cycle, a tie goes to the context not granted last, and a wait is bounded by the other context's hold | k-induction, depth 2 |
 | `key_res` | no key slot is reserved by both contexts, a cancelled reservation never writes, a digest is written exactly when an intact reservation completes, and the records stay legal | k-induction, depth 2 (bitwuzla) |
 
-`make mutants` applies each of the 69 one-line faults of
+`make mutants` applies each of the 85 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
 faults, never a switch in the product. The draws of this release added
-sixteen rows on the lines changed since release 1.2 (M64 to M79, without
-M77), eight in control logic (three in the context's HASH control, two in
-the ring's read side, two in the key slots' reservations, one in the
-engine) and eight in datapath units (seven in the hash unit, one in the
-register bank's forwarding). M64 to M66 set registers of the digest write
-at reset and first survived, since each is loaded before it is read. New
-assertions on those registers now kill them. M77 widened a loop of a
-constant function past its array, which does not elaborate, so it left the
-table and M79 was drawn in its place. The outcome of every row is listed in
-`dv/mutants/README.rst`. The ROM and the packages are not among the drawn
-units.
+sixteen rows on the lines changed since release 1.3 (M80 to M95), eight in
+control logic (six in the context's job decode, two in the ring's PEDHASH
+checks) and eight in the segment decoder, a datapath unit. M91, M92 and M94
+widen a loop of the decoder one pass past its array, which writes nothing,
+and eqy proves each equal to the original. Those proofs took over 900 s
+while every wire of the decoder's generate blocks was a partition of its
+own, and about a minute once such wires were no longer cut points. M95 sets
+a bit-count register of the decoder at reset, which no output shows while
+the chunk mask is zero, and a new assertion on the decoder's idle registers
+kills it. The outcome of every row is listed in `dv/mutants/README.rst`.
+The ROM and the packages are not among the drawn units.
 
 `make check`, which `.ci/run` calls, runs the proofs on one core in the
 background and `make lint elab coverage test mutants` beside them, one
@@ -819,19 +895,21 @@ simulate 3,482,813 cycles (`batch_model` 660,129 and 736,744,
 their logs print them), over the plan by 16 %. The HASH runs add 971,579
 cycles (`hash_keys` 315,383, `hash_span` 221,285, `hash_model` 209,619 and
 209,343, `hash_errors` 15,949, each with about 67,500 cycles of slot builds
-but `hash_errors`), and `hash_span_line` about 30,000 more.
+but `hash_errors`), and `hash_span_line` about 30,000 more. The PEDHASH
+runs add 3,469,324 cycles (`ped_span` 1,343,572, `ped_model` 683,456 and
+661,853, `ped_sapling` 424,079, `ped_errors` 356,364), each building the
+slots it needs once.
 
-One `.ci/run` of the final tree of release 1.3 (commit 1c8d608; the later
-commits change only documents) ran to its end on a clean clone with an
-empty HOME under `taskset -c 6,7`, so with two jobs, on an 8-core machine
-that ran synthesis and layouts on its other cores. It passed in 51 min 43 s
-of wall-clock time. Lint and elaboration took about 20 s, `make coverage`
-about 31 minutes (60 runs, with the figures above; the longest run was
-`group_spans` at 352 s), `make test` 7 min 40 s (60 runs passed, and the
-known issue `hash_span_line` failed as listed), and `make mutants` 12 min
-55 s (69 rows: 64 killed, 4 proved, 1 waived), with the nine proofs beside
-them. The two-core `.ci/run` of release 1.2 had taken 79 min 6 s on a more
-loaded machine, with the -O1 image.
+A `.ci/run` of release 1.4 (commit c329c60) ran to its end on a clean clone
+with an empty HOME under `taskset -c 6,7`, so with two jobs, on an 8-core
+machine that ran coverage, gate-level and other work on its other cores. It
+took 80 min 28 s of wall-clock time. Lint and elaboration took about a
+minute, `make coverage` about 45 minutes (67 runs, of which the `frf` unit
+test failed as described above and was then mended), `make test` 17 min
+(67 runs passed) and `make mutants` 17 min (85 rows: 77 killed, 7 proved, 1
+waived), with the nine proofs beside them. The two-core `.ci/run` of
+release 1.3 had taken 51 min 43 s, and the PEDHASH runs and the larger
+context image account for most of the growth.
 
 ## Known issues
 
@@ -845,7 +923,7 @@ corrupts data or hangs a job in normal operation.
   holds every slot of the context, and the in-order schedule finds few gaps
   for the l chain. Moving 32 windows to the tail would cost more than it
   saves on either curve (on Jubjub the tail would take about 2,460 cycles
-  more and the spread save about 1,170). The ROM holds 7,542 of 8,192
+  more and the spread save about 1,170). The ROM holds 7,610 of 8,192
   words, so little room is left for longer routines (`doc/microcode.rst`).
 - BATCH stays below the 300,000-cycle limit for 64 bases but misses the
   architecture's budget: 261,274 cycles on Ed25519 against about 250,000,
@@ -865,17 +943,39 @@ corrupts data or hangs a job in normal operation.
   first window (about 250 cycles), and every normalized table entry is
   checked on the curve (about 3,100 cycles at n = 64), a check that a failed
   entry turns into a fault.
-- The HASH span of an 8 KiB message whose address lies 32 bytes off a
-  64-byte line, to a scalar at a fixed read latency of 32 cycles, is 3,359
-  cycles in context 1 against its budget of the compute count (3,258) plus
-  100, one cycle over (3,358 in context 0, test `hash_span_line`, listed in
-  `dv/known_issues.txt`). The first block needs three bursts (4, 8 and 4 of
-  its beats), and under the limit of two reads per context the third waits
-  for the first, so the block starts about two read latencies after the
-  job. The budget was drawn for the prefixed message of DR22, whose first
-  block needs two bursts and whose span is 62 cycles over its count.
-  Starting the message read in the cycle the job starts, or a block that
-  starts on its first half, are the levers, and neither was tried.
+- The layout of the context misses setup at the slow corner. Its three
+  layouts on the final RTL, or on the RTL one change before it, missed by
+  0.146, 0.326 and 0.157 ns, each on other paths: the multiplier request
+  `mul_o` from the engine's curve register or a lane, an operand beat into
+  a lane, and the claim response into a copy of the slot masks (section
+  Layout). The segment decoder made the context 218,699 cells, its first
+  global route overflowed, its clock tree reaches 1.3 to 1.5 ns, and the late
+  inputs carry hold buffers that cost their setup. The best layout of the
+  final RTL misses by 0.157 ns. Taking the decoder's lanes off the operand
+  network's nets, or loading the mask copies without the claim response in
+  their enable as the key copies already are, are the next levers, and
+  neither was tried. Every other unit passes.
+- The whole-netlist timing of `make synth`, printed beside the slack that
+  the target checks, is -0.085 ns on a multiplier path that the same
+  target times at +1.137 ns alone and `make synth-mul` at +1.475 ns. The
+  tool estimates every wire of the whole netlist from the top's area. The
+  paths between units keep those wires and meet the clock by 1.191 ns.
+- The context's HASH span of an 8 KiB message 32 bytes off a 64-byte line
+  at a read latency of 32 cycles is the compute count plus exactly 100 in
+  context 0, the whole budget (3,358 against a count of 3,258), and plus 97
+  in context 1. The REDUCE routine starts on the context's frame phase, so
+  the span moves in steps of four cycles, and context 0 needs one cycle less
+  to gain a step. Issuing the result write in the cycle the ring takes the
+  job's end would save it, and the ring-order proof's checker would then
+  have to accept a result write before the job's end is recorded.
+- The gate-level test of PEDHASH runs the shapes of Sapling's note
+  commitment and Merkle-tree hash on the two slots of the two-slot build,
+  not the real note commitment with its five generators, which runs at the
+  RTL level only (test `ped_sapling`).
+- PEDHASH shares COMMITN's routine with one more product per base, so its
+  compute count exceeds COMMITN's by two cycles per base, and shapes with
+  the same S + c (S = 1 with c = 1 and S = 2 with c = 0) take the same
+  count. The segment decoder adds about 0.12 mm2 to each context.
 - Two meetings of the specification's table of concurrent requests cannot
   be reached at the ports, because both contexts start a job four cycles
   after its descriptor is accepted and the one read data channel never
