@@ -998,8 +998,9 @@ corrupts data or hangs a job in normal operation.
   units, but no run lays out the top-level nets, the clock distribution to
   the unit ports or a floorplan of the units, so the budget's wire
   allowance (0.5 ns) and its equal clock arrival at every unit are
-  assumptions. The least setup slacks are +0.030 ns (multiplier) and
-  +0.095 ns (scheduler), and several hold slacks are below the 0.2 ns
+  assumptions. The least setup slacks of the units that pass are +0.030
+  ns (multiplier) and +0.095 ns (scheduler), and several hold slacks are
+  below the 0.2 ns
   repair margin (the least is +0.125 ns), though none is negative. Two
   splits of the budget moved 0.25 ns toward the context after its first
   layout of release 1.1.2 missed (section Layout).
