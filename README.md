@@ -909,7 +909,11 @@ test failed as described above and was then mended), `make test` 17 min
 (67 runs passed) and `make mutants` 17 min (85 rows: 77 killed, 7 proved, 1
 waived), with the nine proofs beside them. The two-core `.ci/run` of
 release 1.3 had taken 51 min 43 s, and the PEDHASH runs and the larger
-context image account for most of the growth.
+context image account for most of the growth. A `.ci/run` of the tree with
+the mended test and this README (commit d62dd80) then passed on a clean
+clone with an empty HOME on all eight cores of the same machine in 33 min
+48 s, with 67 of 67 runs under Verilator, 67 of 67 in the simulator, the
+nine proofs and the 85 mutant rows settled (77 killed, 7 proved, 1 waived).
 
 ## Known issues
 
