@@ -54,7 +54,7 @@
  * ----------------------------------------------------------------------------
  */
 #define BDL_ID_VALUE            0x42444C45u
-#define BDL_VERSION_VALUE       0x00010400u
+#define BDL_VERSION_VALUE       0x00010401u
 
 #define BDL_CONFIG_SLOTS_SHIFT  0u
 #define BDL_CONFIG_SLOTS_MASK   0x0000000Fu
