@@ -4,10 +4,12 @@
 
 module tb_model;
   import bdl_ref_pkg::*;
+  import bdl_ref_pallas_pkg::*;
 
   initial begin
     check_constants();
     check_pedhash();
+    check_pallas();
     $display("PASS tb_model");
     $finish;
   end

@@ -1,0 +1,1541 @@
+// ============================================================================
+// bdl_ref_pallas_pkg.sv : Pallas reference model
+// ============================================================================
+
+// Every function and task is kept out of line in Verilator, as in bdl_ref_pkg.
+package bdl_ref_pallas_pkg;
+
+  import bdl_pkg::*;
+  import bdl_ref_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Curve constants
+  // --------------------------------------------------------------------------
+  // y^2 = x^3 + 5 over F_p, prime order q, generator (-1, 2), as the Pasta
+  // curves are published. The published decimal forms of p and q are
+  // 2^254 plus the low parts below, which the self-check compares.
+  localparam fe_t PALLAS_P =
+      256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000001;
+  localparam fe_t PALLAS_Q =
+      256'h4000000000000000_0000000000000000_224698fc0994a8dd_8c46eb2100000001;
+  localparam fe_t PALLAS_B = 256'd5;
+  localparam fe_t PALLAS_GX =
+      256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000000;
+  localparam fe_t PALLAS_GY = 256'd2;
+
+  localparam string PALLAS_P_LOW = "45560315531419706090280762371685220353";
+  localparam string PALLAS_Q_LOW = "45560315531506369815346746415080538113";
+
+  // --------------------------------------------------------------------------
+  // Geometry
+  // --------------------------------------------------------------------------
+  localparam int unsigned PALLAS_Q_BITS        = 255;
+  localparam int unsigned PALLAS_TWO_ADICITY   = 32;
+  localparam int unsigned PALLAS_BLIND_W       = 160;
+  localparam int unsigned PALLAS_BLINDED_BITS  = PALLAS_Q_BITS + PALLAS_BLIND_W;
+  localparam int unsigned PALLAS_COMB_COLS     = 18;
+  localparam int unsigned PALLAS_SCALAR_W      = COMB_TEETH * COMB_TABLES * PALLAS_COMB_COLS;
+  localparam int unsigned PALLAS_VAR_DIGIT_W   = 5;
+  localparam int unsigned PALLAS_VAR_WINDOWS   = 83;
+  localparam int unsigned PALLAS_VAR_BITS      = PALLAS_VAR_DIGIT_W * PALLAS_VAR_WINDOWS;
+  localparam int unsigned PALLAS_VAR_ENTRIES   = 16;
+  localparam int unsigned PALLAS_VAR_MASK_W    = 4;
+  localparam int unsigned PALLAS_BATCH_ENTRIES = 8;
+  localparam int unsigned PALLAS_BOOTH_WINDOWS = 64;
+
+  // --------------------------------------------------------------------------
+  // Types
+  // --------------------------------------------------------------------------
+  typedef logic [PALLAS_SCALAR_W-1:0] pallas_scalar_t;
+  typedef logic [PALLAS_BLIND_W-1:0] pallas_rho_t;
+  typedef logic signed [PALLAS_SCALAR_W+1:0] pallas_sum_t;
+
+  // Affine point, the identity flagged with x = y = 0
+  typedef struct packed {
+    logic identity;
+    fe_t  x;
+    fe_t  y;
+  } pallas_pt_t;
+
+  typedef enum logic [1:0] {
+    PALLAS_DEC_OK         = 2'd0,
+    PALLAS_DEC_X_RANGE    = 2'd1,
+    PALLAS_DEC_NON_SQUARE = 2'd2,
+    PALLAS_DEC_IDENTITY   = 2'd3
+  } pallas_dec_e;
+
+  typedef struct packed {
+    pallas_dec_e verdict;
+    pallas_pt_t  pt;
+  } pallas_decoded_t;
+
+  // Odd digit of one VARMUL window
+  typedef struct packed {
+    logic signed [PALLAS_VAR_DIGIT_W:0] digit;
+    logic                               neg;
+    logic [PALLAS_VAR_MASK_W-1:0]       index;
+    logic [PALLAS_VAR_MASK_W-1:0]       pos;
+  } pallas_var_digit_t;
+
+  typedef pallas_pt_t [COMB_TABLES-1:0][TABLE_ENTRIES-1:0] pallas_comb_table_t;
+  typedef pallas_pt_t [PALLAS_VAR_ENTRIES-1:0] pallas_var_table_t;
+  typedef pallas_pt_t pallas_points_t[BATCH_MAX];
+
+  // Montgomery constants of one modulus, R = 2^256
+  typedef struct packed {
+    fe_t         modulus;
+    fe_t         r1;
+    fe_t         r2;
+    fe_t         r3;
+    fe_t         nr2;
+    logic [63:0] ninv;
+  } pallas_mod_t;
+
+  typedef struct packed {
+    status_e code;
+    logic    has_result;
+    fe_t     result;
+  } pallas_expect_t;
+
+  typedef struct packed {
+    status_e    code;
+    logic       has_result;
+    fe_t        result;
+    logic [7:0] index;
+  } pallas_batch_expect_t;
+
+  // --------------------------------------------------------------------------
+  // Field and scalar arithmetic
+  // --------------------------------------------------------------------------
+  function automatic fe_t pallas_f_add(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_add(a, b, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_sub(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_sub(a, b, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_mul(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_mul(a, b, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_neg(input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_sub('0, a, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_inv(input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_inv(a, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_pow(input fe_t a, input fe_t e);
+    /*verilator no_inline_task*/
+    return mod_pow(a, e, PALLAS_P);
+  endfunction
+
+  function automatic logic pallas_is_square(input fe_t a);
+    /*verilator no_inline_task*/
+    if (mod_reduce(wide_t'(a), PALLAS_P) == '0) return 1'b1;
+    return pallas_f_pow(a, (PALLAS_P - fe_t'(1)) >> 1) == fe_t'(1);
+  endfunction
+
+  // Odd part t of p - 1
+  function automatic fe_t pallas_odd_part();
+    /*verilator no_inline_task*/
+    return (PALLAS_P - fe_t'(1)) >> PALLAS_TWO_ADICITY;
+  endfunction
+
+  // Primitive 2^32-th root of unity 5^t, 5 being a non-residue
+  function automatic fe_t pallas_root_of_unity();
+    /*verilator no_inline_task*/
+    return pallas_f_pow(PALLAS_B, pallas_odd_part());
+  endfunction
+
+  // Tonelli-Shanks
+  function automatic root_t pallas_sqrt(input fe_t a);
+    /*verilator no_inline_task*/
+    fe_t t = pallas_odd_part();
+    int unsigned m = PALLAS_TWO_ADICITY;
+    int unsigned i;
+    fe_t c, power, r, b, square;
+    root_t res;
+
+    res.ok = 1'b0;
+    res.value = '0;
+    if (mod_reduce(wide_t'(a), PALLAS_P) == '0) begin
+      res.ok = 1'b1;
+      return res;
+    end
+    if (!pallas_is_square(a)) return res;
+
+    c     = pallas_root_of_unity();
+    power = pallas_f_pow(a, t);
+    r     = pallas_f_pow(a, (t + fe_t'(1)) >> 1);
+    while (power != fe_t'(1)) begin
+      i = 0;
+      square = power;
+      while (square != fe_t'(1)) begin
+        square = pallas_f_mul(square, square);
+        i++;
+      end
+      b = c;
+      for (int unsigned j = 0; j + i + 1 < m; j++) b = pallas_f_mul(b, b);
+      m     = i;
+      c     = pallas_f_mul(b, b);
+      power = pallas_f_mul(power, c);
+      r     = pallas_f_mul(r, b);
+    end
+    res.ok = 1'b1;
+    res.value = r;
+    return res;
+  endfunction
+
+  function automatic fe_t pallas_s_reduce(input fe_t k);
+    /*verilator no_inline_task*/
+    return mod_reduce(wide_t'(k), PALLAS_Q);
+  endfunction
+
+  // Wide reduction of REDUCE, HASH and PEDHASH
+  function automatic fe_t pallas_reduce_wide(input wide_t x);
+    /*verilator no_inline_task*/
+    return mod_reduce(x, PALLAS_Q);
+  endfunction
+
+  function automatic fe_t pallas_s_add(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_add(pallas_s_reduce(a), pallas_s_reduce(b), PALLAS_Q);
+  endfunction
+
+  function automatic fe_t pallas_s_mul(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_mul(a, b, PALLAS_Q);
+  endfunction
+
+  // R, R^2, R^3 and -R^2 mod M, and -M^-1 mod 2^64
+  function automatic pallas_mod_t pallas_mont_constants(input fe_t m);
+    /*verilator no_inline_task*/
+    pallas_mod_t res;
+    logic [63:0] inverse = 64'd1;
+    res.modulus = m;
+    res.r1  = mod_reduce({255'b0, 1'b1, 256'b0}, m);
+    res.r2  = mod_mul(res.r1, res.r1, m);
+    res.r3  = mod_mul(res.r2, res.r1, m);
+    res.nr2 = mod_sub('0, res.r2, m);
+    for (int i = 0; i < 6; i++) inverse = inverse * (64'd2 - m[63:0] * inverse);
+    res.ninv = -inverse;
+    return res;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Group law, affine
+  // --------------------------------------------------------------------------
+  function automatic pallas_pt_t pallas_identity();
+    /*verilator no_inline_task*/
+    return '{identity: 1'b1, x: '0, y: '0};
+  endfunction
+
+  function automatic pallas_pt_t pallas_point(input fe_t x, input fe_t y);
+    /*verilator no_inline_task*/
+    return '{identity: 1'b0, x: x, y: y};
+  endfunction
+
+  function automatic pallas_pt_t pallas_generator();
+    /*verilator no_inline_task*/
+    return pallas_point(PALLAS_GX, PALLAS_GY);
+  endfunction
+
+  function automatic fe_t pallas_curve_rhs(input fe_t x);
+    /*verilator no_inline_task*/
+    return pallas_f_add(pallas_f_mul(pallas_f_mul(x, x), x), PALLAS_B);
+  endfunction
+
+  function automatic logic pallas_on_curve(input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    if (pt.identity) return pt.x == '0 && pt.y == '0;
+    if (pt.x >= PALLAS_P || pt.y >= PALLAS_P) return 1'b0;
+    return pallas_f_mul(pt.y, pt.y) == pallas_curve_rhs(pt.x);
+  endfunction
+
+  function automatic logic pallas_equal(input pallas_pt_t a, input pallas_pt_t b);
+    /*verilator no_inline_task*/
+    if (a.identity || b.identity) return a.identity && b.identity;
+    return a.x == b.x && a.y == b.y;
+  endfunction
+
+  function automatic pallas_pt_t pallas_neg(input pallas_pt_t a);
+    /*verilator no_inline_task*/
+    if (a.identity) return a;
+    return pallas_point(a.x, pallas_f_neg(a.y));
+  endfunction
+
+  // No point has y = 0, since the group order is odd
+  function automatic pallas_pt_t pallas_dbl(input pallas_pt_t a);
+    /*verilator no_inline_task*/
+    fe_t slope, x3, y3;
+    if (a.identity || a.y == '0) return pallas_identity();
+    slope = pallas_f_mul(pallas_f_mul(fe_t'(3), pallas_f_mul(a.x, a.x)),
+                         pallas_f_inv(pallas_f_add(a.y, a.y)));
+    x3 = pallas_f_sub(pallas_f_mul(slope, slope), pallas_f_add(a.x, a.x));
+    y3 = pallas_f_sub(pallas_f_mul(slope, pallas_f_sub(a.x, x3)), a.y);
+    return pallas_point(x3, y3);
+  endfunction
+
+  function automatic pallas_pt_t pallas_add(input pallas_pt_t a, input pallas_pt_t b);
+    /*verilator no_inline_task*/
+    fe_t slope, x3, y3;
+    if (a.identity) return b;
+    if (b.identity) return a;
+    if (a.x == b.x) return (a.y == b.y) ? pallas_dbl(a) : pallas_identity();
+    slope = pallas_f_mul(pallas_f_sub(b.y, a.y), pallas_f_inv(pallas_f_sub(b.x, a.x)));
+    x3 = pallas_f_sub(pallas_f_sub(pallas_f_mul(slope, slope), a.x), b.x);
+    y3 = pallas_f_sub(pallas_f_mul(slope, pallas_f_sub(a.x, x3)), a.y);
+    return pallas_point(x3, y3);
+  endfunction
+
+  function automatic pallas_pt_t pallas_sub(input pallas_pt_t a, input pallas_pt_t b);
+    /*verilator no_inline_task*/
+    return pallas_add(a, pallas_neg(b));
+  endfunction
+
+  // Binary ladder over a 512-bit multiplier, no reduction
+  function automatic pallas_pt_t pallas_mul_wide(input wide_t k, input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    pallas_pt_t acc = pallas_identity();
+    int top = -1;
+    for (int i = 511; i >= 0; i--) begin
+      if (k[i]) begin
+        top = i;
+        break;
+      end
+    end
+    for (int i = top; i >= 0; i--) begin
+      acc = pallas_dbl(acc);
+      if (k[i]) acc = pallas_add(acc, pt);
+    end
+    return acc;
+  endfunction
+
+  function automatic pallas_pt_t pallas_mul(input fe_t k, input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    return pallas_mul_wide(wide_t'(k), pt);
+  endfunction
+
+  // (k mod q) P
+  function automatic pallas_pt_t pallas_mul_mod(input fe_t k, input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    return pallas_mul(pallas_s_reduce(k), pt);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Encoding
+  // --------------------------------------------------------------------------
+  // x little-endian with y mod 2 in bit 255, the identity as zero bytes
+  function automatic fe_t pallas_encode(input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    if (pt.identity) return '0;
+    return {pt.y[0], pt.x[254:0]};
+  endfunction
+
+  // The identity encoding decodes to the identity with its own verdict,
+  // which a job base rejects and an operand of the group law accepts
+  function automatic pallas_decoded_t pallas_decode(input fe_t enc);
+    /*verilator no_inline_task*/
+    fe_t x = {1'b0, enc[254:0]};
+    logic sign = enc[255];
+    root_t root;
+    pallas_decoded_t res;
+
+    res.pt = pallas_identity();
+    if (x >= PALLAS_P) begin
+      res.verdict = PALLAS_DEC_X_RANGE;
+      return res;
+    end
+    if (enc == '0) begin
+      res.verdict = PALLAS_DEC_IDENTITY;
+      return res;
+    end
+    root = pallas_sqrt(pallas_curve_rhs(x));
+    if (!root.ok) begin
+      res.verdict = PALLAS_DEC_NON_SQUARE;
+      return res;
+    end
+    res.verdict = PALLAS_DEC_OK;
+    res.pt = pallas_point(x, (root.value[0] == sign) ? root.value : pallas_f_neg(root.value));
+    return res;
+  endfunction
+
+  // A point of the group law, the identity included
+  function automatic logic pallas_decodes(input pallas_dec_e verdict);
+    /*verilator no_inline_task*/
+    return verdict inside {PALLAS_DEC_OK, PALLAS_DEC_IDENTITY};
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Random points
+  // --------------------------------------------------------------------------
+  function automatic fe_t pallas_rand_scalar();
+    /*verilator no_inline_task*/
+    return pallas_reduce_wide(rand_wide());
+  endfunction
+
+  function automatic pallas_pt_t pallas_rand_point();
+    /*verilator no_inline_task*/
+    fe_t k;
+    do k = pallas_rand_scalar(); while (k == '0);
+    return pallas_mul(k, pallas_generator());
+  endfunction
+
+  // x < p whose x^3 + 5 is a non-square, with a random sign
+  function automatic fe_t pallas_non_square_enc();
+    /*verilator no_inline_task*/
+    fe_t x;
+    forever begin
+      x = rand_fe() % PALLAS_P;
+      if (!pallas_is_square(pallas_curve_rhs(x))) return {1'($urandom()), x[254:0]};
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Jobs
+  // --------------------------------------------------------------------------
+  function automatic pallas_pt_t pallas_commitn(input int unsigned n, input fe_t [7:0] k,
+                                                input pallas_pt_t [7:0] base);
+    /*verilator no_inline_task*/
+    pallas_pt_t acc = pallas_identity();
+    for (int unsigned i = 0; i < n && i < MAX_BASES; i++) begin
+      acc = pallas_add(acc, pallas_mul_mod(k[i], base[i]));
+    end
+    return acc;
+  endfunction
+
+  function automatic fe_t pallas_commitn_enc(input int unsigned n, input fe_t [7:0] k,
+                                             input pallas_pt_t [7:0] base);
+    /*verilator no_inline_task*/
+    return pallas_encode(pallas_commitn(n, k, base));
+  endfunction
+
+  // v G + r H
+  function automatic fe_t pallas_commit2_enc(input fe_t v, input fe_t r, input pallas_pt_t g,
+                                             input pallas_pt_t h);
+    /*verilator no_inline_task*/
+    fe_t [7:0] k = '0;
+    pallas_pt_t [7:0] base = '0;
+    k[0] = v;
+    k[1] = r;
+    base[0] = g;
+    base[1] = h;
+    return pallas_commitn_enc(2, k, base);
+  endfunction
+
+  // INVALID for x >= p, a non-square and the identity encoding
+  function automatic pallas_expect_t pallas_varmul(input fe_t enc, input fe_t k);
+    /*verilator no_inline_task*/
+    pallas_decoded_t dec = pallas_decode(enc);
+    pallas_expect_t res = '{code: ST_OK, has_result: 1'b0, result: '0};
+    if (dec.verdict != PALLAS_DEC_OK) begin
+      res.code = ST_INVALID;
+      return res;
+    end
+    res.has_result = 1'b1;
+    res.result = pallas_encode(pallas_mul_mod(k, dec.pt));
+    return res;
+  endfunction
+
+  function automatic status_e pallas_validate(input fe_t enc);
+    /*verilator no_inline_task*/
+    return (pallas_decode(enc).verdict == PALLAS_DEC_OK) ? ST_OK : ST_INVALID;
+  endfunction
+
+  // S = sum (c_i mod q) P_i over the bases, first rejected base by index
+  function automatic pallas_batch_expect_t pallas_batch(input int unsigned n,
+                                                        input batch_scalars_t c,
+                                                        input batch_scalars_t enc);
+    /*verilator no_inline_task*/
+    pallas_batch_expect_t res = '{code: ST_OK, has_result: 1'b0, result: '0, index: '0};
+    pallas_decoded_t dec;
+    pallas_pt_t sum = pallas_identity();
+
+    for (int unsigned i = 0; i < n && i < BATCH_MAX; i++) begin
+      dec = pallas_decode(enc[i]);
+      if (dec.verdict != PALLAS_DEC_OK) begin
+        res.code  = ST_INVALID;
+        res.index = 8'(i);
+        return res;
+      end
+    end
+    for (int unsigned i = 0; i < n && i < BATCH_MAX; i++) begin
+      sum = pallas_add(sum, pallas_mul_mod(c[i], pallas_decode(enc[i]).pt));
+    end
+    res.has_result = 1'b1;
+    res.result = pallas_encode(sum);
+    res.code = sum.identity ? ST_OK : ST_MISMATCH;
+    return res;
+  endfunction
+
+  // Booth walk of a batch over tables of 1 P_i to 8 P_i, a zero digit
+  // adding nothing
+  function automatic pallas_pt_t pallas_batch_walk(input int unsigned n, input batch_scalars_t c,
+                                                   input pallas_points_t base);
+    /*verilator no_inline_task*/
+    pallas_pt_t table_entries[BATCH_MAX][PALLAS_BATCH_ENTRIES];
+    pallas_pt_t acc = pallas_identity();
+    fe_t k[BATCH_MAX];
+    int digit;
+
+    for (int unsigned i = 0; i < n; i++) begin
+      k[i] = pallas_s_reduce(c[i]);
+      table_entries[i][0] = base[i];
+      for (int unsigned e = 1; e < PALLAS_BATCH_ENTRIES; e++) begin
+        table_entries[i][e] = pallas_add(table_entries[i][e-1], base[i]);
+      end
+    end
+    for (int w = PALLAS_BOOTH_WINDOWS - 1; w >= 0; w--) begin
+      for (int d = 0; d < 4; d++) acc = pallas_dbl(acc);
+      for (int unsigned i = 0; i < n; i++) begin
+        digit = booth_digit(k[i], w);
+        if (digit > 0) acc = pallas_add(acc, table_entries[i][digit-1]);
+        if (digit < 0) acc = pallas_sub(acc, table_entries[i][-digit-1]);
+      end
+    end
+    return acc;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Blinding
+  // --------------------------------------------------------------------------
+  // Columns of the signed comb for a factor of width bits
+  function automatic int unsigned pallas_comb_cols(input int unsigned width);
+    /*verilator no_inline_task*/
+    return (PALLAS_Q_BITS + width + 4 * COMB_TEETH - 1) / (4 * COMB_TEETH);
+  endfunction
+
+  // Low width bits of rho, bit 0 the complement of bit 0 of k mod q
+  function automatic pallas_rho_t pallas_blind_factor(input fe_t k, input pallas_rho_t rho,
+                                                      input int unsigned width);
+    /*verilator no_inline_task*/
+    fe_t kr = pallas_s_reduce(k);
+    pallas_rho_t factor = rho;
+    for (int unsigned i = width; i < PALLAS_BLIND_W; i++) factor[i] = 1'b0;
+    factor[0] = !kr[0];
+    return factor;
+  endfunction
+
+  // k' = (k mod q) + factor q, odd and below 2^(255 + width)
+  function automatic pallas_scalar_t pallas_blind(input fe_t k, input pallas_rho_t rho,
+                                                  input int unsigned width = PALLAS_BLIND_W);
+    /*verilator no_inline_task*/
+    pallas_scalar_t kr = pallas_scalar_t'(pallas_s_reduce(k));
+    return kr + pallas_scalar_t'(pallas_blind_factor(k, rho, width)) * pallas_scalar_t'(PALLAS_Q);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Signed comb
+  // --------------------------------------------------------------------------
+  // Digits b of an odd s below 2^n, n = 24 C: s = sum (2 b_i - 1) 2^i
+  function automatic pallas_scalar_t pallas_comb_recode(input pallas_scalar_t s,
+                                                        input int unsigned cols);
+    /*verilator no_inline_task*/
+    int unsigned n = COMB_TEETH * COMB_TABLES * cols;
+    pallas_scalar_t b = s >> 1;
+    if (!s[0] || (s >> n) != '0 || n > PALLAS_SCALAR_W) begin
+      $error("MODEL Pallas comb recoding needs an odd scalar below 2^%0d", n);
+    end
+    b[n-1] = 1'b1;
+    return b;
+  endfunction
+
+  // Tooth i of table t at column j is digit 4Ci + Ct + j; tooth 5 picks the sign
+  function automatic comb_lookup_t pallas_comb_lookup_digits(
+      input pallas_scalar_t b, input int unsigned t, input int unsigned j, input int unsigned cols,
+      input logic [MASK_W-1:0] mask);
+    /*verilator no_inline_task*/
+    logic [COMB_TEETH-1:0] teeth;
+    comb_lookup_t res;
+    for (int unsigned i = 0; i < COMB_TEETH; i++) teeth[i] = b[COMB_TABLES*cols*i+cols*t+j];
+    res.neg   = !teeth[COMB_TEETH-1];
+    res.index = res.neg ? ~teeth[MASK_W-1:0] : teeth[MASK_W-1:0];
+    res.pos   = res.index ^ mask;
+    return res;
+  endfunction
+
+  function automatic comb_lookup_t pallas_comb_lookup(input pallas_scalar_t s, input int unsigned t,
+                                                      input int unsigned j,
+                                                      input logic [MASK_W-1:0] mask);
+    /*verilator no_inline_task*/
+    return pallas_comb_lookup_digits(pallas_comb_recode(s, PALLAS_COMB_COLS), t, j,
+                                     PALLAS_COMB_COLS, mask);
+  endfunction
+
+  // Multiplier of entry e of table t, sum over i of sigma_i 2^(4Ci + Ct)
+  // with sigma_5 = +1, reduced mod q
+  function automatic fe_t pallas_comb_multiplier(input int unsigned t, input int unsigned e,
+                                                 input int unsigned cols);
+    /*verilator no_inline_task*/
+    wide_t positive = wide_t'(1) << (COMB_TABLES * cols * (COMB_TEETH - 1) + cols * t);
+    wide_t negative = '0;
+    for (int unsigned i = 0; i < COMB_TEETH - 1; i++) begin
+      if (e[i]) positive += wide_t'(1) << (COMB_TABLES * cols * i + cols * t);
+      else negative += wide_t'(1) << (COMB_TABLES * cols * i + cols * t);
+    end
+    return mod_sub(mod_reduce(positive, PALLAS_Q), mod_reduce(negative, PALLAS_Q), PALLAS_Q);
+  endfunction
+
+  // Entry e of table t: sum_i (2 e_i - 1) B_(4i+t) + B_(20+t), B_m = 2^(Cm) P
+  function automatic pallas_comb_table_t pallas_comb_table(input pallas_pt_t base);
+    /*verilator no_inline_task*/
+    pallas_pt_t [COMB_TEETH*COMB_TABLES-1:0] bases;
+    pallas_pt_t [(COMB_TEETH-1)*COMB_TABLES-1:0] steps;
+    pallas_pt_t acc = base;
+    pallas_comb_table_t entries;
+    int unsigned low;
+    for (int unsigned m = 0; m < COMB_TEETH * COMB_TABLES; m++) begin
+      bases[m] = acc;
+      if (m < (COMB_TEETH - 1) * COMB_TABLES) steps[m] = pallas_dbl(acc);
+      for (int unsigned j = 0; j < PALLAS_COMB_COLS; j++) acc = pallas_dbl(acc);
+    end
+    for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+      entries[t][0] = bases[COMB_TABLES*(COMB_TEETH-1)+t];
+      for (int unsigned i = 0; i < COMB_TEETH - 1; i++) begin
+        entries[t][0] = pallas_sub(entries[t][0], bases[COMB_TABLES*i+t]);
+      end
+      for (int unsigned e = 1; e < TABLE_ENTRIES; e++) begin
+        low = 0;
+        while (!e[low]) low++;
+        entries[t][e] = pallas_add(entries[t][e&~(1<<low)], steps[COMB_TABLES*low+t]);
+      end
+    end
+    return entries;
+  endfunction
+
+  // Comb walk through unmasked entries, a negative digit negating y
+  function automatic pallas_pt_t pallas_comb_mul(input pallas_comb_table_t entries,
+                                                 input pallas_scalar_t s);
+    /*verilator no_inline_task*/
+    pallas_scalar_t b = pallas_comb_recode(s, PALLAS_COMB_COLS);
+    pallas_pt_t acc = pallas_identity();
+    comb_lookup_t lookup;
+    for (int j = PALLAS_COMB_COLS - 1; j >= 0; j--) begin
+      if (j != PALLAS_COMB_COLS - 1) acc = pallas_dbl(acc);
+      for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+        lookup = pallas_comb_lookup_digits(b, t, j, PALLAS_COMB_COLS, '0);
+        acc = lookup.neg ? pallas_sub(acc, entries[t][lookup.index]) :
+            pallas_add(acc, entries[t][lookup.index]);
+      end
+    end
+    return acc;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // VARMUL odd digits
+  // --------------------------------------------------------------------------
+  // Digits b with n = 5W: s = sum (2 b_i - 1) 2^i, window j = 2 b[5j+:5] - 31
+  function automatic pallas_scalar_t pallas_var_recode(input pallas_scalar_t s);
+    /*verilator no_inline_task*/
+    pallas_scalar_t b = s >> 1;
+    if (!s[0] || (s >> PALLAS_VAR_BITS) != '0) begin
+      $error("MODEL Pallas window recoding needs an odd scalar below 2^%0d", PALLAS_VAR_BITS);
+    end
+    b[PALLAS_VAR_BITS-1] = 1'b1;
+    return b;
+  endfunction
+
+  function automatic pallas_var_digit_t pallas_var_digit_of(
+      input pallas_scalar_t b, input int unsigned j, input logic [PALLAS_VAR_MASK_W-1:0] mask);
+    /*verilator no_inline_task*/
+    logic [PALLAS_VAR_DIGIT_W-1:0] nib = b[PALLAS_VAR_DIGIT_W*j+:PALLAS_VAR_DIGIT_W];
+    pallas_var_digit_t res;
+    res.digit = (PALLAS_VAR_DIGIT_W + 1)'(2 * int'(nib) - 31);
+    res.neg   = !nib[PALLAS_VAR_DIGIT_W-1];
+    res.index = res.neg ? ~nib[PALLAS_VAR_MASK_W-1:0] : nib[PALLAS_VAR_MASK_W-1:0];
+    res.pos   = res.index ^ mask;
+    return res;
+  endfunction
+
+  function automatic pallas_var_digit_t pallas_var_digit(
+      input pallas_scalar_t s, input int unsigned j, input logic [PALLAS_VAR_MASK_W-1:0] mask);
+    /*verilator no_inline_task*/
+    return pallas_var_digit_of(pallas_var_recode(s), j, mask);
+  endfunction
+
+  // Entry e = (2e + 1) P at position e ^ m
+  function automatic pallas_var_table_t pallas_var_table(input pallas_pt_t base,
+                                                         input logic [PALLAS_VAR_MASK_W-1:0] mask);
+    /*verilator no_inline_task*/
+    pallas_var_table_t entries;
+    pallas_pt_t odd = base;
+    pallas_pt_t twice = pallas_dbl(base);
+    for (int unsigned e = 0; e < PALLAS_VAR_ENTRIES; e++) begin
+      entries[PALLAS_VAR_MASK_W'(e)^mask] = odd;
+      odd = pallas_add(odd, twice);
+    end
+    return entries;
+  endfunction
+
+  // Windows from the top, five doublings and one addition each
+  function automatic pallas_pt_t pallas_var_mul(input pallas_var_table_t entries,
+                                                input logic [PALLAS_VAR_MASK_W-1:0] mask,
+                                                input pallas_scalar_t s);
+    /*verilator no_inline_task*/
+    pallas_scalar_t b = pallas_var_recode(s);
+    pallas_pt_t acc = pallas_identity();
+    pallas_var_digit_t digit;
+    for (int j = PALLAS_VAR_WINDOWS - 1; j >= 0; j--) begin
+      for (int d = 0; d < PALLAS_VAR_DIGIT_W; d++) acc = pallas_dbl(acc);
+      digit = pallas_var_digit_of(b, j, mask);
+      acc = digit.neg ? pallas_sub(acc, entries[digit.pos]) : pallas_add(acc, entries[digit.pos]);
+    end
+    return acc;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Constant check
+  // --------------------------------------------------------------------------
+  // Decimal text as a number; a bad digit gives ok 0
+  function automatic fe_t pallas_decimal(input string text, output logic ok);
+    /*verilator no_inline_task*/
+    fe_t value = '0;
+    ok = text.len() > 0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] < "0" || text[i] > "9") ok = 1'b0;
+      else value = value * fe_t'(10) + fe_t'(hex_digit(text[i]));
+    end
+    return value;
+  endfunction
+
+  function automatic logic pallas_fermat(input fe_t m);
+    /*verilator no_inline_task*/
+    int unsigned bases[5] = '{2, 3, 5, 7, 11};
+    foreach (bases[i]) if (mod_pow(fe_t'(bases[i]), m - fe_t'(1), m) != fe_t'(1)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The typed-in constants against their definition, before anything trusts them
+  function automatic int unsigned pallas_check_constants();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    fe_t top = fe_t'(1) << 254;
+    fe_t low;
+    fe_t power;
+    logic ok;
+    pallas_pt_t g = pallas_generator();
+    pallas_mod_t mont;
+
+    low = pallas_decimal(PALLAS_P_LOW, ok);
+    if (!ok || PALLAS_P != top + low) begin
+      $display("MODEL Pallas: p differs from its decimal form");
+      errors++;
+    end
+    low = pallas_decimal(PALLAS_Q_LOW, ok);
+    if (!ok || PALLAS_Q != top + low) begin
+      $display("MODEL Pallas: q differs from its decimal form");
+      errors++;
+    end
+    if (!pallas_fermat(PALLAS_P) || !pallas_fermat(PALLAS_Q)) begin
+      $display("MODEL Pallas: p or q fails the Fermat test");
+      errors++;
+    end
+    power = pallas_odd_part();
+    if ((PALLAS_P - fe_t'(1)) % (fe_t'(1) << PALLAS_TWO_ADICITY) != '0 || !power[0]) begin
+      $display("MODEL Pallas: the 2-adicity of p - 1 is not %0d", PALLAS_TWO_ADICITY);
+      errors++;
+    end
+    if (pallas_is_square(PALLAS_B)) begin
+      $display("MODEL Pallas: 5 is a square");
+      errors++;
+    end
+    power = pallas_root_of_unity();
+    for (int i = 1; i < PALLAS_TWO_ADICITY; i++) power = pallas_f_mul(power, power);
+    if (power != PALLAS_P - fe_t'(1)) begin
+      $display("MODEL Pallas: 5^t is not a primitive 2^32-th root of unity");
+      errors++;
+    end
+    if (PALLAS_GX != PALLAS_P - fe_t'(1) || PALLAS_GY != fe_t'(2) || PALLAS_B != fe_t'(5)) begin
+      $display("MODEL Pallas: G is not (-1, 2) or b is not 5");
+      errors++;
+    end
+    if (!pallas_on_curve(g) || g.identity) begin
+      $display("MODEL Pallas: G is not on the curve");
+      errors++;
+    end
+    if (!pallas_mul(PALLAS_Q, g).identity) begin
+      $display("MODEL Pallas: q G is not the identity");
+      errors++;
+    end
+    if (!pallas_equal(pallas_mul(PALLAS_Q - fe_t'(1), g), pallas_neg(g)) ||
+        !pallas_equal(pallas_mul(PALLAS_Q + fe_t'(1), g), g)) begin
+      $display("MODEL Pallas: (q - 1) G is not -G or (q + 1) G is not G");
+      errors++;
+    end
+    if (PALLAS_Q <= PALLAS_P || PALLAS_Q - PALLAS_P - fe_t'(1) >= (fe_t'(1) << 128)) begin
+      $display("MODEL Pallas: q is outside the Hasse interval of p");
+      errors++;
+    end
+    for (int m = 0; m < 2; m++) begin
+      mont = pallas_mont_constants((m == 0) ? PALLAS_P : PALLAS_Q);
+      if (64'(mont.modulus[63:0] * mont.ninv) != '1 || mont.r1 == '0 ||
+          mod_mul(mont.r1, mod_inv(mont.r1, mont.modulus), mont.modulus) != fe_t'(1)) begin
+        $display("MODEL Pallas: Montgomery constants of %s are wrong", (m == 0) ? "p" : "q");
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
+  // No comb, VARMUL or BATCH entry of a valid base can be the identity: its
+  // multiplier is nonzero mod q, and every entry of G and of a random base
+  // lies on the curve
+  function automatic int unsigned pallas_check_entries();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    pallas_pt_t base[2];
+    pallas_comb_table_t entries;
+    pallas_var_table_t odd;
+    pallas_pt_t multiple;
+
+    if (pallas_comb_cols(PALLAS_BLIND_W) != PALLAS_COMB_COLS ||
+        PALLAS_SCALAR_W < PALLAS_BLINDED_BITS || PALLAS_VAR_BITS < PALLAS_BLINDED_BITS ||
+        PALLAS_VAR_BITS >= PALLAS_BLINDED_BITS + PALLAS_VAR_DIGIT_W ||
+        PALLAS_VAR_ENTRIES != 1 << PALLAS_VAR_MASK_W ||
+        2 * PALLAS_VAR_ENTRIES != 1 << PALLAS_VAR_DIGIT_W) begin
+      $display("MODEL Pallas: comb columns or window counts do not fit k' < 2^%0d",
+               PALLAS_BLINDED_BITS);
+      errors++;
+    end
+
+    // Multipliers
+    for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+      for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
+        if (pallas_comb_multiplier(t, e, PALLAS_COMB_COLS) == '0) begin
+          $display("MODEL Pallas: comb entry %0d of table %0d is a multiple of q", e, t);
+          errors++;
+        end
+      end
+    end
+    for (int unsigned m = 1; m < 2 * PALLAS_VAR_ENTRIES; m += 2) begin
+      if (mod_reduce(wide_t'(m), PALLAS_Q) == '0) begin
+        $display("MODEL Pallas: VARMUL multiple %0d is a multiple of q", m);
+        errors++;
+      end
+    end
+    for (int unsigned m = 1; m <= PALLAS_BATCH_ENTRIES; m++) begin
+      if (mod_reduce(wide_t'(m), PALLAS_Q) == '0) begin
+        $display("MODEL Pallas: BATCH multiple %0d is a multiple of q", m);
+        errors++;
+      end
+    end
+    if (errors != 0) return errors;
+
+    // Entries of two bases
+    base[0] = pallas_generator();
+    base[1] = pallas_rand_point();
+    foreach (base[b]) begin
+      entries = pallas_comb_table(base[b]);
+      for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+        for (int unsigned e = 0; e < TABLE_ENTRIES; e++) begin
+          if (entries[t][e].identity || !pallas_on_curve(entries[t][e]) ||
+              entries[t][e].x == '0 || entries[t][e].y == '0) begin
+            $display("MODEL Pallas: comb entry %0d of table %0d of base %0d is %s", e, t, b,
+                     "the identity, off the curve or has a zero coordinate");
+            errors++;
+          end
+        end
+      end
+      if (!pallas_equal(entries[2][21], pallas_mul(pallas_comb_multiplier(2, 21, PALLAS_COMB_COLS),
+                                                   base[b]))) begin
+        $display("MODEL Pallas: comb entry 21 of table 2 of base %0d misses its multiplier", b);
+        errors++;
+      end
+      odd = pallas_var_table(base[b], '0);
+      for (int unsigned e = 0; e < PALLAS_VAR_ENTRIES; e++) begin
+        if (odd[e].identity || !pallas_on_curve(odd[e]) ||
+            !pallas_equal(odd[e], pallas_mul(fe_t'(2 * e + 1), base[b]))) begin
+          $display("MODEL Pallas: VARMUL entry %0d of base %0d is wrong", e, b);
+          errors++;
+        end
+      end
+      multiple = base[b];
+      for (int unsigned m = 1; m <= PALLAS_BATCH_ENTRIES; m++) begin
+        if (multiple.identity || !pallas_on_curve(multiple)) begin
+          $display("MODEL Pallas: BATCH entry %0d of base %0d is the identity or off the curve", m,
+                   b);
+          errors++;
+        end
+        multiple = pallas_add(multiple, base[b]);
+      end
+    end
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Recoding check
+  // --------------------------------------------------------------------------
+  function automatic pallas_sum_t pallas_comb_value(input comb_lookup_t lookup,
+                                                    input int unsigned t, input int unsigned j);
+    /*verilator no_inline_task*/
+    int unsigned cols = PALLAS_COMB_COLS;
+    pallas_sum_t value = pallas_sum_t'(1) <<< (COMB_TABLES * cols * (COMB_TEETH - 1) + cols * t);
+    for (int unsigned i = 0; i < COMB_TEETH - 1; i++) begin
+      if (lookup.index[i]) value += pallas_sum_t'(1) <<< (COMB_TABLES * cols * i + cols * t);
+      else value -= pallas_sum_t'(1) <<< (COMB_TABLES * cols * i + cols * t);
+    end
+    value = value <<< j;
+    return lookup.neg ? -value : value;
+  endfunction
+
+  // k', the comb digits and the odd window digits summed as integers
+  function automatic int unsigned pallas_check_sums(input fe_t k, input pallas_rho_t rho);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    pallas_scalar_t s = pallas_blind(k, rho);
+    wide_t expected;
+    pallas_sum_t sum = '0;
+    logic [MASK_W-1:0] mask;
+    logic [PALLAS_VAR_MASK_W-1:0] var_mask = PALLAS_VAR_MASK_W'($urandom());
+    comb_lookup_t lookup;
+    pallas_var_digit_t digit;
+    int value;
+
+    expected = wide_t'(pallas_blind_factor(k, rho, PALLAS_BLIND_W)) * wide_t'(PALLAS_Q) +
+        wide_t'(pallas_s_reduce(k));
+    if (wide_t'(s) != expected || !s[0] || (s >> PALLAS_BLINDED_BITS) != '0) begin
+      $display("MODEL Pallas blinding of k %h by rho %h is wrong", k, rho);
+      errors++;
+    end
+    for (int j = PALLAS_COMB_COLS - 1; j >= 0; j--) begin
+      for (int unsigned t = 0; t < COMB_TABLES; t++) begin
+        mask = MASK_W'($urandom());
+        lookup = pallas_comb_lookup(s, t, j, mask);
+        if ((lookup.pos ^ mask) != lookup.index) begin
+          $display("MODEL Pallas comb position of %h is not its index under the mask", s);
+          errors++;
+        end
+        sum += pallas_comb_value(lookup, t, j);
+      end
+    end
+    if (sum != pallas_sum_t'(s)) begin
+      $display("MODEL Pallas signed comb digits of %h do not sum to it", s);
+      errors++;
+    end
+    sum = '0;
+    for (int j = PALLAS_VAR_WINDOWS - 1; j >= 0; j--) begin
+      digit = pallas_var_digit(s, j, var_mask);
+      value = int'($signed(digit.digit));
+      if (digit.neg != (value < 0) || (digit.pos ^ var_mask) != digit.index ||
+          value != (digit.neg ? -1 : 1) * (2 * int'(digit.index) + 1)) begin
+        $display("MODEL Pallas odd digit %0d of %h is wrong", j, s);
+        errors++;
+      end
+      sum += pallas_sum_t'(value) <<< (PALLAS_VAR_DIGIT_W * j);
+    end
+    if (sum != pallas_sum_t'(s)) begin
+      $display("MODEL Pallas odd window digits of %h do not sum to it", s);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // Comb and window walks on points against (k mod q) P
+  function automatic int unsigned pallas_check_walks(input pallas_comb_table_t entries,
+                                                     input pallas_pt_t base, input fe_t k,
+                                                     input pallas_rho_t rho);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    pallas_scalar_t s = pallas_blind(k, rho);
+    pallas_pt_t expected = pallas_mul_mod(k, base);
+    logic [PALLAS_VAR_MASK_W-1:0] mask = PALLAS_VAR_MASK_W'($urandom());
+
+    if (!pallas_equal(pallas_mul_wide(wide_t'(s), base), expected)) begin
+      $display("MODEL Pallas k' P differs from k P for k %h", k);
+      errors++;
+    end
+    if (!pallas_equal(pallas_comb_mul(entries, s), expected)) begin
+      $display("MODEL Pallas signed comb of k %h, rho %h misses k P", k, rho);
+      errors++;
+    end
+    if (!pallas_equal(pallas_var_mul(pallas_var_table(base, mask), mask, s), expected)) begin
+      $display("MODEL Pallas odd window digits of k %h, rho %h miss k P", k, rho);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  function automatic int unsigned pallas_check_recoding();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    pallas_rho_t rho_max = '1;
+    pallas_pt_t base = pallas_rand_point();
+    pallas_comb_table_t entries = pallas_comb_table(base);
+    fe_t k;
+    fe_t booth;
+    logic signed [FE_W+1:0] sum;
+
+    for (int i = 0; i < 32; i++) begin
+      errors += pallas_check_sums(pallas_rand_scalar(), pallas_rho_t'(rand_wide()));
+    end
+    errors += pallas_check_sums('0, '0);
+    errors += pallas_check_sums('0, rho_max);
+    errors += pallas_check_sums(fe_t'(1), '0);
+    errors += pallas_check_sums(PALLAS_Q - fe_t'(1), rho_max);
+    errors += pallas_check_sums(PALLAS_Q - fe_t'(1), '0);
+    errors += pallas_check_sums('1, rho_max);
+
+    errors += pallas_check_walks(entries, base, pallas_rand_scalar(), pallas_rho_t'(rand_wide()));
+    errors += pallas_check_walks(entries, base, '0, '0);
+    errors += pallas_check_walks(entries, base, PALLAS_Q - fe_t'(1), rho_max);
+
+    // Booth digits of BATCH scalars below q
+    for (int i = 0; i < 4; i++) begin
+      booth = (i == 0) ? PALLAS_Q - fe_t'(1) : pallas_rand_scalar();
+      sum = '0;
+      for (int w = PALLAS_BOOTH_WINDOWS - 1; w >= 0; w--) begin
+        sum = (sum <<< 4) + (FE_W + 2)'(booth_digit(booth, w));
+      end
+      if (sum != (FE_W + 2)'(booth)) begin
+        $display("MODEL Pallas Booth digits of %h do not sum to it", booth);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Encoding and job check
+  // --------------------------------------------------------------------------
+  function automatic int unsigned pallas_check_encoding();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    fe_t high = fe_t'(1) << 255;
+    fe_t x_max = high - fe_t'(1);
+    pallas_pt_t pt;
+    pallas_decoded_t dec;
+    root_t root;
+    fe_t a;
+
+    if (pallas_encode(pallas_identity()) != '0 ||
+        pallas_decode('0).verdict != PALLAS_DEC_IDENTITY || !pallas_decode('0).pt.identity) begin
+      $display("MODEL Pallas: the identity does not encode as zero bytes and back");
+      errors++;
+    end
+    if (pallas_decode(PALLAS_P).verdict != PALLAS_DEC_X_RANGE ||
+        pallas_decode(PALLAS_P | high).verdict != PALLAS_DEC_X_RANGE ||
+        pallas_decode(x_max).verdict != PALLAS_DEC_X_RANGE ||
+        pallas_decode(PALLAS_P + fe_t'(7)).verdict != PALLAS_DEC_X_RANGE) begin
+      $display("MODEL Pallas: an x at or above p decodes");
+      errors++;
+    end
+    if (pallas_decode(high).verdict != PALLAS_DEC_NON_SQUARE ||
+        pallas_decode(pallas_non_square_enc()).verdict != PALLAS_DEC_NON_SQUARE) begin
+      $display("MODEL Pallas: x = 0 with the sign set, or a non-square, decodes");
+      errors++;
+    end
+    if (pallas_encode(pallas_generator()) != PALLAS_P - fe_t'(1) ||
+        pallas_encode(pallas_neg(pallas_generator())) != (high | (PALLAS_P - fe_t'(1)))) begin
+      $display("MODEL Pallas: G or -G encodes wrong");
+      errors++;
+    end
+    for (int i = 0; i < 4; i++) begin
+      pt = (i == 0) ? pallas_generator() : pallas_rand_point();
+      dec = pallas_decode(pallas_encode(pt));
+      if (dec.verdict != PALLAS_DEC_OK || !pallas_equal(dec.pt, pt) ||
+          !pallas_equal(pallas_decode(pallas_encode(pallas_neg(pt))).pt, pallas_neg(pt)) ||
+          (pallas_encode(pt) ^ pallas_encode(pallas_neg(pt))) != high) begin
+        $display("MODEL Pallas: point %0d does not decode back, or its negation does", i);
+        errors++;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      a = rand_fe() % PALLAS_P;
+      root = pallas_sqrt(a);
+      if (root.ok != pallas_is_square(a) || (root.ok && pallas_f_mul(root.value, root.value) != a))
+      begin
+        $display("MODEL Pallas: square root of %h is wrong", a);
+        errors++;
+      end
+    end
+    if (pallas_reduce_wide('1) != pallas_mont_constants(PALLAS_Q).r2 - fe_t'(1)) begin
+      $display("MODEL Pallas: 2^512 - 1 mod q is wrong");
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  function automatic int unsigned pallas_check_jobs();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    pallas_pt_t g = pallas_generator();
+    pallas_pt_t h = pallas_rand_point();
+    pallas_comb_table_t g_entries = pallas_comb_table(g);
+    pallas_comb_table_t h_entries = pallas_comb_table(h);
+    fe_t v = rand_fe();
+    fe_t r = rand_fe();
+    pallas_pt_t want;
+    pallas_expect_t res;
+    pallas_batch_expect_t batch;
+    batch_scalars_t c;
+    batch_scalars_t enc;
+    pallas_points_t base;
+    logic [PALLAS_VAR_MASK_W-1:0] mask = PALLAS_VAR_MASK_W'($urandom());
+
+    // COMMIT2 through both signed combs of blinded scalars
+    want = pallas_add(pallas_comb_mul(g_entries, pallas_blind(v, pallas_rho_t'(rand_wide()))),
+                      pallas_comb_mul(h_entries, pallas_blind(r, pallas_rho_t'(rand_wide()))));
+    if (pallas_commit2_enc(v, r, g, h) != pallas_encode(want) ||
+        pallas_commit2_enc(PALLAS_Q, PALLAS_Q + PALLAS_Q, g, h) != '0) begin
+      $display("MODEL Pallas: COMMIT2 misses the comb walk, or v = q, r = 2q is not the identity");
+      errors++;
+    end
+
+    // VARMUL through the window walk, and its rejections
+    res = pallas_varmul(pallas_encode(h), v);
+    want = pallas_var_mul(pallas_var_table(h, mask), mask,
+                          pallas_blind(v, pallas_rho_t'(rand_wide())));
+    if (res.code != ST_OK || !res.has_result || res.result != pallas_encode(want)) begin
+      $display("MODEL Pallas: VARMUL gives %s, the window walk %s", pallas_enc_text(res.result),
+               pallas_enc_text(pallas_encode(want)));
+      errors++;
+    end
+    res = pallas_varmul(pallas_encode(h), PALLAS_Q);
+    if (res.code != ST_OK || !res.has_result || res.result != '0) begin
+      $display("MODEL Pallas: VARMUL by q is not the identity");
+      errors++;
+    end
+    if (pallas_varmul('0, v).code != ST_INVALID || pallas_varmul(PALLAS_P, v).code != ST_INVALID ||
+        pallas_varmul(pallas_non_square_enc(), v).code != ST_INVALID ||
+        pallas_varmul('0, v).has_result) begin
+      $display("MODEL Pallas: VARMUL takes the identity, x = p or a non-square");
+      errors++;
+    end
+    if (pallas_validate(pallas_encode(h)) != ST_OK || pallas_validate('0) != ST_INVALID) begin
+      $display("MODEL Pallas: VALIDATE verdicts are wrong");
+      errors++;
+    end
+
+    // BATCH: the Booth walk, a sum that cancels and a rejected base
+    for (int i = 0; i < 3; i++) begin
+      base[i] = (i == 0) ? g : pallas_rand_point();
+      enc[i] = pallas_encode(base[i]);
+      c[i] = (i == 2) ? '1 : rand_fe();
+    end
+    batch = pallas_batch(3, c, enc);
+    if (batch.code != ST_MISMATCH || !batch.has_result ||
+        batch.result != pallas_encode(pallas_batch_walk(3, c, base))) begin
+      $display("MODEL Pallas: BATCH of 3 gives code %h and %h", batch.code, batch.result);
+      errors++;
+    end
+    c[1] = pallas_s_reduce(PALLAS_Q - pallas_s_reduce(c[0])) + PALLAS_Q;
+    enc[1] = enc[0];
+    c[2] = PALLAS_Q;
+    batch = pallas_batch(3, c, enc);
+    if (batch.code != ST_OK || !batch.has_result || batch.result != '0) begin
+      $display("MODEL Pallas: a BATCH that cancels gives code %h and %h", batch.code, batch.result);
+      errors++;
+    end
+    enc[2] = '0;
+    batch = pallas_batch(3, c, enc);
+    enc[1] = pallas_non_square_enc();
+    if (batch.code != ST_INVALID || batch.index != 8'd2 || batch.has_result ||
+        pallas_batch(3, c, enc).index != 8'd1) begin
+      $display("MODEL Pallas: BATCH rejects base %0d with code %h", batch.index, batch.code);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Vector file
+  // --------------------------------------------------------------------------
+  // Records of dv/tests/cases/pallas_vectors.txt, fields split by single
+  // spaces: const, valid, invalid, add, mul and reduce
+  typedef string pallas_words_t[$];
+
+  typedef struct {
+    int unsigned records;
+    int unsigned consts;
+    int unsigned valid;
+    int unsigned invalid;
+    int unsigned add;
+    int unsigned mul;
+    int unsigned reduce;
+    logic [4:0]  base_consts;
+    logic [2:0]  reasons;
+    logic [5:0]  mul_corners;
+    logic        add_identity;
+    logic        add_double;
+  } pallas_file_counts_t;
+
+  // Fields of a line without its line end; an empty field gives ok 0
+  function automatic pallas_words_t pallas_split(input string line, output logic ok);
+    /*verilator no_inline_task*/
+    pallas_words_t words;
+    int last = line.len();
+    int start = 0;
+    ok = 1'b1;
+    while (last > 0 && (line[last-1] == "\n" || line[last-1] == "\r")) last--;
+    if (last == 0) return words;
+    for (int i = 0; i <= last; i++) begin
+      if (i == last || line[i] == " ") begin
+        if (i == start) ok = 1'b0;
+        else words.push_back(line.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    return words;
+  endfunction
+
+  // Exactly digits hex digits, most significant first
+  function automatic wide_t pallas_hex(input string text, input int unsigned digits,
+                                       output logic ok);
+    /*verilator no_inline_task*/
+    wide_t value = '0;
+    int digit;
+    ok = text.len() == digits && digits <= 128;
+    for (int i = 0; ok && i < text.len(); i++) begin
+      digit = hex_digit(text[i]);
+      if (digit < 0) ok = 1'b0;
+      else value = (value << 4) | wide_t'(digit);
+    end
+    return value;
+  endfunction
+
+  // 32 bytes, byte 0 first
+  function automatic fe_t pallas_hex_enc(input string text, output logic ok);
+    /*verilator no_inline_task*/
+    return fe_t'(text_bytes(pallas_hex(text, 64, ok), 32));
+  endfunction
+
+  function automatic string pallas_enc_text(input fe_t enc);
+    /*verilator no_inline_task*/
+    string text = "";
+    for (int i = 0; i < 32; i++) text = {text, $sformatf("%02x", enc[8*i+:8])};
+    return text;
+  endfunction
+
+  // Value of a named constant; known 0 for a name the model does not derive.
+  // Names ending in _m are Montgomery forms mod p.
+  function automatic fe_t pallas_named_constant(input string name, output logic known);
+    /*verilator no_inline_task*/
+    pallas_mod_t pm = pallas_mont_constants(PALLAS_P);
+    pallas_mod_t qm = pallas_mont_constants(PALLAS_Q);
+    fe_t root16 = pallas_f_pow(pallas_root_of_unity(), fe_t'(1) << (PALLAS_TWO_ADICITY - 4));
+    string plain = name;
+    logic mont = 1'b0;
+    int unsigned index;
+    fe_t value;
+
+    known = 1'b1;
+    if (name.len() > 2 && name.substr(name.len() - 2, name.len() - 1) == "_m") begin
+      plain = name.substr(0, name.len() - 3);
+      mont  = 1'b1;
+    end
+    if (name.len() == 13 && name.substr(0, 10) == "p_root16_m_") begin
+      plain = {"p_root16_", name.substr(11, 12)};
+      mont  = 1'b1;
+    end
+
+    // Plain values
+    if (plain == "p") value = PALLAS_P;
+    else if (plain == "q") value = PALLAS_Q;
+    else if (plain == "b") value = PALLAS_B;
+    else if (plain == "b3") value = fe_t'(3) * PALLAS_B;
+    else if (plain == "cofactor") value = fe_t'(1);
+    else if (plain == "gx") value = PALLAS_GX;
+    else if (plain == "gy") value = PALLAS_GY;
+    else if (plain == "p_r1") value = pm.r1;
+    else if (plain == "p_r2") value = pm.r2;
+    else if (plain == "p_r3") value = pm.r3;
+    else if (plain == "p_nr2") value = pm.nr2;
+    else if (plain == "p_ninv") value = fe_t'(pm.ninv);
+    else if (plain == "q_r1") value = qm.r1;
+    else if (plain == "q_r2") value = qm.r2;
+    else if (plain == "q_r3") value = qm.r3;
+    else if (plain == "q_nr2") value = qm.nr2;
+    else if (plain == "q_ninv") value = fe_t'(qm.ninv);
+    else if (plain == "p_inv_exp") value = PALLAS_P - fe_t'(2);
+    else if (plain == "p_two_adicity") value = fe_t'(PALLAS_TWO_ADICITY);
+    else if (plain == "p_t") value = pallas_odd_part();
+    else if (plain == "p_sqrt_exp") value = (pallas_odd_part() - fe_t'(1)) >> 1;
+    else if (plain == "p_root") value = pallas_root_of_unity();
+    else begin
+      index = 16;
+      for (int unsigned i = 0; i < 16; i++) begin
+        if (plain == $sformatf("p_root16_%0d%0d", i / 10, i % 10)) index = i;
+      end
+      if (index == 16) begin
+        known = 1'b0;
+        return '0;
+      end
+      value = pallas_f_pow(root16, fe_t'(index));
+    end
+
+    // Montgomery forms exist only of field elements
+    if (!mont) return value;
+    if (plain != "b" && plain != "b3" && plain != "gx" && plain != "gy" && plain != "p_root" &&
+        (plain.len() != 11 || plain.substr(0, 8) != "p_root16_")) begin
+      known = 1'b0;
+      return '0;
+    end
+    return to_mont(value, PALLAS_P);
+  endfunction
+
+  // One record against the model; the number of errors it shows
+  function automatic int unsigned pallas_check_record(input pallas_words_t words,
+                                                      input string where,
+                                                      inout pallas_file_counts_t counts);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    logic [5:0] ok;
+    logic known;
+    string reason;
+    fe_t value;
+    fe_t enc[3];
+    fe_t k;
+    fe_t x;
+    fe_t y;
+    wide_t wide;
+    pallas_decoded_t dec[2];
+    pallas_pt_t want;
+    pallas_expect_t res;
+    fe_t corners[6];
+    string names[5] = '{"p", "q", "b", "gx", "gy"};
+
+    ok = '1;
+    unique case (words[0])
+      "const": begin
+        if (words.size() != 3) begin
+          $display("MODEL %s: a const record has three fields", where);
+          return 1;
+        end
+        value = fe_t'(pallas_hex(words[2], 64, ok[0]));
+        k = pallas_named_constant(words[1], known);
+        if (!ok[0] || !known) begin
+          $display("MODEL %s: constant %s does not parse or is not one the model derives", where,
+                   words[1]);
+          return 1;
+        end
+        if (value != k) begin
+          $display("MODEL %s: constant %s is %h, the model gives %h", where, words[1], value, k);
+          errors++;
+        end
+        foreach (names[i]) if (words[1] == names[i]) counts.base_consts[i] = 1'b1;
+        counts.consts++;
+      end
+      "valid": begin
+        if (words.size() != 4) begin
+          $display("MODEL %s: a valid record has four fields", where);
+          return 1;
+        end
+        enc[0] = pallas_hex_enc(words[1], ok[0]);
+        x = fe_t'(pallas_hex(words[2], 64, ok[1]));
+        y = fe_t'(pallas_hex(words[3], 64, ok[2]));
+        if (ok[2:0] != '1) begin
+          $display("MODEL %s: a field of the valid record does not parse", where);
+          return 1;
+        end
+        dec[0] = pallas_decode(enc[0]);
+        if (dec[0].verdict != PALLAS_DEC_OK || !pallas_equal(dec[0].pt, pallas_point(x, y)) ||
+            !pallas_on_curve(pallas_point(x, y)) || pallas_encode(pallas_point(x, y)) != enc[0] ||
+            pallas_validate(enc[0]) != ST_OK) begin
+          $display("MODEL %s: valid encoding decodes with verdict %0d to (%h, %h)", where,
+                   dec[0].verdict, dec[0].pt.x, dec[0].pt.y);
+          errors++;
+        end
+        counts.valid++;
+      end
+      "invalid": begin
+        if (words.size() != 3) begin
+          $display("MODEL %s: an invalid record has three fields", where);
+          return 1;
+        end
+        enc[0] = pallas_hex_enc(words[1], ok[0]);
+        reason = words[2];
+        if (!ok[0] || (reason != "x_ge_p" && reason != "nonsquare" && reason != "identity")) begin
+          $display("MODEL %s: the invalid record does not parse", where);
+          return 1;
+        end
+        dec[0] = pallas_decode(enc[0]);
+        if (dec[0].verdict != ((reason == "x_ge_p") ? PALLAS_DEC_X_RANGE :
+                               (reason == "nonsquare") ? PALLAS_DEC_NON_SQUARE :
+                               PALLAS_DEC_IDENTITY) ||
+            pallas_validate(enc[0]) != ST_INVALID || pallas_varmul(enc[0], fe_t'(1)).has_result)
+        begin
+          $display("MODEL %s: invalid encoding (%s) decodes with verdict %0d", where, reason,
+                   dec[0].verdict);
+          errors++;
+        end
+        if (reason == "x_ge_p") counts.reasons[0] = 1'b1;
+        if (reason == "nonsquare") counts.reasons[1] = 1'b1;
+        if (reason == "identity") counts.reasons[2] = 1'b1;
+        counts.invalid++;
+      end
+      "add": begin
+        if (words.size() != 4) begin
+          $display("MODEL %s: an add record has four fields", where);
+          return 1;
+        end
+        for (int i = 0; i < 3; i++) enc[i] = pallas_hex_enc(words[1+i], ok[i]);
+        if (ok[2:0] != '1) begin
+          $display("MODEL %s: a field of the add record does not parse", where);
+          return 1;
+        end
+        for (int i = 0; i < 2; i++) dec[i] = pallas_decode(enc[i]);
+        if (!pallas_decodes(dec[0].verdict) || !pallas_decodes(dec[1].verdict)) begin
+          $display("MODEL %s: an operand of the add record does not decode", where);
+          return 1;
+        end
+        want = pallas_add(dec[0].pt, dec[1].pt);
+        if (pallas_encode(want) != enc[2] ||
+            pallas_encode(pallas_add(dec[1].pt, dec[0].pt)) != enc[2] ||
+            !pallas_equal(pallas_sub(want, dec[1].pt), dec[0].pt)) begin
+          $display("MODEL %s: P + Q is %s", where, pallas_enc_text(pallas_encode(want)));
+          errors++;
+        end
+        if (want.identity && !dec[0].pt.identity) counts.add_identity = 1'b1;
+        if (enc[0] == enc[1] && !dec[0].pt.identity) counts.add_double = 1'b1;
+        counts.add++;
+      end
+      "mul": begin
+        if (words.size() != 4) begin
+          $display("MODEL %s: a mul record has four fields", where);
+          return 1;
+        end
+        k = fe_t'(pallas_hex(words[1], 64, ok[0]));
+        enc[0] = pallas_hex_enc(words[2], ok[1]);
+        enc[1] = pallas_hex_enc(words[3], ok[2]);
+        if (ok[2:0] != '1) begin
+          $display("MODEL %s: a field of the mul record does not parse", where);
+          return 1;
+        end
+        dec[0] = pallas_decode(enc[0]);
+        if (!pallas_decodes(dec[0].verdict)) begin
+          $display("MODEL %s: the base of the mul record does not decode", where);
+          return 1;
+        end
+        want = pallas_mul_mod(k, dec[0].pt);
+        if (pallas_encode(want) != enc[1] || !pallas_equal(pallas_mul(k, dec[0].pt), want)) begin
+          $display("MODEL %s: (k mod q) P is %s", where, pallas_enc_text(pallas_encode(want)));
+          errors++;
+        end
+        res = pallas_varmul(enc[0], k);
+        if (dec[0].verdict == PALLAS_DEC_OK &&
+            (res.code != ST_OK || !res.has_result || res.result != enc[1])) begin
+          $display("MODEL %s: VARMUL gives code %h and %s", where, res.code,
+                   pallas_enc_text(res.result));
+          errors++;
+        end
+        corners = '{'0, fe_t'(1), PALLAS_Q - fe_t'(1), PALLAS_Q, PALLAS_Q + fe_t'(1), '1};
+        foreach (corners[i]) if (k == corners[i]) counts.mul_corners[i] = 1'b1;
+        counts.mul++;
+      end
+      "reduce": begin
+        if (words.size() != 3) begin
+          $display("MODEL %s: a reduce record has three fields", where);
+          return 1;
+        end
+        wide = pallas_hex(words[1], 128, ok[0]);
+        value = fe_t'(pallas_hex(words[2], 64, ok[1]));
+        if (ok[1:0] != '1) begin
+          $display("MODEL %s: a field of the reduce record does not parse", where);
+          return 1;
+        end
+        if (pallas_reduce_wide(wide) != value) begin
+          $display("MODEL %s: x mod q is %h", where, pallas_reduce_wide(wide));
+          errors++;
+        end
+        counts.reduce++;
+      end
+      default: begin
+        $display("MODEL %s: unknown record kind %s", where, words[0]);
+        return 1;
+      end
+    endcase
+    counts.records++;
+    return errors;
+  endfunction
+
+  // Every record of the file; a missing file, a line that does not parse or
+  // a record kind or corner that the file lacks counts as an error
+  function automatic int unsigned pallas_check_vectors(input string path);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    int unsigned line_no = 0;
+    pallas_file_counts_t counts = '{default: 0};
+    pallas_words_t words;
+    string line;
+    logic ok;
+    int fd;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("MODEL cannot open %s", path);
+      return 1;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_no++;
+      if (line.len() > 0 && line[0] == "#") continue;
+      words = pallas_split(line, ok);
+      if (ok && words.size() == 0) continue;
+      if (!ok) begin
+        $display("MODEL %s line %0d: fields are not split by single spaces", path, line_no);
+        errors++;
+        continue;
+      end
+      errors += pallas_check_record(words, $sformatf("%s line %0d", path, line_no), counts);
+    end
+    $fclose(fd);
+
+    if (counts.base_consts != '1 || counts.valid == 0 || counts.reduce == 0 ||
+        counts.reasons != '1 || counts.mul_corners != '1 || !counts.add_identity ||
+        !counts.add_double) begin
+      $display("MODEL %s lacks records: %s %b, reasons %b, mul scalars %b, %s %0d %0d, %s %0d %0d",
+               path, "constants p q b gx gy", counts.base_consts, counts.reasons,
+               counts.mul_corners, "P + (-P) and P + P", counts.add_identity, counts.add_double,
+               "valid and reduce", counts.valid, counts.reduce);
+      errors++;
+    end
+    $display("MODEL %0d Pallas records of %s read: %s", counts.records, path,
+             $sformatf("%0d const, %0d valid, %0d invalid, %0d add, %0d mul, %0d reduce",
+                       counts.consts, counts.valid, counts.invalid, counts.add, counts.mul,
+                       counts.reduce));
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Self-check
+  // --------------------------------------------------------------------------
+  // Stops the run before a test trusts a wrong constant
+  task automatic check_pallas_constants();
+    /*verilator no_inline_task*/
+    int unsigned errors = pallas_check_constants();
+    if (errors != 0) $fatal(1, "MODEL Pallas constant check failed with %0d errors", errors);
+    $display("MODEL Pallas constants checked");
+  endtask
+
+  task automatic check_pallas();
+    /*verilator no_inline_task*/
+    int unsigned errors;
+    string path = "dv/tests/cases/pallas_vectors.txt";
+    check_pallas_constants();
+    errors = pallas_check_entries();
+    if (errors != 0) $fatal(1, "MODEL Pallas table entry check failed with %0d errors", errors);
+    $display("MODEL Pallas comb, VARMUL and BATCH entries checked");
+    errors = pallas_check_recoding();
+    if (errors != 0) $fatal(1, "MODEL Pallas recoding check failed with %0d errors", errors);
+    $display("MODEL Pallas recodings checked");
+    errors = pallas_check_encoding() + pallas_check_jobs();
+    if (errors != 0) begin
+      $fatal(1, "MODEL Pallas encoding and job check failed with %0d errors", errors);
+    end
+    $display("MODEL Pallas encodings and jobs checked");
+    void'($value$plusargs("pallas_vectors=%s", path));
+    errors = pallas_check_vectors(path);
+    if (errors != 0) $fatal(1, "MODEL Pallas vector check failed with %0d errors", errors);
+    $display("MODEL Pallas vectors checked");
+  endtask
+
+endpackage
