@@ -123,7 +123,13 @@ with R = 2^256. The ALU adds, subtracts, negates and selects under a flag,
 compares, and looks up the Jubjub square-root constants. Its dependent-issue
 latency is two cycles. The bank has a multiplier write port with a bypass to
 the operand network, an ALU write port and an entry-buffer load port, and is
-cleared in one cycle.
+cleared in one cycle. The curve constants that a micro-op can name (R, R^2
+and R^3 mod p and mod l, and d, 2d, sqrt(-1) and the generator in Montgomery
+form) sit in registers of their own, which load the constants of the job
+curve from the configuration struct in every cycle, so every input of the
+operand network leaves a flop. The job curve is set when the descriptor is
+taken, well before the engine starts. The constants are public and are not
+cleared.
 
 3. Microcode
 ============
@@ -367,18 +373,23 @@ chunk with the chunk's presence, a thermometer decode of N by compares, and
 two registers with the number of bits in the last chunk. In the last cycle of the fetch it
 forms every segment at once from fixed lane positions. A message bit at or
 past N is forced to zero (DR24), and each present chunk j of segment i gives
-the 4-bit field e_j + 4 in P_i and the field 4 in N_i, so P_i - N_i =
-<M_i> with no carry between fields. A missing chunk is zero in both. The
-context writes P_i into lane i and moves r from lane 0 into lane S in that
-cycle, and N_i, which depends on N alone, comes straight from the chunk
-registers on the engine's offset input.
+the 4-bit field e_j + 4 in P_i. A missing chunk of a present segment gives
+the field 4, which stands for a chunk of value zero, so every present segment
+has all 63 fields and P_i - F = <M_i> with no carry between fields, where F
+holds 4 in every field. The context writes P_i into lane i and moves r from
+lane 0 into lane S in that cycle.
 
-The routine reduces each base's scalar as MontMul(P, R^2 mod l) +
-MontMul(h, R^3 mod l) + MontMul(N, -R^2 mod l), where h is the high half of
-a key scalar and is zero for a segment, and then blinds it and runs COMMITN's
-comb over the n bases. The result is either encoded or written as the
-canonical affine x after the same release checks. The compute count
-therefore depends on the curve and n alone.
+F is taken off through the high half of the scalar. In a PEDHASH the context
+loads the high half of the key copy of select 1, which a PEDHASH never takes
+from a key slot, with the constant H = -F / 2^256 mod l of the job curve, and
+the key pick decoded with the descriptor gives that copy to bases 0 to S - 1.
+Base S keeps the pick of select 0, so r has the high half of its key or zero.
+The routine is COMMITN's. It reduces each base's scalar as MontMul(P, R^2 mod
+l) + MontMul(h, R^3 mod l), which is P + H 2^256 = <M_i> mod l for a
+segment, and then blinds it and runs the comb over the n bases. The operand
+network has no source that only PEDHASH uses. The result is either encoded
+or written as the canonical affine x after the same release checks, and the
+compute count depends on the curve and n alone.
 
 The message, the lanes, r and the chunk registers are job secrets and are
 cleared with the context's other operands.

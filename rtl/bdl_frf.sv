@@ -16,6 +16,7 @@ module bdl_frf
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          clear_i,
     input  curve_e                        curve_i,
+    input  curve_e                        job_curve_i,
     input  logic                          issue_i,
     /* verilator lint_off UNUSEDSIGNAL */  // dst travels in the multiplier tag
     input  uop_mul_t                      mul_i,
@@ -24,7 +25,6 @@ module bdl_frf
     input  logic         [ScalarIdxW-1:0] base_i,
     input  fe_t          [ MAX_BASES-1:0] opl_i,
     input  fe_t          [ MAX_BASES-1:0] oph_i,
-    input  fe_t          [ MAX_BASES-1:0] nmag_i,
     input  fe_t                           pt_i,
     input  fe_t                           z_i,
     output fe_t                           mul_a_o,
@@ -63,11 +63,11 @@ module bdl_frf
     end else if (src[6:2] == SRC_EB[6:2]) begin
       defined = 1'b1;
     end else if (src[6:5] == SRC_K[6:5]) begin
-      defined = src[4:0] <= 5'(K_NR2);
+      defined = src[4:0] <= 5'(K_GY);
     end else if (src[6:4] == SRC_OPL[6:4]) begin
       defined = 1'b1;
     end else begin
-      defined = src inside {SRC_PT, SRC_Z, SRC_OPLI, SRC_OPHI, SRC_OPNI};
+      defined = src inside {SRC_PT, SRC_Z, SRC_OPLI, SRC_OPHI};
     end
     return defined;
   endfunction
@@ -102,36 +102,70 @@ module bdl_frf
   // --------------------------------------------------------------------------
   // Constants of the job curve
   // --------------------------------------------------------------------------
-  localparam int unsigned NumOrders = 2;
+  // Every bit that differs between curves is a register of its own, so that
+  // the constant leg of the operand mux starts at a flop and the curve
+  // register drives no wide fanout. The bits are kept, because synthesis
+  // would otherwise join those that load the same function of the curve back
+  // into one register. Bits equal on every curve are wired as constants. The
+  // job curve is set when the descriptor is taken, long before the engine
+  // starts, so the registers load every cycle and need no enable.
+  localparam int unsigned ConstW = $bits(curve_const_t);
+  localparam int unsigned ConstIdxW = $clog2(ConstW);
+  localparam int unsigned NumCurves = $size(Cfg.curve);
 
-  fe_t [NumOrders-1:0] k_mone;
-  fe_t [NumOrders-1:0] k_r2;
-  fe_t [NumOrders-1:0] k_r3;
-  fe_t [NumOrders-1:0] k_nr2;
+  function automatic logic const_bit_varies(input logic [ConstIdxW-1:0] index);
+    curve_const_t first;
+    curve_const_t other;
+    logic varies;
+    first  = curve_consts(Cfg, curve_e'(0));
+    varies = 1'b0;
+    for (int unsigned c = 1; c < NumCurves; c++) begin
+      other  = curve_consts(Cfg, curve_e'(c));
+      varies = varies | (other[index] != first[index]);
+    end
+    return varies;
+  endfunction
 
-  assign k_mone[0] = Cfg.curve[curve_i].p.r1;
-  assign k_r2[0]   = Cfg.curve[curve_i].p.r2;
-  assign k_r3[0]   = Cfg.curve[curve_i].p.r3;
-  assign k_nr2[0]  = Cfg.curve[curve_i].p.nr2;
-  assign k_mone[1] = Cfg.curve[curve_i].l.r1;
-  assign k_r2[1]   = Cfg.curve[curve_i].l.r2;
-  assign k_r3[1]   = Cfg.curve[curve_i].l.r3;
-  assign k_nr2[1]  = Cfg.curve[curve_i].l.nr2;
+  localparam curve_const_t ConstFirst = curve_consts(Cfg, curve_e'(0));
+
+  curve_const_t const_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // bits equal on every curve are wired
+  curve_const_t const_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign const_d = curve_consts(Cfg, job_curve_i);
+
+  for (genvar i = 0; i < ConstW; i++) begin : g_const
+    if (const_bit_varies(ConstIdxW'(i))) begin : g_reg
+      (* keep *) logic bit_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bit_q <= 1'b0;
+        end else begin
+          bit_q <= const_d[i];
+        end
+      end
+
+      assign const_q[i] = bit_q;
+    end else begin : g_fixed
+      assign const_q[i] = ConstFirst[i];
+    end
+  end
 
   function automatic fe_t const_value(input logic order, input logic [4:0] index);
     fe_t value;
     unique case (index)
       5'(K_ZERO):   value = '0;
       5'(K_ONE):    value = FE_W'(1);
-      5'(K_MONE):   value = k_mone[order];
-      5'(K_R2):     value = k_r2[order];
-      5'(K_R3):     value = k_r3[order];
-      5'(K_D):      value = Cfg.curve[curve_i].d_m;
-      5'(K_D2):     value = Cfg.curve[curve_i].d2_m;
-      5'(K_SQRTM1): value = Cfg.curve[curve_i].sqrtm1_m;
-      5'(K_GX):     value = Cfg.curve[curve_i].gx_m;
-      5'(K_GY):     value = Cfg.curve[curve_i].gy_m;
-      5'(K_NR2):    value = k_nr2[order];
+      5'(K_MONE):   value = const_q.mone[order];
+      5'(K_R2):     value = const_q.r2[order];
+      5'(K_R3):     value = const_q.r3[order];
+      5'(K_D):      value = const_q.d;
+      5'(K_D2):     value = const_q.d2;
+      5'(K_SQRTM1): value = const_q.sqrtm1;
+      5'(K_GX):     value = const_q.gx;
+      5'(K_GY):     value = const_q.gy;
       default:      value = '0;
     endcase
     return value;
@@ -181,7 +215,6 @@ module bdl_frf
           SRC_Z:    stored = z_i;
           SRC_OPLI: stored = opl_i[base_i];
           SRC_OPHI: stored = oph_i[base_i];
-          SRC_OPNI: stored = nmag_i[base_i];
           default:  stored = '0;
         endcase
       end

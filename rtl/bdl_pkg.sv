@@ -63,7 +63,6 @@ package bdl_pkg;
     fe_t         r1;     // R mod M
     fe_t         r2;     // R^2 mod M
     fe_t         r3;     // R^3 mod M
-    fe_t         nr2;    // -R^2 mod M
     logic [63:0] ninv;   // -M^-1 mod 2^64
   } bdl_mod_t;
 
@@ -82,6 +81,9 @@ package bdl_pkg;
     fe_t        gy_m;
     // Width of the blinding factor of a secret scalar
     logic [7:0] blind_w;
+    // High half of every PEDHASH segment scalar, -F / 2^256 mod l, where F
+    // holds 4 in each of the 63 digit fields of a segment
+    fe_t        ped_high;
   } bdl_curve_t;
 
   typedef struct packed {
@@ -101,7 +103,6 @@ package bdl_pkg;
       r1:      256'h0000000000000000_0000000000000000_0000000000000000_0000000000000026,
       r2:      256'h0000000000000000_0000000000000000_0000000000000000_00000000000005a4,
       r3:      256'h0000000000000000_0000000000000000_0000000000000000_000000000000d658,
-      nr2:     256'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_fffffffffffffa49,
       ninv:    64'h86bca1af286bca1b
     },
     l: '{
@@ -109,7 +110,6 @@ package bdl_pkg;
       r1:      256'h0fffffffffffffff_fffffffffffffffe_c6ef5bf4737dcf70_d6ec31748d98951d,
       r2:      256'h0399411b7c309a3d_ceec73d217f5be65_d00e1ba768859347_a40611e3449c0f01,
       r3:      256'h0e530b773599cec7_8065dc6c04ec5b65_278324e6aef7f3ec_2a9e49687b83a2db,
-      nr2:     256'h0c66bee483cf65c2_31138c2de80a419a_44d0de373a72098e_b40c51371859c4ec,
       ninv:    64'hd2b51da312547e1b
     },
     d:        256'h52036cee2b6ffe73_8cc740797779e898_00700a4d4141d8ab_75eb4dca135978a3,
@@ -121,7 +121,8 @@ package bdl_pkg;
     sqrtm1_m: 256'h75776b0bd6c71ba8_6d6e16bf336202d1_03f590fdb51be9ed_3b5807d4fe2bdb04,
     gx_m:     256'h759e23707e6077d0_9879936bade4b5b7_9ca598562396e489_e2cabc553f9da287,
     gy_m:     256'h3333333333333333_3333333333333333_3333333333333333_333333333333334a,
-    blind_w:  8'd128
+    blind_w:  8'd128,
+    ped_high: 256'h0b6db6840a6604ab_916a416759980e99_4d9a0b23aca1a479_4c03648b5d1804dd
   };
 
   localparam bdl_curve_t CURVE_JUBJUB_CFG = '{
@@ -130,7 +131,6 @@ package bdl_pkg;
       r1:      256'h1824b159acc5056f_998c4fefecbc4ff5_5884b7fa00034802_00000001fffffffe,
       r2:      256'h0748d9d99f59ff11_05d314967254398f_2b6cedcb87925c23_c999e990f3f29c6d,
       r3:      256'h6e2a5bb9c8db33e9_73d13c71c7b5f418_1b3e0d188cf06990_c62c1807439b73af,
-      nr2:     256'h6ca4cd798a437e37_2d66c371974d9e76_2850b637786bffdb_3666166e0c0d6394,
       ninv:    64'hfffffffeffffffff
     },
     l: '{
@@ -138,7 +138,6 @@ package bdl_pkg;
       r1:      256'h09a6fc6f479155c6_932514eeeb8814f4_f315d62f66b6e750_25f80bb3b99607d9,
       r2:      256'h04f6547b8d127688_69dab7fac026e9a5_51b0cef09ce3fc26_67719aa495e57731,
       r3:      256'h05874f84946737ec_f0fea3004c2e2ba8_323e3883598d0f85_e0d6c6563d830544,
-      nr2:     256'h0987606ed8213920_9c8c8306410d515b_54b751a32fe4145c_692573ba4111b586,
       ninv:    64'h1ba3a358ef788ef9
     },
     d:        256'h2a9318e74bfa2b48_f5fd9207e6bd7fd4_292d7f6d37579d26_01065fd6d6343eb1,
@@ -150,7 +149,8 @@ package bdl_pkg;
     sqrtm1_m: '0,
     gx_m:     256'h0af4897169c1851e_87a02da79c8b7ef8_15ba8508eb7f13c5_9fea675eb63e8cf6,
     gy_m:     256'h6dde055ca112d037_8770a243986a6eb9_77f3f8c6fd45d5e5_fb63146264e65a56,
-    blind_w:  8'd64
+    blind_w:  8'd64,
+    ped_high: 256'h0e351c1697dae4df_bc5d9029d8afdccd_14ad6bf9b3d3865a_3caa25bb2b7d0768
   };
 
   localparam bdl_cfg_t BDL_CFG_DEFAULT = '{
@@ -165,6 +165,34 @@ package bdl_pkg;
 
   function automatic bdl_mod_t cfg_mod(input bdl_cfg_t cfg, input mod_sel_t sel);
     return sel[1] ? cfg.curve[sel[0]].l : cfg.curve[sel[0]].p;
+  endfunction
+
+  // Curve constants that the operand network reads, R-dependent ones by
+  // order (0 for p, 1 for l)
+  localparam int unsigned NUM_ORDERS = 2;
+
+  typedef struct packed {
+    fe_t [NUM_ORDERS-1:0] mone;
+    fe_t [NUM_ORDERS-1:0] r2;
+    fe_t [NUM_ORDERS-1:0] r3;
+    fe_t                  d;
+    fe_t                  d2;
+    fe_t                  sqrtm1;
+    fe_t                  gx;
+    fe_t                  gy;
+  } curve_const_t;
+
+  function automatic curve_const_t curve_consts(input bdl_cfg_t cfg, input curve_e curve);
+    curve_const_t consts;
+    consts.mone   = {cfg.curve[curve].l.r1, cfg.curve[curve].p.r1};
+    consts.r2     = {cfg.curve[curve].l.r2, cfg.curve[curve].p.r2};
+    consts.r3     = {cfg.curve[curve].l.r3, cfg.curve[curve].p.r3};
+    consts.d      = cfg.curve[curve].d_m;
+    consts.d2     = cfg.curve[curve].d2_m;
+    consts.sqrtm1 = cfg.curve[curve].sqrtm1_m;
+    consts.gx     = cfg.curve[curve].gx_m;
+    consts.gy     = cfg.curve[curve].gy_m;
+    return consts;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -437,6 +465,9 @@ package bdl_pkg;
   // 4-bit digit field of each chunk in a segment scalar
   localparam int unsigned PED_DIGIT_W    = 4;
   localparam int unsigned PED_MAG_W      = PED_DIGIT_W * PED_SEG_CHUNKS;
+  // A PEDHASH never enables key select 1, so the high half of that key copy
+  // holds the high half of the segment scalars
+  localparam int unsigned PED_HIGH_SEL   = 1;
 
   typedef logic [PED_LEN_W-1:0] ped_len_t;
 
@@ -739,7 +770,6 @@ package bdl_pkg;
   localparam src_t SRC_Z    = 7'h51;  // entropy word, forced odd, raw
   localparam src_t SRC_OPLI = 7'h52;  // low word of scalar [loop counter 1]
   localparam src_t SRC_OPHI = 7'h53;  // high word of scalar [loop counter 1]
-  localparam src_t SRC_OPNI = 7'h54;  // PEDHASH offset N of scalar [loop counter 1]
 
   // Constants, per curve of the job; R-dependent values use the op's modulus
   typedef enum logic [4:0] {
@@ -752,8 +782,7 @@ package bdl_pkg;
     K_D2     = 5'd6,
     K_SQRTM1 = 5'd7,
     K_GX     = 5'd8,
-    K_GY     = 5'd9,
-    K_NR2    = 5'd10   // -R^2 mod M
+    K_GY     = 5'd9
   } const_e;
 
   typedef enum logic [4:0] {

@@ -18,8 +18,7 @@ module bdl_segdec
     input  logic                      wipe_i,
     // Operand lanes
     input  fe_t       [MAX_BASES-1:0] lanes_i,
-    output fe_t       [MAX_BASES-1:0] lanes_o,
-    output fe_t       [MAX_BASES-1:0] nmag_o
+    output fe_t       [MAX_BASES-1:0] lanes_o
 );
 
   // --------------------------------------------------------------------------
@@ -39,14 +38,11 @@ module bdl_segdec
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  // Every N field bit is its own function of the length and must leave a flop
-  // with no gate after it, so one flop a chunk is the least register set that
-  // keeps nmag_o registered. A class per base with the last segment's mask
-  // would save about 420 flops but put an AND-OR between the flops and the
-  // multiplier's operand network. The bit count of the last chunk and the
-  // commitment flag add three flops, and the segment count is read from the
-  // mask. The length is registered as the descriptor is taken and expanded
-  // in the next cycle, because the descriptor arrives late in its cycle.
+  // One flop a chunk holds the chunk mask. The bit count of the last chunk
+  // and the commitment flag add three flops, and the segment count is read
+  // from the mask. The length is registered as the descriptor is taken and
+  // expanded in the next cycle, because the descriptor arrives late in its
+  // cycle.
   ped_len_t    length_q;
   logic        expand_q;
   chunk_mask_t chunk_q;
@@ -120,6 +116,8 @@ module bdl_segdec
   // --------------------------------------------------------------------------
   // A chunk keeps bits 1 and 2 when the next chunk is present, and the last
   // chunk by its bit count. Digit e + 4 is 5 + s0 + 2 s1 or 3 - s0 - 2 s1.
+  // A missing chunk of a present segment holds 4, so that every present
+  // segment has all its fields and the segment scalar is P less a constant.
   /* verilator lint_off UNUSEDSIGNAL */  // lane 7 and the top of lane 6 hold no message bit
   logic        [LanesW-1:0] lane_bits;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -130,20 +128,24 @@ module bdl_segdec
   assign chunk_next = chunk_q >> 1;
 
   for (genvar g = 0; g < Chunks; g++) begin : g_chunk
+    localparam int unsigned First = (g / SegChunks) * SegChunks;
+
     logic   [ChunkW-1:0] chunk;
     logic                keep_one;
     logic                keep_two;
     digit_t              value;
+    digit_t              filler;
 
     assign chunk     = lane_bits[MsgBase+g*ChunkW+:ChunkW];
     assign keep_one  = chunk_next[g] | tail_two_q;
     assign keep_two  = chunk_next[g] | tail_three_q;
     assign value     = digit_t'({chunk[1] & keep_one, chunk[0]});
-    assign digits[g] = !chunk_q[g] ? '0 : (chunk[2] & keep_two) ? 4'd3 - value : 4'd5 + value;
+    assign filler    = digit_t'({chunk_q[First], 2'b00});
+    assign digits[g] = !chunk_q[g] ? filler : (chunk[2] & keep_two) ? 4'd3 - value : 4'd5 + value;
   end
 
   // --------------------------------------------------------------------------
-  // Segment pairs and lanes
+  // Segment lanes
   // --------------------------------------------------------------------------
   logic [MAX_BASES-1:0] seg_present;
   logic [MAX_BASES-1:0] r_lane;
@@ -152,11 +154,6 @@ module bdl_segdec
   for (genvar b = 0; b < MAX_BASES; b++) begin : g_segment
     assign seg_present[b] = chunk_q[b*SegChunks];
     assign pmag[b]        = fe_t'(digits[b*SegChunks+:SegChunks]);
-
-    for (genvar j = 0; j < SegChunks; j++) begin : g_field
-      assign nmag_o[b][j*DigitW+:DigitW] = {1'b0, chunk_q[b*SegChunks+j], 2'b00};
-    end
-    assign nmag_o[b][FE_W-1:PED_MAG_W] = '0;
   end
 
   // r goes to the lane after the last segment
@@ -197,6 +194,16 @@ module bdl_segdec
     end
   end
 
+  function automatic logic fields_ok(input fe_t lane, input logic [SegChunks-1:0] present);
+    logic ok;
+    ok = (lane[FE_W-1:PED_MAG_W] == '0);
+    for (int unsigned j = 0; j < SegChunks; j++) begin
+      ok &= (lane[j*DigitW+:DigitW] <= 4'd8);
+      ok &= ((lane[j*DigitW+:DigitW] == 4'd4) != present[j]);
+    end
+    return ok;
+  endfunction
+
   assign segments  = $countones(seg_present);
   assign chunks    = $countones(chunk_q);
   assign last_bits = int'(len_q) - ChunkW * (chunks - 1);
@@ -219,8 +226,7 @@ module bdl_segdec
     wipe_i |=> (chunk_q == '0) && !tail_two_q && !tail_three_q && !commit_q);
 
   a_idle_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !job_q |-> (nmag_o == '0) && (lanes_o == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_q |-> (lanes_o == '0));
 
   // No output shows the last chunk's bit counts while the mask is zero, so
   // they are checked here
@@ -241,18 +247,17 @@ module bdl_segdec
   for (genvar b = 0; b < MAX_BASES; b++) begin : g_lane_asserts
     a_lane_unused :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (b >= segments + int'(commit_q)) |-> (lanes_o[b] == '0) && (nmag_o[b] == '0));
+      (b >= segments + int'(commit_q)) |-> (lanes_o[b] == '0));
 
     a_lane_r :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_q && commit_q && (b == segments) |-> (lanes_o[b] == lanes_i[0]));
 
-    // A P field is zero wherever its N field is
+    // A field of a present segment holds 4 exactly where its chunk is missing
     a_fields_present :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (b < segments) |->
-        (lanes_o[b] & ~(nmag_o[b] | (nmag_o[b] << 1) | (nmag_o[b] >> 1) | (nmag_o[b] >> 2)))
-        == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (b < segments) |-> fields_ok(
+        lanes_o[b], chunk_q[b*SegChunks+:SegChunks]
+    ));
   end
 `endif
 

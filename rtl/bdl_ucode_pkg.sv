@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 7610;
+  localparam int unsigned UCODE_DEPTH = 7574;
   localparam int unsigned UCODE_AW = 13;
 
   // l windows per group of the VARMUL spread

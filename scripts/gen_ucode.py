@@ -70,7 +70,6 @@ PT = sim.SRC_PT
 ENTROPY = sim.SRC_Z
 OPLI = sim.SRC_OPLI
 OPHI = sim.SRC_OPHI
-OPNI = sim.SRC_OPNI
 FONE = 7
 
 
@@ -662,16 +661,6 @@ def reduce_scalar(a, dst, low, high, temp):
     a.mul(dst, low, K("K_R2"), order=1)
     a.mul(temp, high, K("K_R3"), order=1)
     a.add(dst, dst, temp, order=1)
-    a.mul(dst, dst, ONE, order=1)
-
-
-def reduce_segment(a, dst, low, high, offset, temps):
-    """(h 2^256 + w - o) mod l, with o below 2^256 taken off by -R^2 mod l."""
-    a.mul(dst, low, K("K_R2"), order=1)
-    a.mul(temps[0], high, K("K_R3"), order=1)
-    a.mul(temps[1], offset, K("K_NR2"), order=1)
-    a.add(temps[0], temps[0], temps[1], order=1)
-    a.add(dst, dst, temps[0], order=1)
     a.mul(dst, dst, ONE, order=1)
 
 
@@ -1480,17 +1469,14 @@ def commit2(a, curve):
     a.ret()
 
 
-def commitn(a, curve, name="commitn", segments=False):
-    """Scalars of every base, then the comb. With segments, the PEDHASH offsets are taken off."""
+def commitn(a, curve):
+    """Scalars of every base, then the comb, for COMMITN and PEDHASH."""
     tag = CURVE_TAGS[curve.index]
-    a.label("%s_%s" % (name, tag))
+    a.label("commitn_" + tag)
     a.fset(FONE, 1)
     a.loop(1, nbase=True)
     a.assume_blind()
-    if segments:
-        reduce_segment(a, 10, OPLI, OPHI, OPNI, (11, 12))
-    else:
-        reduce_scalar(a, 10, OPLI, OPHI, 11)
+    reduce_scalar(a, 10, OPLI, OPHI, 11)
     a.scl(0, 10, by_counter=True)
     a.blnd(0, by_counter=True)
     a.endl(1)
@@ -2055,8 +2041,6 @@ class Program:
                 a.label("%s_%s" % (mode, tag))
                 self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
                 getattr(self, "_" + mode.lower())(a, tag)
-        for curve in sim.CURVES:
-            commitn(a, curve, "pedhash", segments=True)
         encode_u(a)
         a.resolve()
         self.words = a.words
@@ -2081,12 +2065,12 @@ class Program:
         self._finish(a, tag)
 
     def _mode_pedhash(self, a, tag):
-        a.call("pedhash_" + tag)
+        a.call("commitn_" + tag)
         self._finish(a, tag)
 
     @staticmethod
     def _mode_pedhash_u(a, tag):
-        a.call("pedhash_" + tag)
+        a.call("commitn_" + tag)
         a.call("release")
         a.call("inv_" + tag)
         a.call("encode_u")

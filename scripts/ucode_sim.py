@@ -99,10 +99,10 @@ class Package:
         block = text[start:text.index("};", start)]
         values = [(m.group(1), _int(m.group(2))) for m in
                   re.finditer(r"(\w+):\s*(\d+'[hd][0-9a-fA-F_]+|'0)", block.replace("'0", "0'h0"))]
-        keys = ["p", "p_r1", "p_r2", "p_r3", "p_nr2", "p_ninv",
-                "l", "l_r1", "l_r2", "l_r3", "l_nr2", "l_ninv"]
-        curve = dict(zip(keys, [v for _, v in values[:12]]))
-        for key, value in values[12:]:
+        keys = ["p", "p_r1", "p_r2", "p_r3", "p_ninv",
+                "l", "l_r1", "l_r2", "l_r3", "l_ninv"]
+        curve = dict(zip(keys, [v for _, v in values[:10]]))
+        for key, value in values[10:]:
             curve[key] = value
         return curve
 
@@ -145,7 +145,6 @@ SRC_PT = PK.src["SRC_PT"]
 SRC_Z = PK.src["SRC_Z"]
 SRC_OPLI = PK.src["SRC_OPLI"]
 SRC_OPHI = PK.src["SRC_OPHI"]
-SRC_OPNI = PK.src["SRC_OPNI"]
 
 BATCH_COUNTS = (1, 2, 3, 4, 5, 8)
 BATCH_TIMED = (1, 2, 8, 16, 32, 64)
@@ -157,6 +156,7 @@ DIGIT_RES = 24
 PED_CHUNK_BITS = PK.consts["PED_CHUNK_BITS"]
 PED_SEG_CHUNKS = PK.consts["PED_SEG_CHUNKS"]
 PED_SEG_BITS = PED_CHUNK_BITS * PED_SEG_CHUNKS
+PED_FILL = sum(4 << (4 * j) for j in range(PED_SEG_CHUNKS))
 PED_MARGIN = 300
 # Sapling jobs: curve, message bits, commitment, budget of the u output
 PED_NAMED = {"NoteCommit": (1, 582, 1, 20500), "MerkleCRH": (1, 516, 0, 15000)}
@@ -372,13 +372,15 @@ class Curve:
             assert cfg[pre + "_r1"] == R % mod
             assert cfg[pre + "_r2"] == R * R % mod
             assert cfg[pre + "_r3"] == R ** 3 % mod
-            assert cfg[pre + "_nr2"] == -R * R % mod
             assert (cfg[pre + "_ninv"] * mod) % (1 << 64) == (1 << 64) - 1
         assert cfg["d_m"] == self.d * R % p
         assert cfg["d2_m"] == 2 * self.d * R % p
         assert cfg["gx_m"] == self.g[0] * R % p and cfg["gy_m"] == self.g[1] * R % p
         if index == 0:
             assert pow(cfg["sqrtm1_m"] * pow(R, -1, p), 2, p) == p - 1
+        # the segments' high half H takes the fill off: H 2^256 + F = 0 mod l
+        self.ped_high = cfg["ped_high"]
+        assert self.ped_high < self.l and (self.ped_high * R + PED_FILL) % self.l == 0
         assert self.mul(self.l, self.g) == (0, 1)
 
     def mont(self, x, order=0):
@@ -563,27 +565,27 @@ def ped_hash_scalars(bits):
     return out
 
 
-def ped_magnitudes(message, length):
-    """Pairs (P_i, N_i) of the segment decoder from the message bytes.
+def ped_lanes(message, length):
+    """Lane P_i of each segment as the segment decoder writes it from the message bytes.
 
     Bits at or past the length are cleared first. A present chunk j has
-    e_j + 4 in field j of P_i and 4 in field j of N_i, a missing chunk zero
-    in both.
+    e_j + 4 in field j of P_i and a missing chunk 4, so that P_i less the
+    fill PED_FILL is <M_i>.
     """
     value = int.from_bytes(message, "little") & ((1 << length) - 1)
-    pairs = []
+    lanes = []
     for i in range(ped_segments(length)):
-        pos = neg = 0
+        pos = PED_FILL
         for j in range(PED_SEG_CHUNKS):
             k = PED_CHUNK_BITS * (PED_SEG_CHUNKS * i + j)
             if k >= length:
                 break
             chunk = (value >> k) & 7
             magnitude = 1 + (chunk & 1) + 2 * ((chunk >> 1) & 1)
-            pos |= (4 - magnitude if chunk & 4 else 4 + magnitude) << (4 * j)
-            neg |= 4 << (4 * j)
-        pairs.append((pos, neg))
-    return pairs
+            field = 4 - magnitude if chunk & 4 else 4 + magnitude
+            pos = pos & ~(15 << (4 * j)) | field << (4 * j)
+        lanes.append(pos)
+    return lanes
 
 
 # =============================================================================
@@ -595,7 +597,7 @@ class SimError(Exception):
 
 class Job:
     def __init__(self, mode, curve, num_bases=1, slots=None, build_slot=0, opl=None, oph=None,
-                 pt=0, z=1, num_slots=8, ctx=0, rho=None, masks=None, mask_word=0, nmag=None):
+                 pt=0, z=1, num_slots=8, ctx=0, rho=None, masks=None, mask_word=0):
         self.mode = mode
         self.curve = curve
         self.num_bases = num_bases
@@ -603,7 +605,6 @@ class Job:
         self.build_slot = build_slot
         self.opl = (opl or []) + [0] * (8 - len(opl or []))
         self.oph = (oph or []) + [0] * (8 - len(oph or []))
-        self.nmag = (nmag or []) + [0] * (8 - len(nmag or []))
         self.pt = pt
         self.z = z
         self.num_slots = num_slots
@@ -665,7 +666,6 @@ class Machine:
             KC["K_SQRTM1"]: cfg["sqrtm1_m"],
             KC["K_GX"]: cfg["gx_m"],
             KC["K_GY"]: cfg["gy_m"],
-            KC["K_NR2"]: -R * R % mod,
         }
         if k not in table:
             raise SimError("undefined constant %d" % k)
@@ -694,8 +694,6 @@ class Machine:
             return job.opl[self.counters[1] % 8]
         if code == SRC_OPHI:
             return job.oph[self.counters[1] % 8]
-        if code == SRC_OPNI:
-            return job.nmag[self.counters[1] % 8]
         raise SimError("undefined source 0x%02x" % code)
 
     # table RAM addressing
@@ -1443,11 +1441,9 @@ class Checker:
         n = segments + commit
         length = length or self.ped_length(segments)
         bits, message = self.ped_message(length)
-        pairs = ped_magnitudes(message, length)
+        opl = ped_lanes(message, length)
         slots = [rng.randrange(8) for _ in range(n)]
-        opl = [pos for pos, _ in pairs]
-        oph = [0] * segments
-        nmag = [neg for _, neg in pairs]
+        oph = [curve.ped_high] * segments
         scalars = ped_hash_scalars(bits)
         if commit:
             low = rng.choice([rng.getrandbits(256), curve.l - 1, 0, (1 << 256) - 1])
@@ -1460,7 +1456,7 @@ class Checker:
             expect = curve.add(expect, curve.mul(k % curve.l, points[slots[base]]))
         mode = "MODE_PEDHASH_U" if u_out else "MODE_PEDHASH"
         job = Job(MODES[mode], curve.index, num_bases=n, slots=slots + [0] * (8 - n), opl=opl, oph=oph,
-                  nmag=nmag, z=rng.getrandbits(256), rho=self.entropy(curve, n),
+                  z=rng.getrandbits(256), rho=self.entropy(curve, n),
                   masks=[masks[slot] for slot in slots])
         name = "%s_%d" % (mode, n)
         machine = self.run(name, job, dict(ram))

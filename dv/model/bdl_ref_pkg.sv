@@ -607,17 +607,22 @@ package bdl_ref_pkg;
     return res;
   endfunction
 
-  // Decoder form: field j of P holds e + 4 and of N holds 4, both zero for
-  // a missing chunk
-  function automatic ped_mag_t ped_decoder_fields(input ped_msg_t msg, input int unsigned bit_len,
-                                                  input int unsigned seg);
+  // 4 in every digit field of a segment
+  function automatic fe_t ped_fill();
     /*verilator no_inline_task*/
-    ped_mag_t res = '0;
+    fe_t fill = '0;
+    for (int unsigned j = 0; j < PED_SEG_CHUNKS; j++) fill[PED_DIGIT_W*j+:PED_DIGIT_W] = 4'd4;
+    return fill;
+  endfunction
+
+  // Decoder form of a present segment: field j holds e + 4, which is 4 for
+  // a missing chunk, so that P - F = <M_i>
+  function automatic fe_t ped_decoder_fields(input ped_msg_t msg, input int unsigned bit_len,
+                                             input int unsigned seg);
+    /*verilator no_inline_task*/
+    fe_t res = '0;
     for (int unsigned j = 0; j < PED_SEG_CHUNKS; j++) begin
-      if (PED_SEG_BITS * seg + PED_CHUNK_BITS * j < bit_len) begin
-        res.pos[PED_DIGIT_W*j+:PED_DIGIT_W] = PED_DIGIT_W'(ped_chunk(msg, bit_len, seg, j) + 4);
-        res.neg[PED_DIGIT_W*j+:PED_DIGIT_W] = PED_DIGIT_W'(4);
-      end
+      res[PED_DIGIT_W*j+:PED_DIGIT_W] = PED_DIGIT_W'(ped_chunk(msg, bit_len, seg, j) + 4);
     end
     return res;
   endfunction
@@ -1926,10 +1931,6 @@ package bdl_ref_pkg;
       $display("MODEL %s: R^3 mod M is wrong", name);
       errors++;
     end
-    if (m.nr2 != mod_sub('0, r2, m.modulus)) begin
-      $display("MODEL %s: -R^2 mod M is wrong", name);
-      errors++;
-    end
     prod = m.modulus[63:0] * m.ninv;
     if (prod != '1) begin
       $display("MODEL %s: -M^-1 mod 2^64 is wrong", name);
@@ -1944,6 +1945,7 @@ package bdl_ref_pkg;
     fe_t p = cv.p.modulus;
     int unsigned errors = 0;
     fe_t sqrtm1;
+    fe_t ped_rest;
 
     errors += check_modulus({name, " p"}, cv.p);
     errors += check_modulus({name, " l"}, cv.l);
@@ -1989,6 +1991,12 @@ package bdl_ref_pkg;
         $display("MODEL %s: sqrt(-1) does not square to -1", name);
         errors++;
       end
+    end
+    // H 2^256 + F vanishes mod l, F with 4 in every digit field of a segment
+    ped_rest = mod_reduce({cv.ped_high, FE_W'(0)} + wide_t'(ped_fill()), cv.l.modulus);
+    if (cv.ped_high >= cv.l.modulus || ped_rest != '0) begin
+      $display("MODEL %s: high half of the PEDHASH segments is wrong", name);
+      errors++;
     end
     return errors;
   endfunction
@@ -2319,7 +2327,8 @@ package bdl_ref_pkg;
     return mod_mul(mod_mul(a, b, l), mod_inv(CFG.curve[c].l.r1, l), l);
   endfunction
 
-  // Decoder fields and the -R^2 reduction of every segment against <M_i>
+  // Decoder fields and the reduction of every segment with the high half H
+  // against <M_i>
   function automatic int unsigned check_ped_scalars(input string name, input curve_e c,
                                                     input opnd_t opnd, input int unsigned bit_len);
     /*verilator no_inline_task*/
@@ -2327,30 +2336,30 @@ package bdl_ref_pkg;
     bdl_mod_t lm = CFG.curve[c].l;
     ped_msg_t msg = ped_message(opnd, bit_len);
     ped_mag_t mag;
-    ped_mag_t fields;
+    fe_t fields;
+    fe_t high;
     fe_t k;
     for (int unsigned i = 0; i < ped_segment_count(bit_len); i++) begin
       mag = ped_magnitudes(msg, bit_len, i);
       fields = ped_decoder_fields(msg, bit_len, i);
-      if (wide_t'(fields.pos) + wide_t'(mag.neg) != wide_t'(fields.neg) + wide_t'(mag.pos)) begin
+      if (wide_t'(fields) + wide_t'(mag.neg) != wide_t'(ped_fill()) + wide_t'(mag.pos)) begin
         $display("MODEL %s: decoder fields of segment %0d of N = %0d miss <M_i>", name, i, bit_len);
         errors++;
       end
-      if ((fields.pos >> PED_MAG_W) != '0 || (fields.neg >> PED_MAG_W) != '0) begin
+      if ((fields >> PED_MAG_W) != '0) begin
         $display("MODEL %s: decoder fields of segment %0d exceed 252 bits", name, i);
         errors++;
       end
       for (int unsigned j = 0; j < PED_SEG_CHUNKS; j++) begin
-        if (fields.pos[PED_DIGIT_W*j+:PED_DIGIT_W] > 4'd8) begin
+        if (fields[PED_DIGIT_W*j+:PED_DIGIT_W] > 4'd8) begin
           $display("MODEL %s: decoder field %0d of segment %0d is above 8", name, j, i);
           errors++;
         end
       end
-      k = ped_montmul(c, mod_add(ped_montmul(c, fields.pos, lm.r2),
-                                 ped_montmul(c, fields.neg, lm.nr2), lm.modulus), fe_t'(1));
+      high = ped_montmul(c, CFG.curve[c].ped_high, lm.r3);
+      k = ped_montmul(c, mod_add(ped_montmul(c, fields, lm.r2), high, lm.modulus), fe_t'(1));
       if (k != ped_segment_scalar(c, msg, bit_len, i)) begin
-        $display("MODEL %s: -R^2 reduction of segment %0d of N = %0d gives %h", name, i, bit_len,
-                 k);
+        $display("MODEL %s: reduction of segment %0d of N = %0d gives %h", name, i, bit_len, k);
         errors++;
       end
     end

@@ -39,13 +39,13 @@ module tb_frf;
   logic rst_n = 1'b1;
   logic clear;
   curve_e curve;
+  curve_e job_curve;
   logic issue;
   uop_mul_t mul;
   uop_alu_t alu;
   logic [2:0] base;
   fe_t [MAX_BASES-1:0] opl;
   fe_t [MAX_BASES-1:0] oph;
-  fe_t [MAX_BASES-1:0] nmag;
   fe_t pt;
   fe_t z;
   fe_t mul_a;
@@ -65,38 +65,42 @@ module tb_frf;
   bdl_frf #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .clear_i   (clear),
-      .curve_i   (curve),
-      .issue_i   (issue),
-      .mul_i     (mul),
-      .alu_i     (alu),
-      .base_i    (base),
-      .opl_i     (opl),
-      .oph_i     (oph),
-      .nmag_i    (nmag),
-      .pt_i      (pt),
-      .z_i       (z),
-      .mul_a_o   (mul_a),
-      .mul_b_o   (mul_b),
-      .mul_rsp_i (mul_rsp),
-      .alu_a_o   (alu_a),
-      .flags_o   (flags),
-      .digit0_o  (digit0),
-      .dig_sign_i(dig_sign),
-      .dig_abs_i (dig_abs),
-      .eb_we_i   (eb_we),
-      .eb_half_i (eb_half),
-      .eb_coord_i(eb_coord),
-      .eb_data_i (eb_data),
-      .eb_cur_o  (eb_cur)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .clear_i    (clear),
+      .curve_i    (curve),
+      .job_curve_i(job_curve),
+      .issue_i    (issue),
+      .mul_i      (mul),
+      .alu_i      (alu),
+      .base_i     (base),
+      .opl_i      (opl),
+      .oph_i      (oph),
+      .pt_i       (pt),
+      .z_i        (z),
+      .mul_a_o    (mul_a),
+      .mul_b_o    (mul_b),
+      .mul_rsp_i  (mul_rsp),
+      .alu_a_o    (alu_a),
+      .flags_o    (flags),
+      .digit0_o   (digit0),
+      .dig_sign_i (dig_sign),
+      .dig_abs_i  (dig_abs),
+      .eb_we_i    (eb_we),
+      .eb_half_i  (eb_half),
+      .eb_coord_i (eb_coord),
+      .eb_data_i  (eb_data),
+      .eb_cur_o   (eb_cur)
   );
 
   initial begin
     clk = 1'b0;
     forever #(ClkHalf) clk = ~clk;
   end
+
+  // The job curve follows the test's curve, and the random test moves it
+  // apart at times
+  always @(curve) job_curve = curve;
 
   // Reset falls after time 0, so the flops take it before the first edge
   initial #1 rst_n = 1'b0;
@@ -112,12 +116,17 @@ module tb_frf;
   result_t m_pending;
   bdl_mul_rsp_t stub_due[longint unsigned];
 
-  // Constant tables copied once, so the model reads plain arrays
-  localparam int unsigned NumConsts = 11;
+  // Constant tables copied once, so the model reads plain arrays. The bank
+  // registers the constants of the job curve, so a source reads those of
+  // the curve that the job curve held in the cycle before, and zero before
+  // the first cycle out of reset.
+  localparam int unsigned NumConsts = 10;
   fe_t t_const[2][2][NumConsts];
   fe_t t_mod[2][2];
   fe_t t_root[NumRoots];
   fe_t t_lut[NumLuts][NumRoots];
+  curve_e m_const_curve;
+  logic m_const_live;
 
   int unsigned errors;
   int unsigned seed;
@@ -152,9 +161,6 @@ module tb_frf;
         t_const[c][order][int'(K_SQRTM1)] = Cfg.curve[c].sqrtm1_m;
         t_const[c][order][int'(K_GX)] = Cfg.curve[c].gx_m;
         t_const[c][order][int'(K_GY)] = Cfg.curve[c].gy_m;
-        t_const[c][order][int'(K_NR2)] = field.nr2;
-        if (({1'b0, field.r2} + {1'b0, field.nr2}) % {1'b0, field.modulus} != '0)
-          fail($sformatf("constant -R^2 of curve %0d order %0d is not the negated R^2", c, order));
       end
     end
     for (int k = 0; k < NumRoots; k++) t_root[k] = bdl_tsqrt_pkg::ROOT16[k];
@@ -172,14 +178,16 @@ module tb_frf;
       return m_bank[c];
     end
     if (c >= 16 && c < 20) return m_eb[m_cur][c-16];
-    if (c >= 32 && c < 32 + NumConsts) return t_const[curve][order][c-32];
+    if (c >= 32 && c < 32 + NumConsts) begin
+      if (!m_const_live && c >= 32 + int'(K_MONE)) return '0;
+      return t_const[m_const_curve][order][c-32];
+    end
     if (c >= 64 && c < 72) return opl[c-64];
     if (c >= 72 && c < 80) return oph[c-72];
     if (c == 80) return pt;
     if (c == 81) return z;
     if (c == 82) return opl[base];
     if (c == 83) return oph[base];
-    if (c == 84) return nmag[base];
     return '0;
   endfunction
 
@@ -357,6 +365,8 @@ module tb_frf;
       m_pending = issued;
       if (issue && (issued.bank_we || issued.flag_we || issued.digit_we)) ops_checked++;
     end
+    m_const_curve = job_curve;
+    m_const_live  = 1'b1;
   endtask
 
   always @(negedge clk) begin
@@ -405,7 +415,7 @@ module tb_frf;
       12, 13, 14: return SRC_K + src_t'($urandom % NumConsts);
       15: return SRC_OPL + src_t'($urandom % 8);
       16: return SRC_OPH + src_t'($urandom % 8);
-      17: return SRC_PT + src_t'($urandom % 5);
+      17: return SRC_PT + src_t'($urandom % 4);
       default: begin
         if (allow_undefined) return src_t'($urandom);
         return SRC_BANK + src_t'($urandom % 16);
@@ -445,7 +455,6 @@ module tb_frf;
     for (int i = 0; i < MAX_BASES; i++) begin
       opl[i] = rand_value();
       oph[i] = rand_value();
-      nmag[i] = rand_value();
     end
     pt = rand_value();
     z  = rand_fe() | FE_W'(1);
@@ -777,7 +786,7 @@ module tb_frf;
     end
     for (int code = 0; code < NumSrcCodes; code++) begin
       logic defined;
-      defined = code < 20 || (code >= 32 && code < 32 + NumConsts) || (code >= 64 && code < 85);
+      defined = code < 20 || (code >= 32 && code < 32 + NumConsts) || (code >= 64 && code < 84);
       if (dut.src_defined(src_t'(code)) !== defined)
         fail($sformatf("source code %02h taken as %s", code, defined ? "undefined" : "defined"));
     end
@@ -801,6 +810,7 @@ module tb_frf;
       fe_t  m;
 
       if ($urandom % 100 == 0) curve = curve_e'(1'($urandom));
+      if ($urandom % 100 == 0) job_curve = curve_e'(1'($urandom));
       if ($urandom % 50 == 0) rand_operands();
       base = 3'($urandom);
 
@@ -888,10 +898,11 @@ module tb_frf;
     void'($urandom(seed));
 
     curve = CURVE_ED25519;
+    m_const_curve = CURVE_ED25519;
+    m_const_live = 1'b0;
     base = '0;
     opl = '0;
     oph = '0;
-    nmag = '0;
     pt = '0;
     z = '0;
     set_idle();

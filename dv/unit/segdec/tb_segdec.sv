@@ -29,6 +29,8 @@ module tb_segdec;
   localparam int unsigned MaxBits = SegBits * MaxSegments;
   localparam int unsigned FieldW = 4;
   localparam int unsigned WideW = FE_W + 8;
+  localparam int unsigned ModW = 2 * FE_W + 1;
+  localparam int unsigned NumCurves = 2;
   localparam int unsigned FixedCount = 12;
 
   localparam int unsigned FixedLengths[FixedCount] = '{
@@ -53,6 +55,7 @@ module tb_segdec;
   } fill_e;
 
   typedef logic signed [WideW-1:0] wide_t;
+  typedef logic [ModW-1:0] mod_t;
 
   // --------------------------------------------------------------------------
   // Device under test
@@ -67,7 +70,6 @@ module tb_segdec;
   logic                      wipe = 1'b0;
   fe_t       [MAX_BASES-1:0] lanes_in = '0;
   fe_t       [MAX_BASES-1:0] lanes_out;
-  fe_t       [MAX_BASES-1:0] nmag;
 
   bdl_segdec dut (
       .clk_i      (clk),
@@ -79,8 +81,7 @@ module tb_segdec;
       .decode_i   (decode),
       .wipe_i     (wipe),
       .lanes_i    (lanes_in),
-      .lanes_o    (lanes_out),
-      .nmag_o     (nmag)
+      .lanes_o    (lanes_out)
   );
 
   initial forever #(ClkHalf) clk = ~clk;
@@ -161,7 +162,6 @@ module tb_segdec;
   bit                    ref_present[  MaxChunks];
   int                    ref_value  [  MaxChunks];
   wide_t                 ref_segment[MaxSegments];
-  fe_t   [MAX_BASES-1:0] exp_nmag;
   fe_t   [MAX_BASES-1:0] exp_lanes;
 
   function automatic bit padded_bit(input int unsigned len, input int unsigned k);
@@ -190,15 +190,12 @@ module tb_segdec;
       end
     end
 
-    // P_i field j is e_j + 4 and N_i field j is 4 for a present chunk
-    exp_nmag  = '0;
+    // Field j of a present segment is e_j + 4 for a present chunk and 4 for
+    // a missing one
     exp_lanes = '0;
     for (int unsigned i = 0; i < segments; i++) begin
       for (int unsigned j = 0; j < SegChunks; j++) begin
-        if (ref_present[i*SegChunks+j]) begin
-          exp_nmag[i][j*FieldW+:FieldW]  = 4'd4;
-          exp_lanes[i][j*FieldW+:FieldW] = FieldW'(ref_value[i*SegChunks+j] + 4);
-        end
+        exp_lanes[i][j*FieldW+:FieldW] = FieldW'(ref_value[i*SegChunks+j] + 4);
       end
     end
     if (with_commit) begin
@@ -228,22 +225,46 @@ module tb_segdec;
     return $sformatf("%s matches", name);
   endfunction
 
-  task automatic check_nmag(input string what);
-    checks++;
-    if (nmag !== exp_nmag) report_error({what, ": ", field_diff("N", nmag, exp_nmag)});
-  endtask
+  // 4 in every field of a segment
+  function automatic wide_t field_fill();
+    wide_t value;
+    value = '0;
+    for (int unsigned j = 0; j < SegChunks; j++) value = value | (wide_t'(4) << (FieldW * j));
+    return value;
+  endfunction
 
-  // P - N against the segment value as integers, then every field
+  // Residue of a signed segment value mod l
+  function automatic mod_t residue(input wide_t value, input mod_t l);
+    mod_t magnitude;
+    magnitude = (value < 0) ? mod_t'(-value) : mod_t'(value);
+    magnitude = magnitude % l;
+    return ((value < 0) && (magnitude != '0)) ? l - magnitude : magnitude;
+  endfunction
+
+  // P less the fill against the segment value as integers, then P + H 2^256
+  // against it mod l on every curve, then every field
   task automatic check_decode(input string what);
-    check_nmag(what);
     for (int unsigned i = 0; i < segments_of(job_len); i++) begin
       wide_t formed;
-      formed = wide_t'({8'b0, lanes_out[i]}) - wide_t'({8'b0, nmag[i]});
+      formed = wide_t'({8'b0, lanes_out[i]}) - field_fill();
       checks++;
       if ($isunknown(lanes_out[i]) || formed != ref_segment[i]) begin
-        report_error($sformatf(
-                     "%s: P - N of segment %0d is %h, expected %h", what, i, formed, ref_segment[i]
-                     ));
+        report_error(
+            $sformatf(
+            "%s: P less the fill of segment %0d is %h, expected %h", what, i, formed, ref_segment[i]
+            ));
+      end
+      for (int unsigned c = 0; c < NumCurves; c++) begin
+        mod_t l;
+        mod_t reduced;
+        l       = mod_t'(BDL_CFG_DEFAULT.curve[c].l.modulus);
+        reduced = {1'b0, BDL_CFG_DEFAULT.curve[c].ped_high, lanes_out[i]} % l;
+        checks++;
+        if (reduced != residue(ref_segment[i], l)) begin
+          report_error(
+              $sformatf(
+              "%s: P + H 2^256 of segment %0d on curve %0d is not the segment mod l", what, i, c));
+        end
       end
     end
     checks++;
@@ -252,17 +273,8 @@ module tb_segdec;
 
   task automatic check_zero(input string what);
     checks++;
-    if (nmag !== '0 || lanes_out !== '0) begin
-      report_error($sformatf(
-                   "%s: outputs not zero (N %0d, lanes %0d bits set)",
-                   what,
-                   $countones(
-                       nmag
-                   ),
-                   $countones(
-                       lanes_out
-                   )
-                   ));
+    if (lanes_out !== '0) begin
+      report_error($sformatf("%s: lanes not zero (%0d bits set)", what, $countones(lanes_out)));
     end
   endtask
 
@@ -310,8 +322,6 @@ module tb_segdec;
         FetchCyclesMax
     )) begin
       lanes_in = random_lanes();
-      #1;
-      check_nmag($sformatf("%s, fetch", what));
       @(negedge clk);
     end
     lanes_in = lanes;
@@ -321,11 +331,7 @@ module tb_segdec;
     @(negedge clk);
     decode   = 1'b0;
     lanes_in = random_lanes();
-    repeat (HoldCycles) begin
-      #1;
-      check_nmag($sformatf("%s, hold", what));
-      @(negedge clk);
-    end
+    repeat (HoldCycles) @(negedge clk);
     if (do_wipe) begin
       wipe_job(1 + $urandom_range(1));
     end
@@ -379,14 +385,16 @@ module tb_segdec;
     for (int unsigned i = 0; i < WipeCases; i++) begin
       int unsigned len;
       bit with_commit;
+      fe_t [MAX_BASES-1:0] lanes;
       len = (i % 2 == 0) ? MaxBits - $urandom_range(2) : $urandom_range(MaxBits, 1);
       with_commit = commit_allowed(len) ? 1'($urandom) : 1'b0;
       make_operands(len, FILL_RANDOM);
-      make_reference(len, with_commit, '0);
+      lanes = operand_lanes();
+      make_reference(len, with_commit, lanes[0]);
       load_job(len, with_commit);
-      lanes_in = random_lanes();
+      lanes_in = lanes;
       #1;
-      check_nmag("wipe case, loaded");
+      check_decode("wipe case, loaded");
       if (i % 4 == 3) begin
         @(negedge clk);
         rst_n = 1'b0;
