@@ -177,7 +177,6 @@ module bdl_ctx
   logic mask_load;
   table_mask_t [MAX_BASES-1:0] load_masks;
   fe_t [MAX_BASES-1:0] oph;
-  fe_t [MAX_BASES-1:0] ped_nmag;
   fe_t z_wide;
   bdl_ram_req_t eng_ram_req;
 
@@ -195,13 +194,13 @@ module bdl_ctx
       .build_slot_i (job_build_slot),
       .opl_i        (opl_q),
       .oph_i        (oph),
-      .nmag_i       (ped_nmag),
       .pt_i         (pt_q),
       .z_i          (z_wide),
       .rho_i        (rho_q),
       .mask_word_i  (mask_word_q),
       .mask_load_i  (mask_load),
       .masks_i      (load_masks),
+      .mask_check_i (claimed_q),
       .clear_i      (eng_clear),
       .abort_i      (eng_abort),
       .busy_o       (eng_busy),
@@ -622,8 +621,7 @@ module bdl_ctx
       .decode_i   (ped_decode),
       .wipe_i     (wipe),
       .lanes_i    (opl_q),
-      .lanes_o    (ped_lanes),
-      .nmag_o     (ped_nmag)
+      .lanes_o    (ped_lanes)
   );
 
   // --------------------------------------------------------------------------
@@ -734,10 +732,10 @@ module bdl_ctx
   logic secrets_zero;
   logic operands_zero;
 
-  // The decoder's N words are nonzero exactly while it holds a length
+  // The decoder's chunk mask is nonzero exactly while it holds a length
   assign operands_zero = (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0) &&
                          (rho_q == '0) && (mask_word_q == '0) && (ped_lanes == '0) &&
-                         (ped_nmag == '0);
+                         (u_segdec.chunk_q == '0);
   assign secrets_zero = operands_zero && (result_q == '0);
 
   // Abort ends the job zeroized within the bound
@@ -837,6 +835,15 @@ module bdl_ctx
     eng_mask_fault && !abort_i && (state_q inside {CTX_FETCH, CTX_ALIGN, CTX_RUN})
     |=> (state_q == CTX_ZERO) && (code_q == ST_FAULT));
 
+  // Mask copies of a start that claims nothing go unchecked to the clearing
+  // cycles, whose last cycle clears the engine
+  a_mask_load_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mask_load && !start_ok |=> (state_q == CTX_ZERO) && !claimed_q);
+
+  a_mask_load_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_load && start_ok |=> claimed_q);
+
   a_mask_fault_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(eng_mask_fault) |=> mask_fault_o);
 
@@ -886,11 +893,18 @@ module bdl_ctx
   // PEDHASH decode, with the length taken and every operand in
   a_ped_decode_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ped_decode |-> opnd_in_q && entropy_in && (ped_nmag != '0));
+    ped_decode |-> opnd_in_q && entropy_in && (u_segdec.chunk_q != '0));
 
-  a_ped_nmag_job :
+  a_ped_chunks_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ped_nmag != '0) |-> pedhash && job_active_q);
+    (u_segdec.chunk_q != '0) |-> pedhash && job_active_q);
+
+  // The segment bases read the high half of the copy that a PEDHASH never
+  // takes from a key slot
+  a_ped_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pedhash && eng_start |-> !job_key_sel[PED_HIGH_SEL].en &&
+                             (key_hi_q[PED_HIGH_SEL] == Cfg.curve[job_curve].ped_high));
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

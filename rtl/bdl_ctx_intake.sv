@@ -79,6 +79,9 @@ module bdl_ctx_intake
   // --------------------------------------------------------------------------
   // Operand beats
   // --------------------------------------------------------------------------
+  logic                                      beat_valid_q;
+  logic        [BEAT_IDX_W-1:0]              beat_idx_q;
+  word_t                                     beat_data_q;
   beat_count_t                               beat_count;
   logic                                      batch;
   logic        [ MAX_BASES-1:0]              keyed;
@@ -88,11 +91,32 @@ module bdl_ctx_intake
   logic        [   FeBeats-1:0]              pt_we;
   logic        [ MAX_BASES-1:0][FeBeats-1:0] opl_we;
 
+  // A beat comes straight from the read data of the bus, late in its cycle,
+  // so it is registered before any decode. The ring signals the operand end
+  // a cycle after the last beat, so that beat is written in the cycle of the
+  // end, before the context counts its operands in. The register holds a
+  // secret, and it is zero outside the fetch and after the wipe.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_idx_q   <= '0;
+      beat_data_q  <= '0;
+    end else if (wipe_i || !fetch_i) begin
+      beat_valid_q <= 1'b0;
+      beat_idx_q   <= '0;
+      beat_data_q  <= '0;
+    end else begin
+      beat_valid_q <= opnd_i.valid;
+      beat_idx_q   <= opnd_i.idx;
+      beat_data_q  <= opnd_i.data;
+    end
+  end
+
   assign batch      = (mode_i == MODE_BATCH);
   assign beat_count = opnd_beats(mode_i, num_bases_i);
-  assign beat_take  = fetch_i & ~batch & opnd_i.valid & (beat_count_t'(opnd_i.idx) < beat_count);
-  assign beat_group = opnd_i.idx[5:2];
-  assign beat_word  = opnd_i.idx[1:0];
+  assign beat_take  = ~batch & beat_valid_q & (beat_count_t'(beat_idx_q) < beat_count);
+  assign beat_group = beat_idx_q[5:2];
+  assign beat_word  = beat_idx_q[1:0];
 
   always_comb begin
     keyed = '0;
@@ -131,7 +155,7 @@ module bdl_ctx_intake
       for (int s = 0; s < MAX_BASES; s++) begin
         for (int w = 0; w < FeBeats; w++) begin
           if (opl_we[s][w]) begin
-            opl_q[s][w*BeatW+:BeatW] <= opnd_i.data;
+            opl_q[s][w*BeatW+:BeatW] <= beat_data_q;
           end
         end
       end
@@ -162,7 +186,7 @@ module bdl_ctx_intake
     end else begin
       for (int w = 0; w < FeBeats; w++) begin
         if (pt_we[w]) begin
-          pt_q[w*BeatW+:BeatW] <= opnd_i.data;
+          pt_q[w*BeatW+:BeatW] <= beat_data_q;
         end
       end
     end
@@ -178,6 +202,10 @@ module bdl_ctx_intake
         if (key_sel_i[k].en) begin
           key_hi_q[k] <= key_data_i[k][KEY_W-1:FE_W];
         end
+      end
+      // The segment bases of a PEDHASH read their high half from this copy
+      if (mode_i == MODE_PEDHASH) begin
+        key_hi_q[PED_HIGH_SEL] <= Cfg.curve[curve_i].ped_high;
       end
     end
   end
@@ -299,8 +327,8 @@ module bdl_ctx_intake
   record_t                           padded;
   fe_t                               pad_enc;
 
-  assign record_take = fetch_i & batch & opnd_i.valid & (beat_count_t'(opnd_i.idx) < beat_count);
-  assign half_last   = (opnd_i.idx[1:0] == 2'd3);
+  assign record_take = batch & beat_valid_q & (beat_count_t'(beat_idx_q) < beat_count);
+  assign half_last   = (beat_idx_q[1:0] == 2'd3);
   assign own_cycle   = (phase_i[0] == CtxId);
   assign padded      = batch_padded(num_bases_i);
   assign pad_left    = pad_on_q & (pad_base_q != padded);
@@ -329,15 +357,15 @@ module bdl_ctx_intake
       end
       // One compare per held beat, so no write index can leave the register
       for (int unsigned w = 0; w < HalfBeats - 1; w++) begin
-        if (record_take && (opnd_i.idx[1:0] == 2'(w))) begin
-          half_q[w*BeatW+:BeatW] <= opnd_i.data;
+        if (record_take && (beat_idx_q[1:0] == 2'(w))) begin
+          half_q[w*BeatW+:BeatW] <= beat_data_q;
         end
       end
       if (record_take && half_last) begin
         half_q      <= '0;
         row_valid_q <= 1'b1;
-        row_addr_q  <= record_row(record_t'(opnd_i.idx[BEAT_IDX_W-1:3]), opnd_i.idx[2]);
-        row_data_q  <= {opnd_i.data, half_q};
+        row_addr_q  <= record_row(record_t'(beat_idx_q[BEAT_IDX_W-1:3]), beat_idx_q[2]);
+        row_data_q  <= {beat_data_q, half_q};
       end
     end
   end
@@ -422,7 +450,12 @@ module bdl_ctx_intake
 
   a_wipe_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wipe_i |=> (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0) && (rho_q == '0));
+    wipe_i |=> (opl_q == '0) && (pt_q == '0) && (key_hi_q == '0) && (z_q == '0) && (rho_q == '0) &&
+               !beat_valid_q && (beat_idx_q == '0) && (beat_data_q == '0));
+
+  a_beat_in_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !fetch_i |=> !beat_valid_q && (beat_idx_q == '0) && (beat_data_q == '0));
 
   // Batch rows
   a_row_own_cycle :

@@ -76,15 +76,30 @@ module bdl_ctx_job
   endfunction
 
   // The key of a PEDHASH is r, which is base n - 1. Its select names scalar 0,
-  // where the intake puts the key's low half for the decoder to move.
+  // where the intake puts the key's low half for the decoder to move. The
+  // segment bases 0 to n - c - 1 read the copy of select 1, whose high half
+  // the context loads with the segments' high half.
   function automatic key_pick_t job_key_pick(input mode_e mode, input base_idx_t num_bases,
+                                             input logic ped_commit,
                                              input key_sel_t [KeySelects-1:0] key_sel);
-    key_sel_t [KeySelects-1:0] sel;
+    key_sel_t  [KeySelects-1:0] sel;
+    key_pick_t                  pick;
+    base_idx_t                  segments;
     sel = key_sel;
     if (mode == MODE_PEDHASH) begin
       sel[0].scalar = 3'(num_bases - BASES_W'(1));
     end
-    return key_pick(sel);
+    pick     = key_pick(sel);
+    segments = num_bases - BASES_W'(ped_commit);
+    if (mode == MODE_PEDHASH) begin
+      for (int s = 0; s < MAX_BASES; s++) begin
+        if (BASES_W'(s) < segments) begin
+          pick[s]               = '0;
+          pick[s][PED_HIGH_SEL] = 1'b1;
+        end
+      end
+    end
+    return pick;
   endfunction
 
   // A HASH to memory runs the reduction of REDUCE on its digest, and a
@@ -105,11 +120,16 @@ module bdl_ctx_job
   // --------------------------------------------------------------------------
   job_t      job_q;
   key_pick_t key_pick_q;
+  key_pick_t key_pick_d;
   mode_e     eng_mode_q;
 
   // The key copy that each scalar reads is decoded into a register as the
   // job is taken. The operand network reaches the multiplier port late in
   // the cycle, and a decode of the job in front of it missed that budget.
+  assign key_pick_d = job_key_pick(
+      desc_i.mode, desc_i.num_bases, desc_i.ped_commit, desc_i.key_sel
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q      <= '0;
@@ -122,7 +142,7 @@ module bdl_ctx_job
       job_q.build_slot <= desc_i.build_slot;
       job_q.slots      <= desc_i.slots;
       job_q.key_sel    <= desc_i.key_sel;
-      key_pick_q       <= job_key_pick(desc_i.mode, desc_i.num_bases, desc_i.key_sel);
+      key_pick_q       <= key_pick_d;
       eng_mode_q       <= engine_mode(desc_i.mode, desc_i.ped_u);
     end
   end
@@ -234,9 +254,12 @@ module bdl_ctx_job
   // --------------------------------------------------------------------------
   // Slot masks
   // --------------------------------------------------------------------------
-  // The scalar unit takes a copy of the masks of each base's slot in the
-  // claim cycle. Bases that the job does not use get zero masks.
-  assign mask_load_o = start_ok_o & claim_o.valid & ~claim_o.build;
+  // The scalar unit copies the masks of each base's slot in every start
+  // cycle of a job that claims slots for bases, with zero masks for unused
+  // bases. The claim response arrives too late for the enable, so a start
+  // that fails loads them too, wipes them in its clearing cycles and never
+  // has them checked.
+  assign mask_load_o = start_i & mode_claims & ~claim_o.build;
 
   always_comb begin
     masks_o = '0;
@@ -262,9 +285,18 @@ module bdl_ctx_job
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
+  logic      ped_commit_q;
   key_pick_t key_pick_job;
 
-  assign key_pick_job = job_key_pick(job_q.mode, job_q.num_bases, job_q.key_sel);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ped_commit_q <= 1'b0;
+    end else if (desc_take_i) begin
+      ped_commit_q <= desc_i.ped_commit;
+    end
+  end
+
+  assign key_pick_job = job_key_pick(job_q.mode, job_q.num_bases, ped_commit_q, job_q.key_sel);
 
   // Decodes taken with the job
   a_key_pick :
@@ -274,9 +306,15 @@ module bdl_ctx_job
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (job_q.mode == MODE_PEDHASH) == (eng_mode_q inside {MODE_PEDHASH, MODE_PEDHASH_U}));
 
+  // Every claim of slots for bases takes the mask copies, and only a start
+  // of such a job loads them
   a_mask_load_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mask_load_o |-> claim_o.valid && (claim_i == CLAIM_OK) && (job_q.mode != MODE_BUILD));
+    claim_o.valid && !claim_o.build |-> mask_load_o);
+
+  a_mask_load_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mask_load_o |-> start_i && (job_q.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH}));
 
   a_masks_only_at_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_load_o |-> (masks_o == '0));

@@ -21,7 +21,6 @@ module bdl_engine
     input  logic         [          2:0]      build_slot_i,
     input  fe_t          [MAX_BASES-1:0]      opl_i,
     input  fe_t          [MAX_BASES-1:0]      oph_i,
-    input  fe_t          [MAX_BASES-1:0]      nmag_i,
     input  fe_t                               pt_i,
     input  fe_t                               z_i,
     input  rho_t         [MAX_BASES-1:0]      rho_i,
@@ -30,6 +29,7 @@ module bdl_engine
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              mask_load_i,
     input  table_mask_t  [MAX_BASES-1:0]      masks_i,
+    input  logic                              mask_check_i,
     input  logic                              clear_i,
     input  logic                              abort_i,
     output logic                              busy_o,
@@ -160,9 +160,10 @@ module bdl_engine
   // --------------------------------------------------------------------------
   // Curve of the running job
   // --------------------------------------------------------------------------
-  // The operand network and the modulus select take the curve from a register
-  // of their own, loaded at the start. The job register fans out over the
-  // whole context, and its curve bit came too late for the multiplier port.
+  // The ALU and the modulus select take the curve from a register of their
+  // own, loaded at the start. The job register fans out over the whole
+  // context, and its curve bit came too late for the multiplier port. The
+  // operand network holds the constants of the job curve in registers.
   curve_e run_curve_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,32 +213,32 @@ module bdl_engine
   bdl_frf #(
       .Cfg(Cfg)
   ) u_frf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .curve_i   (run_curve_q),
-      .issue_i   (issue_i),
-      .mul_i     (mul),
-      .alu_i     (alu),
-      .base_i    (base),
-      .opl_i     (opl_i),
-      .oph_i     (oph_i),
-      .nmag_i    (nmag_i),
-      .pt_i      (pt_i),
-      .z_i       (z_i),
-      .mul_a_o   (mul_a),
-      .mul_b_o   (mul_b),
-      .mul_rsp_i (mul_rsp_i),
-      .alu_a_o   (alu_a),
-      .flags_o   (flags),
-      .digit0_o  (digit0),
-      .dig_sign_i(frf_sign),
-      .dig_abs_i (frf_abs),
-      .eb_we_i   (eb_we),
-      .eb_half_i (eb_half),
-      .eb_coord_i(eb_coord),
-      .eb_data_i (eb_data),
-      .eb_cur_o  (eb_cur)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .curve_i    (run_curve_q),
+      .job_curve_i(curve_i),
+      .issue_i    (issue_i),
+      .mul_i      (mul),
+      .alu_i      (alu),
+      .base_i     (base),
+      .opl_i      (opl_i),
+      .oph_i      (oph_i),
+      .pt_i       (pt_i),
+      .z_i        (z_i),
+      .mul_a_o    (mul_a),
+      .mul_b_o    (mul_b),
+      .mul_rsp_i  (mul_rsp_i),
+      .alu_a_o    (alu_a),
+      .flags_o    (flags),
+      .digit0_o   (digit0),
+      .dig_sign_i (frf_sign),
+      .dig_abs_i  (frf_abs),
+      .eb_we_i    (eb_we),
+      .eb_half_i  (eb_half),
+      .eb_coord_i (eb_coord),
+      .eb_data_i  (eb_data),
+      .eb_cur_o   (eb_cur)
   );
 
   always_comb begin
@@ -288,6 +289,7 @@ module bdl_engine
       .blind_busy_o   (blind_busy),
       .mask_load_i    (mask_load_i),
       .masks_i        (masks_i),
+      .mask_check_i   (mask_check_i),
       .var_mask_load_i(start_i),
       .var_mask_i     (var_mask),
       .mask_bad_o     (mask_bad),
@@ -456,6 +458,12 @@ module bdl_engine
   a_run_curve :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> run_curve_q == curve_i)
   else $error("curve register out of step with the job");
+
+  a_run_consts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> u_frf.const_q == curve_consts(
+      Cfg, run_curve_q
+  ))
+  else $error("constant registers out of step with the curve register");
 
   a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -25,6 +25,7 @@ module bdl_scalar
     output logic                         blind_busy_o,
     input  logic                         mask_load_i,
     input  table_mask_t [ MAX_BASES-1:0] masks_i,
+    input  logic                         mask_check_i,
     input  logic                         var_mask_load_i,
     input  logic        [VAR_MASK_W-1:0] var_mask_i,
     output logic        [ MAX_BASES-1:0] mask_bad_o,
@@ -320,12 +321,15 @@ module bdl_scalar
   logic [MAX_BASES-1:0] mask_error;
   logic var_mask_error;
 
+  // The context loads the copies in every start that names slots, a start
+  // that fails included, and turns the check on only while it holds the claim
   always_comb begin
     for (int unsigned b = 0; b < MAX_BASES; b++) begin
       mask_error[b] = 1'b0;
       for (int unsigned t = 0; t < COMB_TABLES; t++) begin
         mask_error[b] = mask_error[b] | ((^masks_q[b].mask[t]) != masks_q[b].parity[t]);
       end
+      mask_error[b] = mask_error[b] & mask_check_i;
     end
   end
 
@@ -478,6 +482,10 @@ module bdl_scalar
     a_mask_bad_sticky :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         mask_bad_o[b] && !clear_i |=> mask_bad_o[b]);
+
+    a_mask_bad_checked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !mask_bad_o[b] && !mask_check_i |=> !mask_bad_o[b]);
   end
 
   a_var_mask_bad_sticky :

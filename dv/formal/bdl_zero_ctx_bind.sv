@@ -22,6 +22,7 @@ bind bdl_ctx bdl_zero_ctx_chk u_zero_ctx_chk (
     .hash_clear_i(hash_clear_o),
     .hash_start_i(hash_start_o),
     .idle_i      (done_valid_o || desc_ready_o),
+    .beat_i      (u_intake.beat_data_q),
     .opl_i       (opl_q),
     .pt_i        (pt_q),
     .key_hi_i    (key_hi_q),

@@ -3,13 +3,13 @@
 // ============================================================================
 
 // A job end or an abort must reach, within ZEROIZE_MAX cycles, a cycle in
-// which the context is idle or offers its done, the operand buffer, the key
-// copies, the Z word, the rho words, the mask word and the segment decoder's
-// registers are zero, the engine has been cleared since its last start or mask
-// load and the hash unit since its last start. The result buffer must be zero
-// too, except after a clean end with a result, which the buffer holds until
-// the ring has written it. The engine and hash unit proofs show that a cleared
-// unit holds only zeros.
+// which the context is idle or offers its done, the operand beat register,
+// the operand buffer, the key copies, the Z word, the rho words, the mask word
+// and the segment decoder's registers are zero, the engine has been cleared
+// since its last start or mask load and the hash unit since its last start.
+// The result buffer must be zero too, except after a clean end with a result,
+// which the buffer holds until the ring has written it. The engine and hash
+// unit proofs show that a cleared unit holds only zeros.
 module bdl_zero_ctx_chk
   import bdl_pkg::*;
 #(
@@ -31,6 +31,7 @@ module bdl_zero_ctx_chk
     input logic idle_i,
 
     // Secret registers
+    input word_t                beat_i,
     input fe_t  [MAX_BASES-1:0] opl_i,
     input fe_t                  pt_i,
     input fe_t  [          1:0] key_hi_i,
@@ -98,8 +99,8 @@ module bdl_zero_ctx_chk
   // bit stands for its word, whose bits share one write enable, one clear and
   // a free data source. The decoder's registers are read whole.
   always_comb begin
-    operands_zero = (z_i[1:0] == '0) && !mask_word_i[0] && (chunks_i == '0) && (tails_i == '0) &&
-        !commit_i && (length_i == '0);
+    operands_zero = !beat_i[0] && (z_i[1:0] == '0) && !mask_word_i[0] && (chunks_i == '0) &&
+        (tails_i == '0) && !commit_i && (length_i == '0);
     result_zero = 1'b1;
     for (int word = 0; word < BLIND_MAX / 32; word++) begin
       for (int base = 0; base < MAX_BASES; base++) begin
@@ -118,9 +119,9 @@ module bdl_zero_ctx_chk
     end
   end
 `else
-  assign operands_zero = (opl_i == '0) && (pt_i == '0) && (key_hi_i == '0) && (z_i == '0) &&
-      (rho_i == '0) && (mask_word_i == '0) && (chunks_i == '0) && (tails_i == '0) && !commit_i &&
-      (length_i == '0);
+  assign operands_zero = (beat_i == '0) && (opl_i == '0) && (pt_i == '0) && (key_hi_i == '0) &&
+      (z_i == '0) && (rho_i == '0) && (mask_word_i == '0) && (chunks_i == '0) && (tails_i == '0) &&
+      !commit_i && (length_i == '0);
   assign result_zero = (result_i == '0);
 `endif
 

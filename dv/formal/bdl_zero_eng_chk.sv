@@ -6,8 +6,9 @@
 // slot-mask copies, the register bank, the entry buffer, the ALU, the scalar
 // unit with its blinding state and mask copies, the table builder, the
 // memory-op latches and the engine result hold zero, and the sequencer is
-// idle. The mask copies are loaded in the claim cycle, which comes before the
-// start, so the load ends the window as well.
+// idle. The context loads the mask copies in its start cycle, before the
+// engine starts and also for a start that fails, so the load ends the window
+// as well.
 module bdl_zero_eng_chk (
     input logic clk_i,
     input logic rst_ni,

@@ -2324,6 +2324,7 @@ module tb_top;
       "hard_rows":        test_hard_rows();
       "hard_build":       test_hard_build();
       "mask_fault":       test_mask_fault();
+      "mask_failed_start": test_mask_failed_start();
       "slot_parity":      test_slot_parity();
       "entropy_stall":    test_entropy_stall();
       "entropy_both":     test_entropy_both();
@@ -2374,6 +2375,7 @@ module tb_top;
       "group_faults": begin
         group_tests.push_back("slot_parity");
         group_tests.push_back("mask_fault");
+        group_tests.push_back("mask_failed_start");
         group_tests.push_back("illegal_rebuild");
         group_tests.push_back("fault_ctx1");
         group_tests.push_back("fault");

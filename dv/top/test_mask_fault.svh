@@ -131,6 +131,81 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // mask_failed_start
+  // --------------------------------------------------------------------------
+  // A job that ends at its start reads nothing but its descriptor, and leaves
+  // no alarm, no error event, the keys and the named bad slot as they were
+  static task automatic start_fail_case(inout job_t j, input int bad_slot);
+    logic [7:0] keys_before = key_valid;
+    ar_log.delete();
+    run_job(j);
+    if (!(j.sw.code inside {ST_SLOT, ST_KEY})) begin
+      fail($sformatf("context %0d job beside the bad slot ended with %s", j.ctx,
+                     j.sw.code.name()));
+    end
+    if (logged(j.desc.opnd_addr, j.desc.opnd_addr + 256, 1'b0)) begin
+      fail($sformatf("context %0d read operands of a job that ended with %s", j.ctx,
+                     j.sw.code.name()));
+    end
+    repeat (20) @(posedge clk);
+    expect_alarm(1'b0);
+    reg_expect(REG_ALARM, 32'd0);
+    reg_expect(REG_IRQ_STATUS, 32'h00, 32'h1c);
+    check_keys_intact(keys_before);
+    check_slot_state(bad_slot, SLOT_READY);
+  endtask
+
+  static task automatic test_mask_failed_start();
+    job_t j, build;
+    fe_t [7:0] s;
+    longint unsigned last_accept;
+
+    for (int i = 0; i < NUM_KEYS; i++) key_write(i, rand_wide());
+    share_common_slots();
+    for (int i = 0; i < 8; i++) s[i] = rand_fe();
+    check_slot_state(5, SLOT_EMPTY);
+    if (slots[5].ready) fail("slot 5 is READY in the model");
+
+    // A mask bit of slot 1 flipped, and every start naming it fails
+    flip_mask_bit(1, 5 * $urandom_range(0, 3) + $urandom_range(0, 4));
+
+    // EMPTY slot 5 beside it, in both contexts and with the bad slot twice
+    j = job_commit(0, CURVE_ED25519, 2, slot_list(1, 5), s);
+    start_fail_case(j, 1);
+    j = job_commitn(1, CURVE_ED25519, 3, slot_list(5, 1, 1), s);
+    start_fail_case(j, 1);
+
+    // A Jubjub job naming it, and a key select of a cleared key slot
+    j = job_commitn(0, CURVE_JUBJUB, 2, slot_list(2, 1), s);
+    start_fail_case(j, 1);
+    key_clear(8'h40);
+    j = job_commit(1, CURVE_ED25519, 2, slot_list(0, 1), s);
+    j.desc.key_sel[0] = '{en: 1'b1, slot: 3'd6, scalar: 3'd0};
+    start_fail_case(j, 1);
+
+    // Slot 5 BUILDING by context 1 beside it in context 0
+    last_accept = desc_accept[1];
+    build = job_build(1, CURVE_ED25519, 5, compress(rand_point(CURVE_ED25519)));
+    submit(build);
+    wait_accept(1, last_accept);
+    repeat (1000) @(posedge clk);
+    check_slot_state(5, SLOT_BUILDING);
+    j = job_commit(0, CURVE_ED25519, 2, slot_list(5, 1), s);
+    start_fail_case(j, 1);
+    wait_status(build);
+    check_job(build);
+    check_slot_state(5, SLOT_READY);
+
+    // The bad slot with a READY one faults
+    j = job_commit(0, CURVE_ED25519, 2, slot_list(0, 1), s);
+    j.custom_expect = 1'b1;
+    j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
+    run_job(j);
+    check_fault_outcome(0, FAULT_MASK, 1, 0);
+    check_slot_after_fault(j);
+  endtask
+
+  // --------------------------------------------------------------------------
   // slot_parity
   // --------------------------------------------------------------------------
   static task automatic test_slot_parity();

@@ -19,13 +19,13 @@ module bdl_engine
     input  logic         [    2:0]      build_slot_i,
     input  fe_t          [    7:0]      opl_i,
     input  fe_t          [    7:0]      oph_i,
-    input  fe_t          [    7:0]      nmag_i,
     input  fe_t                         pt_i,
     input  fe_t                         z_i,
     input  rho_t         [    7:0]      rho_i,
     input  logic         [   31:0]      mask_word_i,
     input  logic                        mask_load_i,
     input  table_mask_t  [    7:0]      masks_i,
+    input  logic                        mask_check_i,
     input  logic                        clear_i,
     input  logic                        abort_i,
     output logic                        busy_o,
@@ -66,7 +66,8 @@ module bdl_engine
   base_idx_t          first_index = '1;
   bit                 build_ok = 1'b1;
   bit                 fault_now = 1'b0;
-  // A mask fault this many cycles after the mask load, flagging these bases
+  // A mask fault this many cycles after the mask load, flagging these bases,
+  // if the context has the check on by then
   int unsigned        mask_fault_after = 0;
   // A mask fault in the routine, at this count
   int unsigned        mask_fault_at = 0;
@@ -83,7 +84,6 @@ module bdl_engine
   mode_e              snap_mode;
   fe_t         [ 7:0] snap_opl;
   fe_t         [ 7:0] snap_oph;
-  fe_t         [ 7:0] snap_nmag;
   fe_t                snap_pt;
   fe_t                snap_z;
   rho_t        [ 7:0] snap_rho;
@@ -126,7 +126,7 @@ module bdl_engine
       end else if (loaded) begin
         since_load <= since_load + 1;
       end
-      if ((loaded && mask_fault_after != 0 && since_load == mask_fault_after) ||
+      if ((loaded && mask_check_i && mask_fault_after != 0 && since_load == mask_fault_after) ||
           (running && mask_fault_at != 0 && count == mask_fault_at)) begin
         mask_fault_q <= 1'b1;
         mask_bad_q   <= mask_bad_bases;
@@ -164,7 +164,6 @@ module bdl_engine
       snap_mode      <= MODE_COMMIT2;
       snap_opl       <= '0;
       snap_oph       <= '0;
-      snap_nmag      <= '0;
       snap_pt        <= '0;
       snap_z         <= '0;
       snap_rho       <= '0;
@@ -177,7 +176,6 @@ module bdl_engine
         snap_mode      <= mode_i;
         snap_opl       <= opl_i;
         snap_oph       <= oph_i;
-        snap_nmag      <= nmag_i;
         snap_pt        <= pt_i;
         snap_z         <= z_i;
         snap_rho       <= rho_i;
@@ -222,8 +220,6 @@ module bdl_engine
               opl_i
           ) || !$stable(
               oph_i
-          ) || !$stable(
-              nmag_i
           ) || !$stable(
               pt_i
           ) || !$stable(

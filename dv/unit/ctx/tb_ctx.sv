@@ -444,7 +444,7 @@ module tb_ctx;
         if (batch_req) fail("done offered with the batch area requested");
         if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
             || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0 || dut.u_engine.mask_word_i != '0
-            || dut.u_engine.nmag_i != '0 || dut.ped_lanes != '0)
+            || dut.ped_lanes != '0)
           fail("operands not zeroized when done is offered");
         if (!done.has_result && result != '0) fail("result buffer holds data without a result");
       end
@@ -475,30 +475,24 @@ module tb_ctx;
         fail("port active in reset");
       if (dut.u_engine.opl_i != '0 || dut.u_engine.pt_i != '0 || dut.u_engine.z_i != '0
           || dut.u_engine.oph_i != '0 || dut.u_engine.rho_i != '0
-          || dut.u_engine.mask_word_i != '0 || dut.u_engine.nmag_i != '0 || dut.ped_lanes != '0)
+          || dut.u_engine.mask_word_i != '0 || dut.ped_lanes != '0)
         fail("operands not cleared in reset");
       if (drop != '0 || mask_fault) fail("mask port active in reset");
     end
     reset_held = !rst_n;
   end
 
-  // The decoder's N words in the cycle after the start, the lanes of the last fetch
-  // cycle and of the first align cycle, and the decode cycles
+  // The lanes of the last fetch cycle and of the first align cycle, and the
+  // decode cycles
   logic [3:0] prev_state;
   fe_t [7:0] prev_lanes;
   fe_t [7:0] fetch_lanes;
   fe_t [7:0] align_lanes;
-  fe_t [7:0] start_nmag;
   bit align_seen;
-  bit start_seen;
   int n_decode;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (prev_state == StStart) begin
-        start_nmag = dut.u_engine.nmag_i;
-        start_seen = 1'b1;
-      end
       if (dut.state_q == StAlign && prev_state == StFetch) begin
         fetch_lanes = prev_lanes;
         align_lanes = dut.opl_q;
@@ -610,31 +604,41 @@ module tb_ctx;
   endfunction
 
   // Chunk j of segment i gives e = (1 - 2 s2) (1 + s0 + 2 s1), or nothing
-  // when it lies past the padded message. P and N hold e + 4 and 4 in the
-  // chunk's 4-bit field, and the scalar is the sum of e 16^j mod 2^256.
-  task automatic ped_expected(output fe_t [7:0] pmag, output fe_t [7:0] nmag,
-                              output fe_t [7:0] scalar);
+  // when it lies past the padded message, and the scalar is the sum of
+  // e 16^j mod l. The decoder writes e + 4 in the chunk's 4-bit field and 4
+  // in the field of a missing chunk of a present segment.
+  task automatic ped_expected(output fe_t [7:0] pmag, output fe_t [7:0] scalar);
+    logic [FE_W:0] l;
+    logic [FE_W:0] term;
     int bits;
     int k;
     int e;
+    l      = {1'b0, BDL_CFG_DEFAULT.curve[job_desc.curve].l.modulus};
     pmag   = '0;
-    nmag   = '0;
     scalar = '0;
     bits   = int'(job_desc.msg_len);
     for (int i = 0; i < ped_segment_count(bits); i++) begin
       for (int j = 0; j < int'(PedSegChunks); j++) begin
         k = 3 * (int'(PedSegChunks) * i + j);
+        pmag[i][4*j+:4] = 4'd4;
         if (k < bits) begin
           e = 1 + int'(ped_bit(k)) + 2 * int'(ped_bit(k + 1));
           if (ped_bit(k + 2)) e = -e;
           pmag[i][4*j+:4] = 4'(e + 4);
-          nmag[i][4*j+:4] = 4'd4;
-          if (e > 0) scalar[i] = scalar[i] + (fe_t'(e) << (4 * j));
-          else scalar[i] = scalar[i] - (fe_t'(-e) << (4 * j));
+          term = ((FE_W + 1)'(e < 0 ? -e : e) << (4 * j)) % l;
+          if (e < 0) term = (l - term) % l;
+          scalar[i] = FE_W'(({1'b0, scalar[i]} + term) % l);
         end
       end
     end
   endtask
+
+  // P + H 2^256 mod l, with H the high half that the segment bases read
+  function automatic fe_t ped_reduced(input fe_t pmag);
+    logic [2*FE_W:0] wide;
+    wide = {1'b0, BDL_CFG_DEFAULT.curve[job_desc.curve].ped_high, pmag};
+    return FE_W'(wide % (2 * FE_W + 1)'(BDL_CFG_DEFAULT.curve[job_desc.curve].l.modulus));
+  endfunction
 
   // Lanes as fetched, before the decode
   task automatic ped_fetched(output fe_t [7:0] lanes);
@@ -645,19 +649,22 @@ module tb_ctx;
     if (job_desc.key_sel[0].en) lanes[0] = keys[job_desc.key_sel[0].slot][255:0];
   endtask
 
-  // Lanes after the decode: P of each segment, then r in base S
+  // Lanes after the decode: P of each segment, then r in base S. The
+  // segments' high half is checked against the definition with the lanes.
   task automatic ped_decoded(output fe_t [7:0] opl, output fe_t [7:0] oph);
     fe_t [7:0] pmag;
-    fe_t [7:0] nmag;
     fe_t [7:0] scalar;
     fe_t [7:0] fetched;
     int segments;
-    ped_expected(pmag, nmag, scalar);
+    ped_expected(pmag, scalar);
     ped_fetched(fetched);
     segments = ped_segment_count(int'(job_desc.msg_len));
     opl = '0;
     oph = '0;
-    for (int b = 0; b < segments; b++) opl[b] = pmag[b];
+    for (int b = 0; b < segments; b++) begin
+      opl[b] = pmag[b];
+      oph[b] = BDL_CFG_DEFAULT.curve[job_desc.curve].ped_high;
+    end
     if (job_desc.ped_commit) begin
       opl[segments] = fetched[0];
       if (job_desc.key_sel[0].en) oph[segments] = keys[job_desc.key_sel[0].slot][511:256];
@@ -811,7 +818,7 @@ module tb_ctx;
       fail($sformatf("abort in state %b not ended within %0d cycles", abort_state, ZEROIZE_MAX));
     end else if (dut.u_engine.opl_i != '0 || dut.u_engine.oph_i != '0 || dut.u_engine.pt_i != '0
                  || dut.u_engine.z_i != '0 || dut.u_engine.rho_i != '0
-                 || dut.u_engine.mask_word_i != '0 || dut.u_engine.nmag_i != '0
+                 || dut.u_engine.mask_word_i != '0
                  || dut.ped_lanes != '0 || result != '0 || done.has_result) begin
       fail("aborted job not zeroized");
     end
@@ -906,7 +913,6 @@ module tb_ctx;
     int base_decode;
     mode_e exp_eng_mode;
     fe_t [7:0] exp_pmag;
-    fe_t [7:0] exp_nmag;
     fe_t [7:0] exp_scalar;
     fe_t [7:0] exp_lanes;
     fe_t [7:0] exp_lanes_high;
@@ -938,7 +944,6 @@ module tb_ctx;
     base_mask_faults = n_mask_fault;
     drops_seen       = '0;
     base_decode      = n_decode;
-    start_seen       = 1'b0;
     align_seen       = 1'b0;
     entropy_log.delete();
 
@@ -955,10 +960,11 @@ module tb_ctx;
     exp_req = batch && !key_bad(job_desc) && job_abort_at != AT_START;
     exp_fetch = !key_bad(job_desc) && !(job_abort_at inside {AT_START, AT_CLAIM}) &&
         (!mode_claims(job_desc.mode) || claim_answer == CLAIM_OK);
-    // A mask fault in the fetch follows the mask load, and one in the run
-    // acts as an engine fault
-    exp_mask_load = exp_fetch && job_desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH};
-    mask_fetch = exp_mask_load && dut.u_engine.mask_fault_after != 0;
+    // Every start of a job that claims slots for its bases loads the mask
+    // copies, but only a held claim has them checked. A mask fault in the
+    // fetch follows the mask load, and one in the run acts as an engine fault.
+    exp_mask_load = job_desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH};
+    mask_fetch = exp_mask_load && exp_fetch && dut.u_engine.mask_fault_after != 0;
     exp_start = exp_fetch && job_err_after < 0 && !mask_fetch
         && !(job_abort_at inside {AT_FETCH, AT_ENTROPY, AT_ALIGN});
     mask_run = exp_start && dut.u_engine.mask_fault_at != 0 && job_abort_at != AT_RUN;
@@ -1112,14 +1118,12 @@ module tb_ctx;
     end
     if (!exp_result && last_done_result != '0) fail("result buffer not empty at handshake");
 
-    // PEDHASH: N words from the descriptor take, the lanes before and after
-    // the decode cycle, and the engine's routine
+    // PEDHASH: the lanes before and after the decode cycle, and the engine's
+    // routine
     pedhash = (job_desc.mode == MODE_PEDHASH);
     exp_pmag = '0;
-    exp_nmag = '0;
     exp_scalar = '0;
-    if (pedhash) ped_expected(exp_pmag, exp_nmag, exp_scalar);
-    if (!start_seen || start_nmag != exp_nmag) fail("N words wrong in the cycle after the start");
+    if (pedhash) ped_expected(exp_pmag, exp_scalar);
     exp_decode = pedhash && exp_fetch && job_err_after < 0 && !mask_fetch &&
         !(job_abort_at inside {AT_FETCH, AT_ENTROPY});
     if (n_decode != base_decode + int'(exp_decode))
@@ -1134,13 +1138,13 @@ module tb_ctx;
              job_desc.msg_len,
              job_desc.ped_commit
              ));
-      for (int b = 0; b < MAX_BASES; b++) begin
-        if (exp_pmag[b] - exp_nmag[b] != exp_scalar[b]) fail("P - N is not the segment scalar");
+      for (int b = 0; b < ped_segment_count(int'(job_desc.msg_len)); b++) begin
+        if (ped_reduced(exp_pmag[b]) != exp_scalar[b])
+          fail($sformatf("P + H 2^256 of segment %0d is not the segment scalar mod l", b));
       end
     end
     if (exp_start) begin
       exp_eng_mode = !pedhash ? job_desc.mode : job_desc.ped_u ? MODE_PEDHASH_U : MODE_PEDHASH;
-      if (dut.u_engine.snap_nmag != exp_nmag) fail("N words wrong at the engine start");
       if (dut.u_engine.snap_mode != exp_eng_mode)
         fail($sformatf(
              "engine routine %s, expected %s", dut.u_engine.snap_mode.name(), exp_eng_mode.name()));
@@ -1468,6 +1472,24 @@ module tb_ctx;
     random_job(MODE_BUILD);
     dut.u_engine.mask_fault_at = $urandom_range(2, dut.u_engine.latency - 2);
     run_job();
+    // Starts that fail load bad copies and end with their status, unchecked
+    for (int j = 0; j < 12; j++) begin
+      random_job((j % 3 == 0) ? MODE_COMMIT2 : (j % 3 == 1) ? MODE_COMMITN : MODE_PEDHASH);
+      job_desc.key_sel = '0;
+      dut.u_engine.mask_fault_after = $urandom_range(1, 3);
+      dut.u_engine.mask_bad_bases = 8'hFF;
+      unique case (j % 4)
+        0: claim_answer = CLAIM_SLOT;
+        1: claim_answer = CLAIM_BUSY;
+        2: begin
+          keys_valid[3] = 1'b0;
+          job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd3, scalar: 3'd0};
+        end
+        default: job_abort_at = AT_START;
+      endcase
+      run_job();
+      load_keys();
+    end
   endtask
 
   task automatic test_abort();

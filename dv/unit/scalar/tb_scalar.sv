@@ -57,6 +57,7 @@ module tb_scalar;
   logic blind_busy_o;
   logic mask_load_i = 1'b0;
   table_mask_t [MAX_BASES-1:0] masks_i = '0;
+  logic mask_check_i = 1'b1;
   logic var_mask_load_i = 1'b0;
   logic [VAR_MASK_W-1:0] var_mask_i = '0;
   logic [MAX_BASES-1:0] mask_bad_o;
@@ -85,6 +86,7 @@ module tb_scalar;
       .blind_busy_o   (blind_busy_o),
       .mask_load_i    (mask_load_i),
       .masks_i        (masks_i),
+      .mask_check_i   (mask_check_i),
       .var_mask_load_i(var_mask_load_i),
       .var_mask_i     (var_mask_i),
       .mask_bad_o     (mask_bad_o),
@@ -470,10 +472,8 @@ module tb_scalar;
           ));
   endtask
 
-  task automatic mask_fault_case();
-    table_mask_t mask[MAX_BASES];
-    logic [MAX_BASES-1:0] bad;
-    logic [MAX_BASES-1:0] later;
+  // Good copies with one flipped mask or parity bit in the bases of bad
+  task automatic bad_masks(output table_mask_t mask[MAX_BASES], output logic [MAX_BASES-1:0] bad);
     int unsigned t;
     int unsigned position;
     bad = MAX_BASES'($urandom());
@@ -492,6 +492,13 @@ module tb_scalar;
         end
       end
     end
+  endtask
+
+  task automatic mask_fault_case();
+    table_mask_t mask[MAX_BASES];
+    logic [MAX_BASES-1:0] bad;
+    logic [MAX_BASES-1:0] later;
+    bad_masks(mask, bad);
     load_masks(mask);
     check_mask_flags('0, 1'b0, "cycle after a bad mask load");
     @(negedge clk_i);
@@ -518,6 +525,31 @@ module tb_scalar;
     check_mask_flags('0, 1'b0, "after clear");
     repeat (3) @(negedge clk_i);
     check_mask_flags('0, 1'b0, "zero copies after clear");
+  endtask
+
+  // Bad copies loaded with the check off, as by a start that fails, raise
+  // no fault until the check is on, and the clear wipes them unchecked
+  task automatic unchecked_case();
+    table_mask_t mask[MAX_BASES];
+    logic [MAX_BASES-1:0] bad;
+    bad_masks(mask, bad);
+    mask_check_i = 1'b0;
+    load_masks(mask);
+    repeat ($urandom_range(0, 5)) @(negedge clk_i);
+    check_mask_flags('0, 1'b0, "bad copies without the check");
+    if ($urandom_range(1) == 0) begin
+      do_clear();
+      mask_check_i = 1'b1;
+      repeat (2) @(negedge clk_i);
+      check(dut.masks_q == '0, "copies left after a clear without the check");
+      check_mask_flags('0, 1'b0, "bad copies cleared without the check");
+    end else begin
+      mask_check_i = 1'b1;
+      @(negedge clk_i);
+      check_mask_flags(bad, 1'b0, "bad copies once the check is on");
+      do_clear();
+      check_mask_flags('0, 1'b0, "after clear of checked copies");
+    end
   endtask
 
   // A bit of a held copy flips after its load. The forced values are static,
@@ -694,6 +726,7 @@ module tb_scalar;
     for (int unsigned i = 0; i < FaultCases; i++) begin
       mask_fault_case();
       copy_flip_case();
+      unchecked_case();
     end
 
     // Clear during blinding
