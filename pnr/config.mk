@@ -44,11 +44,6 @@ else ifeq ($(PNR_UNIT),sched)
   # The scheduler's 3,286 pins need about 3 mm of die edge
   export DIE_AREA          = 0 0 900 900
   export CORE_AREA         = 20 20 880 880
-else ifeq ($(PNR_UNIT),ctx)
-  # The global route of the context with its segment decoder overflowed 13,014
-  # tracks at 45 %, and its detours cost 0.3 ns on the port paths
-  export CORE_MARGIN       = 20
-  export CORE_UTILIZATION  = 38
 else ifneq ($(PNR_UNIT),comb)
   export CORE_MARGIN       = 20
   export CORE_UTILIZATION  = 45
