@@ -165,8 +165,10 @@ The job controller checks key slots and claims table slots in the cycle a job
 starts. The key slots register their read selects from the descriptor that
 the ring offers as the context takes it, so their read ports name the job's
 slots in the start cycle and start at their own registers rather than behind
-the context's clock tree. The controller then copies the masks of the
-claimed slots into the scalar unit, fetches the operands and takes the job's
+the context's clock tree. The masks of the named slots are copied into the
+scalar unit in the same cycle, whether or not the claim succeeds, because
+the claim response arrives too late for the enable of the copies, and a
+start that fails wipes them in its clearing cycles. The controller then fetches the operands and takes the job's
 entropy words (the starting Z of the projective accumulator, the blinding
 factors and the mask word of BUILD and VARMUL). It starts the routine at the next frame boundary once all are in.
 When the routine ends it releases the slot claims and hands the status and

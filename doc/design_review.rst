@@ -662,3 +662,122 @@ to DR27, are listed below in the same form.
      - N above 1,512 is BAD_DESC.
      - top test ``ped_errors`` (N = 0, 1,513, 2,047, n one above and one
        below S + c), ``bus`` unit test
+
+10. Findings on release 1.4
+===========================
+
+A review of release 1.4 found that the layout of the context missed setup at
+the slow corner on four paths, in the three layouts of its final RTL or the
+RTL one change before it. They are named RI1 to RI4 and listed in the same
+form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RI1
+     - The claim response ``claim_i`` arrives 8.75 ns after the edge and
+       enabled the copies of the slot masks in the scalar unit, whose D pins
+       also carried 1.8 ns of hold buffers. The path missed by 0.157 ns.
+     - medium
+     - The copies load in every start cycle of a job that claims slots for
+       its bases, with an enable of registered terms only, and a start that
+       fails wipes them in its clearing cycles. Their parity is checked only
+       while the claim is held, so a failed start with a bad mask still ends
+       with its own status and no fault.
+     - ``make pnr PNR_UNITS=ctx``, ``ctx`` and ``scalar`` unit tests, top
+       test ``mask_failed_start``, proof ``zero_eng``
+   * - RI2
+     - One bit of the multiplier request ``mul_o`` missed by 0.146 ns, from
+       the engine's curve register through the curve constants of the
+       operand network, where one register drove every constant bit of the
+       four operand ports.
+     - medium
+     - Every constant bit that differs between curves is a register of its
+       own, loaded from the job curve in every cycle and kept apart in
+       synthesis, and the bits that are equal on every curve are wired. The
+       constant leg of each operand mux starts at a flop, for any number of
+       curves.
+     - ``make pnr PNR_UNITS=ctx``, ``frf`` unit test, the assertion that the
+       registers hold the running curve's constants in every top test
+   * - RI3
+     - The N magnitudes of the segment decoder were a 2,048-bit source of
+       the operand network used by PEDHASH alone, which widened every
+       operand mux of the context and added to its congestion.
+     - low
+     - A missing chunk of a present segment gets the field 4, so every
+       segment's magnitude P_i has all 63 fields and P_i - N is the segment
+       scalar for one constant N. The offset enters as the constant high
+       half -N 2^-256 mod l through the key copy that PEDHASH never uses, and
+       the segment runs the reduction of every COMMITN scalar. The source and
+       its constant are gone.
+     - ``segdec`` and ``ctx`` unit tests, top tests ``ped_model``,
+       ``ped_sapling``, ``ped_span``
+   * - RI4
+     - An operand beat ``opnd_i`` into a lane of the intake missed by
+       0.326 ns after a congested global route.
+     - low
+     - The beat is registered before its index is decoded and the lane is
+       written, so the port ends at one register. The compute counts are
+       unchanged.
+     - ``make pnr PNR_UNITS=ctx``, ``ctx`` unit test, proof ``zero_ctx``
+       (the beat register is a secret)
+
+11. Review of the short-Weierstrass curve mode
+==============================================
+
+A third curve, Pallas, in every job mode was reviewed before design work by
+a reviewer who had only the requirements and the plan. Three findings, DR28
+to DR30, are listed below in the same form. The curve mode is not yet built,
+so only the model-level checks of the table exist, and the rows name the
+tests that are still to come as such.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR28
+     - q = 2^254 + delta with delta about 2^125.1, so with a rho below 2^128
+       the term rho delta covers only about half of 2^254. Over 20,000
+       blindings bit 253 of k' was set in 6.6 % of jobs for k = 1 and in
+       93.6 % for k = 2^253 + 1, and the comb address bit that carries it
+       follows the key.
+     - high
+     - Pallas takes a rho of 160 bits (five entropy words a scalar), so
+       rho delta wraps about 2^31 times. k' < 2^415 gives 18 comb columns.
+     - model test ``blind_stats`` (every comb index bit and VARMUL digit of
+       four keys over 10,000 blindings, and a control run with a 128-bit rho
+       that must show the bias)
+   * - DR29
+     - A fault that zeroes one product of the final inversion gives
+       Z^-1 = 0 and x = y = 0. The projective result still passes
+       Y^2 Z = X^3 + 5 Z^3 with Y nonzero, and an affine check that accepts
+       (0, 0) as the identity passes too, so the job writes 32 zero bytes
+       with status OK.
+     - medium
+     - The affine exemption holds only when the projective Z is zero, and
+       then X must be zero too. With Z nonzero the affine result must lie on
+       the curve. A BUILD entry gets no exemption.
+     - still to come with the curve mode: a testbench force that zeroes one
+       inversion product of a Pallas job
+   * - DR30
+     - Ed25519's l = 2^252 + delta with delta about 2^124.4, so rho delta
+       below 2^252.4 wraps only about 1.3 times. Bit 251 of k' is set in
+       about 38 % of jobs for k = 1 and 61 % for k = 2^251, which reveals
+       about two top bits of a key over many jobs.
+     - low
+     - None in the RTL. A 160-bit rho would add two comb columns and eight
+       VARMUL windows and put Ed25519's VARMUL above its target. The bias is
+       stated in the specification and listed as a known issue.
+     - model test ``blind_stats`` (prints the Ed25519 frequencies, 38.4 %
+       and 61.7 %)

@@ -936,8 +936,10 @@ Software draws fresh masks for a slot by building it again.
 
 A job copies the masks of the slots of its bases in the cycle it claims them
 (zero masks with zero parity for bases it does not use). The scalar unit
-checks the parity of every copy in every cycle of the job, and a mismatch is
-a mask fault (section 7.3). The copies are job secrets and are zeroized with
+checks the parity of every copy in every cycle while the claim is held, and
+a mismatch is a mask fault (section 7.3). A job whose start fails (a slot,
+key or busy status, a refused shape or an abort) ends with its own status
+and no mask fault, even when the mask of a named slot has bad parity. The copies are job secrets and are zeroized with
 the context.
 
 BUILD forms the 24 bases B_m = 2^(Cm) P, m = 0 to 23, with one doubling
@@ -994,7 +996,16 @@ reads it.
 --------------------------
 
 Blinding gives every job fresh digits, so averaging many runs with one key
-finds no fixed relation between a table-RAM address and a key bit. The masks
+finds no fixed relation between a table-RAM address and a key bit, with one
+exception on Ed25519. Its l is 2^252 plus a term of about 2^124.4, so rho
+times that term wraps only about 1.3 times around 2^252, and the top bits of
+k' still follow the key. Bit 251 of k' is set in about 38 % of jobs for
+k = 1 and 62 % for k = 2^251. Bit 252 also depends on bit 0 of rho, which
+is the complement of bit 0 of k, so it is set in about 23 % of jobs for
+k = 1 and 77 % for k = 2. Averaged over many jobs with one key, the comb
+addresses that carry these bits reveal about the top two bits of the key and
+its parity. A 160-bit rho would remove the bias but put VARMUL above its
+cycle target, so Ed25519 keeps 128 bits. Jubjub shows no such bias. The masks
 hide the index of a single lookup, whose position is uniform over its table
 whatever the index. The rows written by BUILD and by the k-table walk do not
 depend on the masks and reveal nothing about them.
