@@ -103,37 +103,51 @@ module bdl_frf
   // Constants of the job curve
   // --------------------------------------------------------------------------
   // Every bit that differs between curves is a register of its own, so that
-  // the constant leg of the operand mux starts at a flop and the curve
-  // register drives no wide fanout. The bits are kept, because synthesis
-  // would otherwise join those that load the same function of the curve back
-  // into one register. Bits equal on every curve are wired as constants. The
-  // job curve is set when the descriptor is taken, long before the engine
-  // starts, so the registers load every cycle and need no enable.
+  // the constant leg of the operand mux starts at a flop. Bits equal on every
+  // curve are wired as constants. The job curve is set when the descriptor is
+  // taken, long before the engine starts, so the registers load every cycle
+  // and need no enable. They load through copies of the job curve, one per
+  // 64 constant bits, because synthesis leaves the buffers of a net that
+  // drives hundreds of D pins to the layout. The copies and the bits are
+  // kept, because synthesis would otherwise join the registers that load the
+  // same function of the curve back into one.
   localparam int unsigned ConstW = $bits(curve_const_t);
   localparam int unsigned ConstIdxW = $clog2(ConstW);
   localparam int unsigned NumCurves = $size(Cfg.curve);
+  localparam int unsigned CopyBits = 64;
+  localparam int unsigned NumCopies = (ConstW + CopyBits - 1) / CopyBits;
+
+  typedef curve_const_t [NumCurves-1:0] const_table_t;
+
+  function automatic const_table_t const_table();
+    const_table_t consts;
+    for (int unsigned c = 0; c < NumCurves; c++) begin
+      consts[c] = curve_consts(Cfg, curve_e'(c));
+    end
+    return consts;
+  endfunction
+
+  localparam const_table_t ConstByCurve = const_table();
 
   function automatic logic const_bit_varies(input logic [ConstIdxW-1:0] index);
-    curve_const_t first;
-    curve_const_t other;
     logic varies;
-    first  = curve_consts(Cfg, curve_e'(0));
     varies = 1'b0;
     for (int unsigned c = 1; c < NumCurves; c++) begin
-      other  = curve_consts(Cfg, curve_e'(c));
-      varies = varies | (other[index] != first[index]);
+      varies = varies | (ConstByCurve[c][index] != ConstByCurve[0][index]);
     end
     return varies;
   endfunction
 
-  localparam curve_const_t ConstFirst = curve_consts(Cfg, curve_e'(0));
-
+  (* keep *) curve_e [NumCopies-1:0] curve_copy_q;
   curve_const_t const_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // bits equal on every curve are wired
-  curve_const_t const_d;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign const_d = curve_consts(Cfg, job_curve_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      curve_copy_q <= {NumCopies{curve_e'(0)}};
+    end else begin
+      curve_copy_q <= {NumCopies{job_curve_i}};
+    end
+  end
 
   for (genvar i = 0; i < ConstW; i++) begin : g_const
     if (const_bit_varies(ConstIdxW'(i))) begin : g_reg
@@ -143,13 +157,13 @@ module bdl_frf
         if (!rst_ni) begin
           bit_q <= 1'b0;
         end else begin
-          bit_q <= const_d[i];
+          bit_q <= ConstByCurve[curve_copy_q[i/CopyBits]][i];
         end
       end
 
       assign const_q[i] = bit_q;
     end else begin : g_fixed
-      assign const_q[i] = ConstFirst[i];
+      assign const_q[i] = ConstByCurve[0][i];
     end
   end
 

@@ -117,15 +117,16 @@ module tb_frf;
   bdl_mul_rsp_t stub_due[longint unsigned];
 
   // Constant tables copied once, so the model reads plain arrays. The bank
-  // registers the constants of the job curve, so a source reads those of
-  // the curve that the job curve held in the cycle before, and zero before
-  // the first cycle out of reset.
+  // registers the constants of the job curve through a copy of the curve, so
+  // a source reads those of the curve that the job curve held two cycles
+  // before, curve 0 one cycle out of reset, and zero before that.
   localparam int unsigned NumConsts = 10;
   fe_t t_const[2][2][NumConsts];
   fe_t t_mod[2][2];
   fe_t t_root[NumRoots];
   fe_t t_lut[NumLuts][NumRoots];
   curve_e m_const_curve;
+  curve_e m_copy_curve;
   logic m_const_live;
 
   int unsigned errors;
@@ -365,7 +366,8 @@ module tb_frf;
       m_pending = issued;
       if (issue && (issued.bank_we || issued.flag_we || issued.digit_we)) ops_checked++;
     end
-    m_const_curve = job_curve;
+    m_const_curve = m_copy_curve;
+    m_copy_curve  = job_curve;
     m_const_live  = 1'b1;
   endtask
 
@@ -899,6 +901,7 @@ module tb_frf;
 
     curve = CURVE_ED25519;
     m_const_curve = CURVE_ED25519;
+    m_copy_curve = CURVE_ED25519;
     m_const_live = 1'b0;
     base = '0;
     opl = '0;
