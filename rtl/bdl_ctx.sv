@@ -202,6 +202,7 @@ module bdl_ctx
       .masks_i      (load_masks),
       .mask_check_i (claimed_q),
       .clear_i      (eng_clear),
+      .kill_i       (kill_o),
       .abort_i      (eng_abort),
       .busy_o       (eng_busy),
       .done_o       (eng_done),

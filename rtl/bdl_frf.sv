@@ -15,12 +15,11 @@ module bdl_frf
     input  logic                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                          clear_i,
+    input  logic                          kill_i,
     input  curve_e                        curve_i,
     input  curve_e                        job_curve_i,
     input  logic                          issue_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // dst travels in the multiplier tag
     input  uop_mul_t                      mul_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  uop_alu_t                      alu_i,
     input  logic         [ScalarIdxW-1:0] base_i,
     input  fe_t          [ MAX_BASES-1:0] opl_i,
@@ -91,13 +90,43 @@ module bdl_frf
   // --------------------------------------------------------------------------
   // Multiplier write enables
   // --------------------------------------------------------------------------
-  logic [BANK_DEPTH-1:0] mul_we;
+  // A product returns exactly L_MUL cycles after its issue, so the bank keeps
+  // the destinations of its products in flight and decodes the write enables
+  // into registers a cycle ahead. The response arrives late in its cycle and
+  // carries only the data onto the bank's write and forward paths. A kill
+  // drops the products in flight, as the multipliers do.
+  localparam int unsigned FlightStages = L_MUL - 1;
 
-  always_comb begin
-    for (int unsigned i = 0; i < BANK_DEPTH; i++) begin
-      mul_we[i] = mul_rsp_i.valid && (mul_rsp_i.tag.dst == BankIdxW'(i));
+  typedef struct packed {
+    logic                valid;
+    logic [BankIdxW-1:0] dst;
+  } flight_t;
+
+  flight_t [FlightStages-1:0] flight_q;
+  logic    [  BANK_DEPTH-1:0] mul_we_q;
+  logic    [  BANK_DEPTH-1:0] mul_we;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+      mul_we_q <= '0;
+    end else if (kill_i) begin
+      flight_q <= '0;
+      mul_we_q <= '0;
+    end else begin
+      flight_q[0].valid <= issue_i && mul_i.en;
+      flight_q[0].dst   <= (issue_i && mul_i.en) ? mul_i.dst : '0;
+      for (int unsigned s = 1; s < FlightStages; s++) begin
+        flight_q[s] <= flight_q[s-1];
+      end
+      for (int unsigned i = 0; i < BANK_DEPTH; i++) begin
+        mul_we_q[i] <= flight_q[FlightStages-1].valid
+                     && (flight_q[FlightStages-1].dst == BankIdxW'(i));
+      end
     end
   end
+
+  assign mul_we = mul_we_q;
 
   // --------------------------------------------------------------------------
   // Constants of the job curve
@@ -330,6 +359,12 @@ module bdl_frf
   a_write_conflict :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(mul_we & alu_bank_we)))
   else $error("multiplier and ALU write the same bank entry in one cycle");
+
+  a_flight_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mul_rsp_i.valid == (mul_we != '0))
+    && (!mul_rsp_i.valid || mul_we[mul_rsp_i.tag.dst]))
+  else $error("multiplier response out of step with the products in flight");
 
   a_mul_we_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mul_we))

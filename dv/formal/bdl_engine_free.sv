@@ -33,6 +33,7 @@ module bdl_engine
     input  table_mask_t  [MAX_BASES-1:0]      masks_i,
     input  logic                              mask_check_i,
     input  logic                              clear_i,
+    input  logic                              kill_i,
     input  logic                              abort_i,
     output logic                              busy_o,
     output logic                              done_o,

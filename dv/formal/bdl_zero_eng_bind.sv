@@ -9,7 +9,7 @@ bind bdl_engine bdl_zero_eng_chk u_zero_eng_chk (
     .start_i(start_i),
     .load_i(mask_load_i),
     .busy_i(busy_o),
-    .bank_zero_i(u_frf.bank_q == '0),
+    .bank_zero_i((u_frf.bank_q == '0) && (u_frf.flight_q == '0) && (u_frf.mul_we_q == '0)),
     .eb_zero_i((u_frf.eb_q == '0) && !u_frf.eb_cur_q),
     .alu_zero_i   ((u_frf.u_alu.stage_q == '0) && (u_frf.u_alu.flags_q == '0) &&
                    (u_frf.u_alu.digits_q == '0)),

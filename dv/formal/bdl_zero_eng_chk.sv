@@ -3,10 +3,10 @@
 // ============================================================================
 
 // From the cycle after a clear until the next start or the next load of the
-// slot-mask copies, the register bank, the entry buffer, the ALU, the scalar
-// unit with its blinding state and mask copies, the table builder, the
-// memory-op latches and the engine result hold zero, and the sequencer is
-// idle. The context loads the mask copies in its start cycle, before the
+// slot-mask copies, the register bank with its products in flight, the entry
+// buffer, the ALU, the scalar unit with its blinding state and mask copies,
+// the table builder, the memory-op latches and the engine result hold zero,
+// and the sequencer is idle. The context loads the mask copies in its start cycle, before the
 // engine starts and also for a start that fails, so the load ends the window
 // as well.
 module bdl_zero_eng_chk (

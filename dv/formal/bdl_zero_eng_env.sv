@@ -59,6 +59,7 @@ module bdl_zero_eng_env
       .masks_i      (masks_i),
       .mask_check_i (mask_check_i),
       .clear_i      (clear_i),
+      .kill_i       (abort_i),
       .abort_i      (abort_i),
       .busy_o       (),
       .done_o       (),

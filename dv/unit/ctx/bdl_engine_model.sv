@@ -27,6 +27,9 @@ module bdl_engine
     input  table_mask_t  [    7:0]      masks_i,
     input  logic                        mask_check_i,
     input  logic                        clear_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the model returns no products
+    input  logic                        kill_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        abort_i,
     output logic                        busy_o,
     output logic                        done_o,
