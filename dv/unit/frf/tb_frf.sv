@@ -38,6 +38,7 @@ module tb_frf;
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic clear;
+  logic kill;
   curve_e curve;
   curve_e job_curve;
   logic issue;
@@ -68,6 +69,7 @@ module tb_frf;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .clear_i    (clear),
+      .kill_i     (kill),
       .curve_i    (curve),
       .job_curve_i(job_curve),
       .issue_i    (issue),
@@ -114,7 +116,10 @@ module tb_frf;
   logic [NUM_FLAGS-1:0] m_flags;
   logic [3:0] m_digits[NUM_DIGITS];
   result_t m_pending;
+  logic [3:0] m_due[longint unsigned];
   bdl_mul_rsp_t stub_due[longint unsigned];
+  logic load_valid;
+  fe_t load_value;
 
   // Constant tables copied once, so the model reads plain arrays. The bank
   // registers the constants of the job curve through a copy of the curve, so
@@ -175,7 +180,7 @@ module tb_frf;
     int unsigned c;
     c = int'(code);
     if (c < 16) begin
-      if (mul_rsp.valid && mul_rsp.tag.dst == 4'(c)) return mul_rsp.res;
+      if (m_due.exists(now) && m_due[now] == 4'(c)) return mul_rsp.res;
       return m_bank[c];
     end
     if (c >= 16 && c < 20) return m_eb[m_cur][c-16];
@@ -308,6 +313,7 @@ module tb_frf;
   // --------------------------------------------------------------------------
   task automatic set_idle();
     clear = 1'b0;
+    kill = 1'b0;
     issue = 1'b0;
     mul = '0;
     alu = '0;
@@ -318,6 +324,7 @@ module tb_frf;
     eb_data = '0;
     dig_sign = 1'b0;
     dig_abs = '0;
+    load_valid = 1'b0;
   endtask
 
   // The model compares and steps at the falling edge, once per cycle.
@@ -327,12 +334,19 @@ module tb_frf;
     fe_t exp_mul_b;
     fe_t exp_alu_a;
     fe_t exp_alu_b;
+    logic product_due;
+    logic [3:0] product_dst;
 
     stub_due.delete(now);
+    product_due = m_due.exists(now);
+    product_dst = product_due ? m_due[now] : '0;
+    if (product_due && !(mul_rsp.valid && mul_rsp.tag.dst == product_dst))
+      fail("stub sent no response for a product due");
     exp_mul_a = m_src(mul.a, mul.order);
     exp_mul_b = m_src(mul.b, mul.order);
     exp_alu_a = m_src(alu.a, alu.order);
     exp_alu_b = m_src(alu.b, alu.order);
+    m_due.delete(now);
     if (mul_a !== exp_mul_a) fail($sformatf("mul_a_o of source %02h differs", mul.a));
     if (mul_b !== exp_mul_b) fail($sformatf("mul_b_o of source %02h differs", mul.b));
     if (alu_a !== exp_alu_a) fail($sformatf("alu_a_o of source %02h differs", alu.a));
@@ -344,23 +358,29 @@ module tb_frf;
     expect_valid = 1'b0;
 
     issued = issue ? m_exec(alu, exp_alu_a, exp_alu_b) : '0;
-    if (issue && mul.en) begin
+    // A kill drops every product in flight and one issued with it, in the
+    // bank and in the multipliers alike. A clear leaves them in flight.
+    if (kill) begin
+      m_due.delete();
+      stub_due.delete();
+    end else if (issue && mul.en) begin
       bdl_mul_rsp_t rsp;
       rsp.valid = 1'b1;
-      rsp.res = FE_W'({1'b0, exp_mul_a ^ exp_mul_b} % {1'b0, modulus_of(mul.order, curve)});
+      rsp.res   = FE_W'({1'b0, exp_mul_a ^ exp_mul_b} % {1'b0, modulus_of(mul.order, curve)});
+      if (load_valid) rsp.res = load_value;
       rsp.tag.ctx = 1'b0;
       rsp.tag.dst = mul.dst;
       stub_due[now+longint'(L_MUL)] = rsp;
+      m_due[now+longint'(L_MUL)] = mul.dst;
     end
 
     if (clear) begin
       model_clear();
-      stub_due.delete();
     end else begin
       if (m_pending.bank_we) m_bank[m_pending.dst] = m_pending.data;
       if (m_pending.flag_we) m_flags[m_pending.flag] = m_pending.flag_value;
       if (m_pending.digit_we) m_digits[m_pending.digit] = m_pending.digit_value;
-      if (mul_rsp.valid) m_bank[mul_rsp.tag.dst] = mul_rsp.res;
+      if (product_due) m_bank[product_dst] = mul_rsp.res;
       if (eb_we) m_eb[eb_half][eb_coord] = eb_data;
       if (issue && alu.op == M_SWAP) m_cur = !m_cur;
       m_pending = issued;
@@ -465,10 +485,19 @@ module tb_frf;
   // --------------------------------------------------------------------------
   // Directed helpers
   // --------------------------------------------------------------------------
-  task automatic write_bank(input int unsigned entry, input fe_t value);
-    mul_rsp.valid   = 1'b1;
-    mul_rsp.tag.dst = 4'(entry);
-    mul_rsp.res     = value;
+  // Multiply whose stubbed product is the given value
+  task automatic issue_load(input int unsigned entry, input fe_t value);
+    issue      = 1'b1;
+    mul.en     = 1'b1;
+    mul.dst    = 4'(entry);
+    load_valid = 1'b1;
+    load_value = value;
+  endtask
+
+  // Returns in the cycle that the product arrives, forwarded and written
+  task automatic load_bank(input int unsigned entry, input fe_t value);
+    issue_load(entry, value);
+    repeat (L_MUL) tick();
   endtask
 
   task automatic issue_alu(input alu_op_e op, input logic order, input int unsigned dst,
@@ -498,7 +527,7 @@ module tb_frf;
   // condition in flag 3, the result in bank 5 and flag 6.
   task automatic run_op(input alu_op_e op, input logic order, input fe_t x, input fe_t y,
                         input logic cond, input logic [9:0] imm);
-    write_bank(0, x);
+    load_bank(0, x);
     eb_we    = 1'b1;
     eb_half  = m_cur;
     eb_coord = 2'd0;
@@ -591,7 +620,7 @@ module tb_frf;
     old_value = rand_fe();
     new_value = rand_fe();
 
-    write_bank(7, new_value);
+    load_bank(7, new_value);
     mul.a = SRC_BANK + src_t'(7);
     issue_alu(A_MOV, 1'b0, 8, SRC_BANK + src_t'(7), SRC_BANK, 0, '0);
     expect_mul_a(new_value, "multiplier write not forwarded");
@@ -601,7 +630,7 @@ module tb_frf;
     expect_mul_a(new_value, "forwarded value not moved");
     tick();
 
-    write_bank(11, old_value);
+    load_bank(11, old_value);
     eb_we    = 1'b1;
     eb_half  = m_cur;
     eb_coord = 2'd2;
@@ -637,6 +666,69 @@ module tb_frf;
     tick();
     observe(10);
     tick();
+  endtask
+
+  // Products in flight at a kill are dropped, and so is one issued with it.
+  // The product due in the first kill cycle is still written.
+  task automatic test_kill();
+    localparam int unsigned KillCycles = 3;
+    fe_t prior  [BANK_DEPTH];
+    fe_t dropped[BANK_DEPTH];
+    fe_t after  [BANK_DEPTH];
+    fe_t last;
+
+    for (int i = 0; i < BANK_DEPTH; i++) begin
+      prior[i]   = rand_fe();
+      dropped[i] = rand_fe();
+      after[i]   = rand_fe();
+      issue_load(i, prior[i]);
+      tick();
+    end
+    repeat (L_MUL) tick();
+
+    // One product due in the kill cycle, one issued in every cycle up to it
+    last = rand_fe();
+    issue_load(0, last);
+    tick();
+    for (int i = 1; i < L_MUL; i++) begin
+      issue_load(1 + (i % (BANK_DEPTH - 1)), dropped[1+(i%(BANK_DEPTH-1))]);
+      tick();
+    end
+    for (int k = 0; k < KillCycles; k++) begin
+      kill = 1'b1;
+      if (k == 0) begin
+        issue_load(0, dropped[0]);
+        observe(0);
+        expect_mul_a(last, "product due in the kill cycle not forwarded");
+      end else begin
+        observe(1 + k);
+        expect_mul_a(prior[1+k], "killed product forwarded");
+      end
+      tick();
+    end
+
+    // Products issued after the kill land as usual
+    for (int i = 1; i < BANK_DEPTH; i++) begin
+      issue_load(i, after[i]);
+      observe(i);
+      expect_mul_a(prior[i], "killed product written");
+      tick();
+    end
+    repeat (L_MUL - BANK_DEPTH + 1) begin
+      observe(0);
+      expect_mul_a(last, "product due in the kill cycle not written");
+      tick();
+    end
+    for (int i = 1; i < BANK_DEPTH; i++) begin
+      observe(i);
+      expect_mul_a(after[i], "product issued after the kill not forwarded");
+      tick();
+    end
+    for (int i = 1; i < BANK_DEPTH; i++) begin
+      observe(i);
+      expect_mul_a(after[i], "product issued after the kill not written");
+      tick();
+    end
   endtask
 
   task automatic test_entry_buffer();
@@ -680,7 +772,7 @@ module tb_frf;
     foreach (probes[p]) begin
       int unsigned slot;
       slot = p % NUM_DIGITS;
-      write_bank(1, probes[p]);
+      load_bank(1, probes[p]);
       tick();
       issue_alu(A_ROOT16, 1'b0, 0, SRC_BANK + src_t'(1), SRC_BANK, p % NUM_FLAGS, 10'(slot));
       tick();
@@ -720,7 +812,7 @@ module tb_frf;
 
   task automatic fill_state();
     for (int i = 0; i < BANK_DEPTH; i++) begin
-      write_bank(i, rand_fe());
+      issue_load(i, rand_fe());
       eb_we = 1'b1;
       eb_half = 1'(i >> 2);
       eb_coord = 2'(i);
@@ -728,7 +820,7 @@ module tb_frf;
       if (i < NUM_FLAGS) issue_alu(A_FSET, 1'b0, 0, SRC_BANK, SRC_BANK, i, 10'd1);
       tick();
     end
-    write_bank(2, t_root[3]);
+    load_bank(2, t_root[3]);
     tick();
     curve = CURVE_JUBJUB;
     issue_alu(A_ROOT16, 1'b0, 0, SRC_BANK + src_t'(2), SRC_BANK, 0, '0);
@@ -747,10 +839,11 @@ module tb_frf;
 
   task automatic test_clear();
     fill_state();
+    issue_load(4, rand_fe());
+    repeat (L_MUL - 1) tick();
     issue_alu(A_MOV, 1'b0, 3, SRC_BANK, SRC_BANK, 0, '0);
     tick();
-    clear = 1'b1;
-    write_bank(4, rand_fe());
+    clear   = 1'b1;
     eb_we   = 1'b1;
     eb_data = rand_fe();
     issue_alu(A_ADD, 1'b0, 5, SRC_K + src_t'(K_ONE), SRC_K + src_t'(K_ONE), 0, '0);
@@ -808,7 +901,6 @@ module tb_frf;
   task automatic test_random();
     for (int cycle = 0; cycle < RandomCycles; cycle++) begin
       logic alu_conflict;
-      logic stub_busy;
       fe_t  m;
 
       if ($urandom % 100 == 0) curve = curve_e'(1'($urandom));
@@ -816,13 +908,7 @@ module tb_frf;
       if ($urandom % 50 == 0) rand_operands();
       base = 3'($urandom);
 
-      stub_busy = stub_due.exists(now);
-      if (stub_busy) mul_rsp = stub_due[now];
-      if (!stub_busy && $urandom % 3 == 0) begin
-        int unsigned dst;
-        dst = $urandom % BANK_DEPTH;
-        if (!(m_pending.bank_we && m_pending.dst == 4'(dst))) write_bank(dst, rand_value());
-      end
+      if (stub_due.exists(now)) mul_rsp = stub_due[now];
       if ($urandom % 4 == 0) begin
         eb_we = 1'b1;
         eb_half = 1'($urandom);
@@ -833,11 +919,15 @@ module tb_frf;
       dig_abs = 4'($urandom % 9);
 
       issue = $urandom % 4 != 0;
-      mul.en = 1'($urandom);
+      mul.en = $urandom % 4 != 0;
       mul.order = 1'($urandom);
       mul.dst = 4'($urandom);
       mul.a = rand_src(!(issue && mul.en));
       mul.b = rand_src(!(issue && mul.en));
+      if ($urandom % 2 == 0) begin
+        load_valid = 1'b1;
+        load_value = rand_value();
+      end
 
       alu.op = rand_op();
       alu.order = 1'($urandom);
@@ -847,8 +937,18 @@ module tb_frf;
       alu.a = rand_src(!issue);
       alu.b = rand_src(!issue);
 
+      // Name the entry of the product arriving now on one source at times
+      if (m_due.exists(now) && $urandom % 3 == 0) begin
+        case ($urandom % 4)
+          0: mul.a = SRC_BANK + src_t'(m_due[now]);
+          1: mul.b = SRC_BANK + src_t'(m_due[now]);
+          2: alu.a = SRC_BANK + src_t'(m_due[now]);
+          default: alu.b = SRC_BANK + src_t'(m_due[now]);
+        endcase
+      end
+
       // Keep the ALU write clear of a product landing next cycle
-      alu_conflict = stub_due.exists(now + 1) && stub_due[now+1].tag.dst == alu.dst;
+      alu_conflict = m_due.exists(now + 1) && m_due[now+1] == alu.dst;
       if (alu_conflict) alu.dst = alu.dst + 4'd1;
 
       m = modulus_of(alu.order, curve);
@@ -873,9 +973,8 @@ module tb_frf;
       clear = $urandom % 500 == 0;
       tick();
     end
-    // One idle cycle, so that the last random op writes its entry before
-    // the next step loads the bank through the product port
-    tick();
+    // Idle until the last products and ALU ops have written their entries
+    repeat (L_MUL + 1) tick();
   endtask
 
   // --------------------------------------------------------------------------
@@ -919,6 +1018,7 @@ module tb_frf;
     sweep();
     test_sources();
     test_latency();
+    test_kill();
     test_entry_buffer();
     test_flag_ops();
     test_roots();
