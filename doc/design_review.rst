@@ -668,8 +668,9 @@ to DR27, are listed below in the same form.
 
 A review of release 1.4 found that the layout of the context missed setup at
 the slow corner on four paths, in the three layouts of its final RTL or the
-RTL one change before it. They are named RI1 to RI4 and listed in the same
-form.
+RTL one change before it. They are named RI1 to RI4. RI5 and RI6 were found
+in the layouts and the synthesis of the fixes, and all six are listed in the
+same form.
 
 .. list-table::
    :header-rows: 1
@@ -727,6 +728,34 @@ form.
        unchanged.
      - ``make pnr PNR_UNITS=ctx``, ``ctx`` unit test, proof ``zero_ctx``
        (the beat register is a secret)
+   * - RI5
+     - The constant registers of RI2 loaded straight from the job curve,
+       one net to about 1,400 D pins. Synthesis leaves the buffers of such a
+       net to the layout, so ``make synth``, which times each unit alone as
+       written, failed the context by 7.6 ns on a path that the layout
+       buffers.
+     - low
+     - The registers load through 44 kept copies of the job curve, one per
+       64 constant bits, so that no net of the bank drives more than 64 of
+       them.
+     - ``make synth``, ``frf`` unit test (two-cycle lag of the constants)
+   * - RI6
+     - A layout of the context with the fixes of RI1 to RI5 missed by
+       0.277 ns from the destination tag of the multiplier response
+       ``mul_rsp_i`` (arriving at 5.0 ns) through the decode of the bank's
+       write enables and their fanout to 256 flops each, behind 2.4 ns of
+       hold buffers. The layout one change before had passed the same path
+       by 0.060 ns.
+     - medium
+     - A product returns exactly L_MUL cycles after its issue, so the bank
+       keeps the destinations of its products in flight and decodes the
+       write and forward enables into registers a cycle ahead. A kill drops
+       them as the multipliers drop the products. The response carries only
+       its data into the bank, and an assertion checks that it arrives
+       exactly when a product is due.
+     - ``make pnr PNR_UNITS=ctx``, ``frf`` unit test (loads by issued
+       products, the kill), proof ``zero_eng`` (the products in flight of a
+       cleared engine), the assertion in every top test
 
 11. Review of the short-Weierstrass curve mode
 ==============================================

@@ -44,13 +44,16 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.4 of the block, and the VERSION register reads
-0x0001_0400. The patch number counts releases that fix or verify without a
-new job mode, and the minor number new job modes. Release 1.4 adds the
-windowed Pedersen hash mode PEDHASH and mends the findings of the review of
-release 1.3 (the HASH span at a line offset, the size of the context
-controller, the block diagram and the synthesis recipe). Its features are
-listed below.
+This is release 1.4.1 of the block, and the VERSION register reads
+0x0001_0401. The patch number counts releases that fix or verify without a
+new job mode, and the minor number new job modes. Release 1.4 added the
+windowed Pedersen hash mode PEDHASH. Release 1.4.1 mends the findings of the
+review of release 1.4, four paths of the context that missed setup in its
+layout (`doc/design_review.rst`, section 10). The slot-mask copies no longer
+take the claim response in their enable, the curve constants of the operand
+network start at registers of their own, the PEDHASH segment offset enters as
+a constant high half instead of a source of its own, and the operand beat is
+registered before the lanes. Its features are listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
@@ -162,8 +165,8 @@ arithmetic.
 
 ### Cycles
 
-The figures below are the `MEASURED` lines of one `make test JOBS=5` of the
-final RTL of release 1.4 (commit c329c60) on a shared 8-core machine, from
+The figures below are the `MEASURED` lines of one `make test JOBS=2` of the
+final RTL of release 1.4.1 (commit 71acde7) on a shared 8-core machine, from
 the logs of the top-level tests `timing` (in the group `group_spans`),
 `varmul_span_ed`, `varmul_span_jj`, `batch_claims`, `hash_span`,
 `ped_span`, `abort_tail` and `abort_hardened`, with the hardening on. Compute cycles are
@@ -186,9 +189,9 @@ over 64 cycles. The longest gap seen was 27 cycles.
 | COMMIT2 span, idle | 10,224 | 10,385 | |
 | COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,405 | at most 11,000 |
 | COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,417 | at most 11,000 |
-| COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,281 | 10,415 | at most 11,000 |
+| COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,279 | 10,421 | at most 11,000 |
 | COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH (test `hash_span`) | 10,283 | 10,413 | at most 11,000 |
-| COMMIT2 span, 30 % stalls, other context running PEDHASH jobs (test `ped_span`) | 10,274 | 10,402 | at most 11,000 |
+| COMMIT2 span, 30 % stalls, other context running PEDHASH jobs (test `ped_span`) | 10,274 | 10,403 | at most 11,000 |
 | VARMUL compute cycles | 35,421 | 34,290 | |
 | VARMUL span, idle | 35,456 | 34,325 | at most 36,000 |
 | VARMUL span, random AXI backpressure, other context running jobs | 35,492 | 34,340 | at most 36,000 |
@@ -281,9 +284,10 @@ An abort ended a HASH within 18 to 23 cycles in the message stream, the
 final block and the REDUCE routine (test `hash_errors`), and the hash unit
 held only zeros 5 to 8 cycles after the abort.
 
-PEDHASH runs COMMITN's routine with one more product per base, so its
-compute count is a constant per curve and base count n = S + c, two cycles
-per base above COMMITN's. The counts below are the `MEASURED` lines of
+PEDHASH runs COMMITN's routine, so its compute count is a constant per
+curve and base count n = S + c and equals COMMITN's. Release 1.4 took two
+cycles per base more, for the product of the N magnitudes that release 1.4.1
+removed. The counts below are the `MEASURED` lines of
 `make test ONLY=top_ped_span` (test `ped_span`), and `python3
 scripts/gen_ucode.py --check` prints the same figures. Every count showed
 zero spread over the data, N within S, the source of r, the output kind,
@@ -292,14 +296,14 @@ both contexts and the other context's load (tests `ped_span`, `ped_model`,
 
 | n = S + c | Ed25519 | COMMITN, Ed25519 | Jubjub | COMMITN, Jubjub |
 |---|---|---|---|---|
-| 1 | 8,840 | 8,838 | 9,153 | 9,151 |
-| 2 | 11,956 | 11,952 | 11,885 | 11,881 |
-| 3 | 15,070 | 15,064 | 14,615 | 14,609 |
-| 4 | 18,186 | 18,178 | 17,347 | 17,339 |
-| 5 | 21,300 | 21,290 | 20,077 | 20,067 |
-| 6 | 24,416 | 24,404 | 22,809 | 22,797 |
-| 7 | 27,530 | 27,516 | 25,539 | 25,525 |
-| 8 | 30,646 | 30,630 | 28,271 | 28,255 |
+| 1 | 8,838 | 8,838 | 9,151 | 9,151 |
+| 2 | 11,952 | 11,952 | 11,881 | 11,881 |
+| 3 | 15,064 | 15,064 | 14,609 | 14,609 |
+| 4 | 18,178 | 18,178 | 17,339 | 17,339 |
+| 5 | 21,290 | 21,290 | 20,067 | 20,067 |
+| 6 | 24,404 | 24,404 | 22,797 | 22,797 |
+| 7 | 27,516 | 27,516 | 25,525 | 25,525 |
+| 8 | 30,630 | 30,630 | 28,255 | 28,255 |
 
 The two Sapling jobs and the spans are listed below, with the budgets of the
 architecture. The idle spans were measured with an idle other context, no
@@ -309,13 +313,13 @@ because each context starts its compute phase in its own frame phase.
 
 | Quantity | Cycles | Budget |
 |---|---|---|
-| note commitment on Jubjub (582 bits, S = 4, c = 1, u output), compute count | 20,077 | at most 20,500 |
-| Merkle-tree hash on Jubjub (516 bits, S = 3, c = 0, u output), compute count | 14,615 | at most 15,000 |
-| note commitment, r from memory (14 beats), idle span, context 0 / 1 | 20,211 / 20,212 | at most the count plus 250 |
-| note commitment, r from a key slot (10 beats), idle span, context 0 / 1 | 20,207 / 20,208 | at most the count plus 250 |
-| Merkle-tree hash (9 beats), idle span, context 0 / 1 | 14,745 / 14,746 | at most the count plus 250 |
-| Ed25519, S = 8, c = 0, 24 beats from 24 bytes into a line, idle span, context 0 / 1 | 30,816 / 30,817 | at most the count plus 250 |
-| Ed25519, S = 1, c = 1, 5 beats from 40 bytes into a line, idle span, context 0 / 1 | 12,082 / 12,083 | at most the count plus 250 |
+| note commitment on Jubjub (582 bits, S = 4, c = 1, u output), compute count | 20,067 | at most 20,500 |
+| Merkle-tree hash on Jubjub (516 bits, S = 3, c = 0, u output), compute count | 14,609 | at most 15,000 |
+| note commitment, r from memory (14 beats), idle span, context 0 / 1 | 20,201 / 20,202 | at most the count plus 250 |
+| note commitment, r from a key slot (10 beats), idle span, context 0 / 1 | 20,197 / 20,198 | at most the count plus 250 |
+| Merkle-tree hash (9 beats), idle span, context 0 / 1 | 14,739 / 14,740 | at most the count plus 250 |
+| Ed25519, S = 8, c = 0, 24 beats from 24 bytes into a line, idle span, context 0 / 1 | 30,800 / 30,801 | at most the count plus 250 |
+| Ed25519, S = 1, c = 1, 5 beats from 40 bytes into a line, idle span, context 0 / 1 | 12,078 / 12,079 | at most the count plus 250 |
 
 An abort ended a PEDHASH within 18 to 24 cycles in the operand read, the
 segment scalars, the comb and the final inversion (tests `ped_errors` and
@@ -334,8 +338,8 @@ blinding in the scalar unit.
 | COMMITN, 1 base | 8,838 | 9,151 |
 | COMMITN, 2 bases | 11,952 | 11,881 |
 | COMMITN, 8 bases | 30,630 | 28,255 |
-| PEDHASH, 1 base | 8,840 | 9,153 |
-| PEDHASH, 8 bases | 30,646 | 28,271 |
+| PEDHASH, 1 base | 8,838 | 9,151 |
+| PEDHASH, 8 bases | 30,630 | 28,255 |
 | VARMUL | 35,421 | 34,290 |
 | VALIDATE | 20,310 | 21,762 |
 | BUILD | 67,319 | 67,495 |
@@ -387,23 +391,26 @@ the top's netlist, with wires from that unit's own area, and the paths
 between units in the whole netlist, and fails on the lesser of the two
 slacks. It prints the slack of the whole netlist as well. The slacks below
 are those of the netlist with ideal clocks, from one run of `make synth
-JOBS=3` on the final RTL of release 1.4 (commit b1bde02, the later commits
-change no RTL).
+JOBS=3` on the final RTL of release 1.4.1 (commit 08a3b69).
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack (`make synth`, lesser of the two below) | +1.137 ns | at least 0 |
-| inside units, each timed alone | +1.137 ns (multiplier, reduced word to settled word) | |
-| between units, whole netlist | +1.191 ns (scheduler to the memory-op unit of context 1) | |
-| whole netlist, every path, for reference | -0.085 ns (multiplier, the same path), total -0.170 ns | |
-| Cells | 969,700 | |
-| Registers | 64,161 | |
-| Area, cells and macros | 16.77 mm2 | |
+| Worst setup slack (`make synth`, lesser of the two below) | +0.522 ns | at least 0 |
+| inside units, each timed alone | +1.404 ns (multiplier, reduced word to settled word) | |
+| between units, whole netlist | +0.522 ns (scheduler to the memory-op unit of context 1) | |
+| whole netlist, every path, for reference | +0.184 ns (multiplier, the same path), total negative 0 | |
+| Cells | 974,827 | |
+| Registers | 67,419 | |
+| Area, cells and macros | 17.01 mm2 | |
 
-The multiplier path that the whole netlist times at -0.085 ns is the one
-that `make synth-mul` times at +1.475 ns and the unit timing at +1.137 ns,
+The multiplier path that the whole netlist times at +0.184 ns is the one
+that `make synth-mul` times at +1.475 ns and the unit timing at +1.404 ns,
 with the same gates. Only the paths between units keep the wires of the
-whole area, which is pessimistic for units that abut.
+whole area, which is pessimistic for units that abut. The slack between
+units fell from +1.191 ns in release 1.4 to +0.522 ns on the same kind of
+path, the scheduler's scoreboard into the row register of a memory-op unit,
+which no RTL of this release touched. Release 1.4.1 adds about 0.23 mm2 of
+registers, and the tool's wire estimate follows the area.
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
@@ -414,30 +421,36 @@ context controller.
 
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
-| multiplier (`bdl_mont_mul`) | 2 | 389,344 | 11,352 | 4,189,735 |
-| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 5,365 | 524 | 5,205,652 |
-| register bank (`bdl_frf`) | 2 | 126,358 | 12,290 | 1,711,507 |
-| context controller with its job decode, intake, HASH control, segment decoder and engine glue (`bdl_ctx`) | 2 | 91,379 | 10,972 | 1,235,302 |
-| hash unit (`bdl_hash`) | 2 | 76,463 | 9,926 | 1,122,949 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 98,354 | 0 | 861,057 |
-| scalar unit with blinding (`bdl_scalar`) | 2 | 53,363 | 8,882 | 854,192 |
-| modular ALU (`bdl_alu`) | 2 | 57,640 | 1,158 | 571,736 |
-| key slots with the HASH reservations (`bdl_keyslot`) | 1 | 37,321 | 4,262 | 530,023 |
-| descriptor ring (`bdl_ring`) | 2 | 13,099 | 2,590 | 218,937 |
-| memory-op unit (`bdl_memop`) | 2 | 5,033 | 620 | 69,794 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,310 | 346 | 58,819 |
-| sequencer (`bdl_pseq`) | 2 | 3,291 | 648 | 54,690 |
-| top level with the glue, bus, fault and reset units | 1 | 4,134 | 12 | 29,188 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,317 | 317 | 24,359 |
-| register port (`bdl_csr`) | 1 | 1,454 | 258 | 23,700 |
-| table builder (`bdl_tbuild`) | 2 | 475 | 4 | 4,550 |
+| multiplier (`bdl_mont_mul`) | 2 | 386,610 | 11,304 | 4,174,264 |
+| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 5,191 | 524 | 5,205,874 |
+| register bank with the curve-constant registers and the products in flight (`bdl_frf`) | 2 | 135,718 | 15,446 | 1,944,258 |
+| context controller with its job decode, intake, HASH control, segment decoder and engine glue (`bdl_ctx`) | 2 | 89,602 | 11,120 | 1,236,825 |
+| hash unit (`bdl_hash`) | 2 | 77,500 | 9,926 | 1,137,298 |
+| scalar unit with blinding (`bdl_scalar`) | 2 | 53,431 | 8,882 | 853,794 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 97,199 | 0 | 851,612 |
+| modular ALU (`bdl_alu`) | 2 | 58,650 | 1,158 | 583,299 |
+| key slots with the HASH reservations (`bdl_keyslot`) | 1 | 37,358 | 4,262 | 538,539 |
+| descriptor ring (`bdl_ring`) | 2 | 13,036 | 2,590 | 218,273 |
+| memory-op unit (`bdl_memop`) | 2 | 5,001 | 620 | 69,198 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,260 | 346 | 58,428 |
+| sequencer (`bdl_pseq`) | 2 | 3,217 | 650 | 54,295 |
+| top level with the glue, bus, fault and reset units | 1 | 3,848 | 12 | 26,975 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,307 | 317 | 24,308 |
+| register port (`bdl_csr`) | 1 | 1,417 | 258 | 23,213 |
+| table builder (`bdl_tbuild`) | 2 | 482 | 4 | 4,578 |
+
+The curve-constant registers of release 1.4.1 add 1,433 kept flops and 44
+kept copies of the job curve to each register bank, and the products in
+flight add 101 flops, about 0.12 mm2 a context in all. The operand beat
+register adds 74 flops to each context controller.
 
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
 grew from about 2,400 to 4,012 words with the hardened routines, to 4,017
 words with the VARMUL tail of release 1.1.1, to 6,288 words with BATCH,
 whose address is 13 bits wide, to 7,542 words with the unrolled Jubjub
-inversion under the l tail, and to 7,610 words with the PEDHASH routines.
+inversion under the l tail, and to 7,610 words with the PEDHASH routines,
+and shrank to 7,574 words when PEDHASH took COMMITN's routine.
 The batch area adds 1,664 rows to the table RAM, built from two 2048x64 and
 one 1024x64 macro per 64-bit lane and one 4096x8 macro for the parity bits.
 HASH adds about 1.15 mm2 in the two hash units. The segment decoder adds
@@ -539,16 +552,24 @@ positive share between its input and output times.
 The feed-throughs are found by `make pnr-ports`, which times each unit's
 synthesized netlist in OpenSTA at the slow corner with zero port delays
 and no wires, and lists every input that reaches an output without a
-register. They are listed below with that delay.
+register. They are listed below with that delay. The rows of the context and
+the ROM are those of the netlists of release 1.4.1, and the others those of
+the units' last layouts. The multiplier forwarding through the context fell
+from 1.65 to 0.49 ns, because the forward select now comes from a register.
 
 | Unit | Input | Outputs | Delay (ns) |
 |---|---|---|---|
-| `rom` | `addr_i` | `word_o`, `sb_o`, `illegal_o` | 2.61 |
-| `ctx` | `mul_rsp_i` | `mul_o` | 1.65 |
-| `ctx` | `phase_i` | `ram_req_o`, `ram_busy_o` | 1.10 |
-| `ctx` | `abort_i` | `release_o`, `claim_o` | 0.72 |
-| `ctx` | `key_valid_i` | `claim_o` | 0.37 |
-| `ctx` | `abort_i`, `key_valid_i` | `key_res_o` | 0.49 |
+| `rom` | `addr_i` | `word_o` | 2.52 |
+| `rom` | `addr_i` | `sb_o` | 2.43 |
+| `rom` | `addr_i` | `illegal_o` | 1.13 |
+| `ctx` | `mul_rsp_i` | `mul_o` | 0.49 |
+| `ctx` | `phase_i` | `ram_req_o` | 1.04 |
+| `ctx` | `phase_i` | `ram_busy_o` | 0.22 |
+| `ctx` | `abort_i` | `key_res_o` | 0.58 |
+| `ctx` | `abort_i` | `claim_o` | 0.55 |
+| `ctx` | `abort_i` | `release_o` | 0.51 |
+| `ctx` | `key_valid_i` | `claim_o` | 0.31 |
+| `ctx` | `key_valid_i` | `key_res_o` | 0.18 |
 | `sched` | `sb_i` | `mul_req_o`, `issue_o` | 2.74 |
 | `sched` | `eb_busy_i`, `ram_busy_i` | `mul_req_o`, `issue_o` | 2.37 |
 | `sched` | `mul_rsp_i` | `ctx_rsp_o` | 1.00 |
@@ -588,55 +609,47 @@ synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mul | 844cae81b5 | 189,447 | 2,082,273 | 47% | +0.030 | +0.125 | +0.850 | +0.128 | +0.030 | +0.101 | 0 | 0 | yes | pass |
 | comb | d164f2ea58 | 11,382 | 3,198,725 | 63% | +0.444 | +0.299 | +1.351 | +0.212 | +0.444 | +0.444 | 0 | 0 | yes | pass |
-| ctx | c3d4f9f55f | 218,699 | 2,702,756 | 44% | -0.157 | +0.364 | +0.649 | +0.196 | -0.157 | -0.094 | 0 | 0 | yes | FAIL |
-| rom | 299f9cacca | 100,171 | 853,194 | 48% | +0.663 | +0.586 | +3.238 | +0.248 | +0.663 | +0.663 | 0 | 0 | yes | pass |
+| ctx | 719a9681fc | 217,296 | 2,747,174 | 51% | +0.251 | +0.254 | +0.765 | +0.193 | +0.251 | +0.251 | 0 | 0 | yes | pass |
+| rom | 71acde76c9 | 99,529 | 854,464 | 49% | +0.613 | +0.533 | +3.216 | +0.225 | +0.613 | +0.613 | 0 | 0 | yes | pass |
 | bus | a8fdd6af1b | 17,656 | 272,467 | 52% | +0.517 | +0.322 | +1.072 | +0.197 | +1.378 | +0.517 | 0 | 0 | yes | pass |
 | keyslot | f065a13c2a | 45,715 | 593,539 | 54% | +0.898 | +0.388 | +1.534 | +0.199 | +0.898 | +0.898 | 0 | 0 | yes | pass |
-| csr | 299f9cacca | 2,466 | 30,821 | 61% | +1.524 | +0.232 | +3.260 | +0.183 | +3.345 | +1.524 | 0 | 0 | yes | pass |
+| csr | 5c4e4fd86c | 2,372 | 30,489 | 60% | +1.614 | +0.222 | +3.292 | +0.180 | +3.625 | +1.614 | 0 | 0 | yes | pass |
 | sched | 428ac2c255 | 10,505 | 97,323 | 13% | +0.095 | +0.234 | +0.478 | +0.171 | +0.095 | +0.095 | 0 | 0 | yes | pass |
 | fault | 428ac2c255 | 60 | 998 | 7% | +3.282 | +0.281 | +3.989 | +0.209 | +3.958 | +3.282 | 0 | 0 | yes | pass |
 | rstsync | 428ac2c255 | 8 | 158 | 1% | +3.395 | +0.527 | +4.033 | +0.220 | none | +3.395 | 0 | 0 | yes | pass |
 | glue | c3d4f9f55f | 96 | 882 | 4% | +0.704 | +0.496 | +1.765 | +0.211 | +0.704 | +0.704 | 0 | 0 | yes | pass |
 | hash | 299f9cacca | 40,191 | 601,250 | 49% | +1.698 | +0.313 | +3.326 | +0.199 | +1.698 | +1.740 | 0 | 0 | yes | pass |
 
-Every unit but the context passes. Release 1.4 changed six units, and each
-was laid out again by `make pnr PNR_UNITS=<units>` with four to six cores
-on a shared 8-core machine: the context (the job split, the segment decoder
-and the new source and constant of its operand network), the bus (the HASH
-read timing and the PEDHASH checks and reads), the hash unit (a block that
-starts on its last beat), the ROM (the PEDHASH routines), the register port
-(its VERSION value) and the glue (the hand-off check accepts PEDHASH). The
-package gained constants and two descriptor bits that no other unit reads,
-so the multiplier, table unit, key slots, scheduler, fault unit and reset
-synchronizer keep their layouts of earlier releases. The commits named in
-the table differ from the final one only outside the unit's RTL, or, for
-the context, in no RTL.
+Every unit passes. Release 1.4.1 changed three units, and each was laid out
+again by `make pnr PNR_UNITS=<unit>` with two to six cores on a shared
+8-core machine: the context (the fixes of the review of release 1.4,
+`doc/design_review.rst`, section 10), the ROM (PEDHASH now runs COMMITN's
+routine) and the register port (its VERSION value). The package lost the
+-R^2 constants and gained the segment high half, which only the context
+reads, so the multiplier, table unit, key slots, bus, scheduler, fault
+unit, reset synchronizer, glue and hash unit keep their layouts of earlier
+releases. The commits named in the table differ from the final one only
+outside the unit's RTL.
 
-The context misses setup at the slow corner in all three layouts of its
-final RTL or the RTL one change before it, each on other paths (Known
-issues). The first, on the RTL before the segment decoder took its length
-in a register, missed by 0.146 ns on one bit of the multiplier request
-`mul_o`, from the engine's curve register through the constants of the
-operand network, and by 0.002 ns from the descriptor's length into the
-decoder's chunk mask, which the register then removed. The second, on the
-final RTL, missed by 0.326 ns from an operand beat `opnd_i` to a lane of
-the intake and by 0.285 ns on `mul_o`. Its first global route had overflowed
-13,014 routing tracks, and the detours left several nets of the operand
-network with over 0.2 pF on the weakest cells, after the last repair. The
-third, with the core at 38 % instead of 45 % utilization, missed by 0.157
-ns from the claim response `claim_i`, which arrives at 8.75 ns, to a copy
-of the slot masks whose D pin also carries 1.8 ns of hold buffers, and by
-0.094 ns on `mul_o`. The context grew from 193,617 to 218,699 cells, and
-its clock tree reaches 1.3 to 1.5 ns, which every input path pays in hold
-buffers and every output path in its arrival. The table lists the third
-layout.
+The context was laid out four times in this release, at the shared 45 %
+utilization unless noted. With the fixes RI1 to RI4 it passed by 0.060 ns,
+its worst path running from the multiplier response into the register bank,
+and at 38 % it missed by 0.102 ns. The copies of the job curve of RI5 moved
+that path to a miss of 0.277 ns (RI6), from the response's destination tag
+through the decode of the bank's write enables, their fanout and 2.4 ns of
+hold buffers. With the enables decoded from the products in flight, the
+final RTL passes by 0.251 ns at the slow corner, and its worst path is the
+multiplier forwarding from `mul_rsp_i` to `mul_o`. The context fell from
+218,699 to 217,296 cells. Its first global route still overflowed 17,262
+tracks, which the router's congestion passes cleared, so the context stays
+the most congested unit. The table lists the final layout.
 
 In release 1.1.2 the first layout of the context missed by 0.09 ns on
 `mul_o` and by 0.06 ns on the key select, and both splits then moved 0.25
 ns to the context, from the scheduler's operand gate and from the key slot
 read, so each path still fits one period.
 
-The hold slacks lie between +0.125 and +0.586 ns. Several of them, at both
+The hold slacks lie between +0.125 and +0.533 ns. Several of them, at both
 corners, are below the 0.2 ns repair margin, though none is negative. The
 multiplier has +0.030 ns on its operand input.
 
@@ -706,7 +719,8 @@ ALU, slot scheduler, sequencer, scalar unit with the blinding, memory-op
 unit with the table builder, register port with key slots and fault unit,
 table RAM with the slot masks, rings with the AXI4 manager, context
 controller, hash unit, segment decoder), the self-check of the reference
-model against its vector files (`model_check`), a random run of the
+model against its vector files (`model_check`), the statistics test of the
+blinding (`blind_stats`), a random run of the
 slot-isolation miter with its property as concurrent SVA (`slot_iso`), and
 53 top-level runs, listed with the review findings they cover in
 `dv/top/README.rst`. Tests that only
@@ -714,8 +728,33 @@ need READY slots as the ground for their checks run in three groups
 (`group_spans`, `group_faults`, `group_claims`), one run per group, so that
 the slots built for one test serve the next. Each test of a group prints its
 own PASS line, and any test still runs alone with `+test=NAME`. Every run
-passes, and `dv/known_issues.txt` is empty. New in this release are the
-PEDHASH tests: the `segdec` unit test (every N from 1 to 1,512 and the
+passes, and `dv/known_issues.txt` is empty.
+
+New in release 1.4.1 are the top-level test `mask_failed_start` in
+`group_faults` (a READY slot with a flipped mask bit, named by COMMIT2 and
+COMMITN of both contexts beside an EMPTY slot, a slot being built, a slot of
+the other curve and a cleared key slot, must end with SLOT or KEY, no
+result, no operand read and no alarm, and the slot stays READY), failing
+starts of every claiming mode in the `ctx` unit test, the curve-constant
+registers with their lag in the `frf` unit test, and the segment lanes with
+the constant high half in the `segdec` test, checked against the hash's
+definition mod l. The reference model also holds the Pallas curve
+(`dv/model/bdl_ref_pallas_pkg.sv`), with the constants typed in from the
+published Pasta definition. `model_check` checks that G lies on the curve,
+that q G is the identity and that no comb, VARMUL or BATCH table multiple of
+a valid base is zero mod q, and compares the model with every record of
+`dv/tests/cases/pallas_vectors.txt`. `dv/scripts/gen_pallas_vectors.py`
+writes that file from the curve definition, checks the complete projective
+formulas for a = 0 against the affine law, and with `--check --crate`
+compares it with the `pasta_curves` crate 0.6.1
+(`dv/scripts/pallas_vectors`), which agreed on all 186 records and 58
+constants. `blind_stats` blinds four keys of each curve 10,000 times and
+fails when two keys of Jubjub or of Pallas (with its 160-bit rho) differ in
+any comb index bit or VARMUL digit by more than 5 standard deviations, and
+prints the Ed25519 bias of review finding DR30 (Known issues). No RTL runs
+Pallas yet.
+
+The PEDHASH tests of release 1.4 are the `segdec` unit test (every N from 1 to 1,512 and the
 segment and byte edges with all-ones, random and zero bytes past the
 message, against a reference of the segment scalars written from the hash's
 definition), PEDHASH jobs in the `ctx` unit test, `ped_model` on each curve
@@ -927,7 +966,7 @@ corrupts data or hangs a job in normal operation.
   holds every slot of the context, and the in-order schedule finds few gaps
   for the l chain. Moving 32 windows to the tail would cost more than it
   saves on either curve (on Jubjub the tail would take about 2,460 cycles
-  more and the spread save about 1,170). The ROM holds 7,610 of 8,192
+  more and the spread save about 1,170). The ROM holds 7,574 of 8,192
   words, so little room is left for longer routines (`doc/microcode.rst`).
 - BATCH stays below the 300,000-cycle limit for 64 bases but misses the
   architecture's budget: 261,274 cycles on Ed25519 against about 250,000,
@@ -947,23 +986,6 @@ corrupts data or hangs a job in normal operation.
   first window (about 250 cycles), and every normalized table entry is
   checked on the curve (about 3,100 cycles at n = 64), a check that a failed
   entry turns into a fault.
-- The layout of the context misses setup at the slow corner. Its three
-  layouts on the final RTL, or on the RTL one change before it, missed by
-  0.146, 0.326 and 0.157 ns, each on other paths: the multiplier request
-  `mul_o` from the engine's curve register or a lane, an operand beat into
-  a lane, and the claim response into a copy of the slot masks (section
-  Layout). The segment decoder made the context 218,699 cells, its first
-  global route overflowed, its clock tree reaches 1.3 to 1.5 ns, and the late
-  inputs carry hold buffers that cost their setup. The best layout of the
-  final RTL misses by 0.157 ns. Taking the decoder's lanes off the operand
-  network's nets, or loading the mask copies without the claim response in
-  their enable as the key copies already are, are the next levers, and
-  neither was tried. Every other unit passes.
-- The whole-netlist timing of `make synth`, printed beside the slack that
-  the target checks, is -0.085 ns on a multiplier path that the same
-  target times at +1.137 ns alone and `make synth-mul` at +1.475 ns. The
-  tool estimates every wire of the whole netlist from the top's area. The
-  paths between units keep those wires and meet the clock by 1.191 ns.
 - The context's HASH span of an 8 KiB message 32 bytes off a 64-byte line
   at a read latency of 32 cycles is the compute count plus exactly 100 in
   context 0, the whole budget (3,358 against a count of 3,258), and plus 97
@@ -976,10 +998,31 @@ corrupts data or hangs a job in normal operation.
   commitment and Merkle-tree hash on the two slots of the two-slot build,
   not the real note commitment with its five generators, which runs at the
   RTL level only (test `ped_sapling`).
-- PEDHASH shares COMMITN's routine with one more product per base, so its
-  compute count exceeds COMMITN's by two cycles per base, and shapes with
-  the same S + c (S = 1 with c = 1 and S = 2 with c = 0) take the same
-  count. The segment decoder adds about 0.12 mm2 to each context.
+- PEDHASH runs COMMITN's routine, so its compute count equals COMMITN's for
+  n = S + c bases, and shapes with the same S + c (S = 1 with c = 1 and
+  S = 2 with c = 0) take the same count. The segment decoder adds about
+  0.12 mm2 to each context. Its chunk mask keeps one flop a chunk, which the
+  timing of the N magnitudes of release 1.4 needed. A mask per segment with
+  the last segment's count would save about 420 flops a context, and was
+  not built.
+- The short-Weierstrass curve mode on Pallas is not built. The RTL refuses
+  curve value 2 as a bad descriptor. The reference model holds the Pallas
+  arithmetic with its constant and vector checks (`dv/model/bdl_ref_pallas_pkg.sv`,
+  test `model_check`), the vectors come from
+  `dv/scripts/gen_pallas_vectors.py` and agree with the `pasta_curves` crate,
+  and the statistics test of the blinding (`blind_stats`) covers Pallas's
+  160-bit rho, but no test runs a Pallas job.
+- Ed25519's 128-bit rho leaves a bias in the top bits of k' (review finding
+  DR30). Test `blind_stats` measured bit 251 of k' set in 38.4 % of 10,000
+  jobs for k = 1 and in 61.7 % for k = 2^251. It also showed that bit 252
+  follows bit 0 of rho, the complement of the key's parity (23 % of jobs for
+  k = 1, 77 % for k = 2), which the review did not name. Averaged over many
+  jobs with one key, the comb addresses reveal about the top two bits and
+  the parity of an Ed25519 key (`doc/interface.rst`, section 11.7). A
+  160-bit rho would put VARMUL above its target.
+- Every curve-constant bit of the operand network that differs between the
+  two curves is a register kept apart in synthesis, 1,433 flops a
+  context, so that the multiplier request starts at flops.
 - Two meetings of the specification's table of concurrent requests cannot
   be reached at the ports, because both contexts start a job four cycles
   after its descriptor is accepted and the one read data channel never
