@@ -52,8 +52,10 @@ review of release 1.4, four paths of the context that missed setup in its
 layout (`doc/design_review.rst`, section 10). The slot-mask copies no longer
 take the claim response in their enable, the curve constants of the operand
 network start at registers of their own, the PEDHASH segment offset enters as
-a constant high half instead of a source of its own, and the operand beat is
-registered before the lanes. Its features are listed below.
+a constant high half instead of a source of its own, the operand beat is
+registered before the lanes, and the register bank decodes its multiplier
+write enables from its own record of the products in flight. Its features
+are listed below.
 
 - Job modes on both curves: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
@@ -148,7 +150,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 85 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 93 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, each unit timed alone and the paths between units in the whole netlist, with a report of slack, cells and area per unit; fails while either misses the clock |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (see Layout) |
@@ -690,26 +692,26 @@ A stuck register in a multiplier and an alarm register without reset, each
 planted by hand in a copy of the netlist of release 1.0, made
 `commit2_ed25519` and `reset` fail.
 
-The figures below were measured by one run of `make gate GATE_SYN_JOBS=4`
-on the final RTL of release 1.4 (commit c329c60), on six cores of a machine
-that ran other work on the other two. The slack is that of the synthesized netlist with ideal clocks,
-not a timing sign-off. Its worst paths lie in the multipliers, from the
-reduced word to the settled word.
+The figures below were measured by one run of `make gate GATE_SYN_JOBS=2`
+on the final RTL of release 1.4.1 (commit 08a3b69), on a machine that ran a
+layout and other work on its other cores. The slack is that of the
+synthesized netlist with ideal clocks, not a timing sign-off. Its worst
+path between units runs from the scheduler into a memory-op unit.
 
 | Quantity | Value |
 |---|---|
-| two-slot netlist, cells (registers) | 964,508 (63,980) |
-| worst setup slack reported by synthesis, slow corner | +1.063 ns (units alone +1.181, between units +1.063), whole netlist +0.064 ns, total negative 0 |
-| synthesis run time | 83 s |
+| two-slot netlist, cells (registers) | 970,638 (67,238) |
+| worst setup slack reported by synthesis, slow corner | +1.002 ns (units alone +1.593, between units +1.002), whole netlist +0.489 ns, total negative 0 |
+| synthesis run time | 144 s |
 | test `reset`, run time | 3 s |
-| test `commit2_ed25519`, run time (77,805 cycles) | 69 s |
-| test `batch4`, run time (169,751 cycles) | 119 s |
-| test `hash2`, run time (36,055 cycles) | 21 s |
-| test `notecommit`, run time (102,745 cycles) | 54 s |
+| test `commit2_ed25519`, run time (77,805 cycles) | 38 s |
+| test `batch4`, run time (169,751 cycles) | 76 s |
+| test `hash2`, run time (36,055 cycles) | 18 s |
+| test `notecommit`, run time (102,731 cycles) | 45 s |
 | BUILD and COMMIT2 compute cycles, Ed25519, on the netlist | 67,319 and 10,189 |
 | BATCH compute cycles for four bases, Ed25519 and Jubjub, on the netlist | 40,474 and 44,218 |
 | HASH compute cycles on the netlist, three blocks to a Jubjub scalar and two blocks to a key slot | 208 and 100 |
-| PEDHASH compute cycles on the netlist, note-commitment and Merkle-tree shapes, Jubjub | 20,077 and 14,615 |
+| PEDHASH compute cycles on the netlist, note-commitment and Merkle-tree shapes, Jubjub | 20,067 and 14,609 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
 
 ## Verification
@@ -857,25 +859,28 @@ time (`key_res` 80 s, `zero_ctx` 76 s, `ring_order` 38 s, `ring_status`
 | `ring_order` | descriptor reads in ring order, one offer a descriptor, CONS equal to the last CONS write taken plus the status writes with OKAY since, no transfer in flight while a ring reports idle, for both rings | k-induction, depth 2 |
 | `ring_status` | one status write per descriptor read, to its status address, with its tag and a legal code, and ABORTED exactly when the abort came before the commit point | k-induction, depth 2 |
 | `zero_ctx` | a context is idle or done with its operand buffer, key copies, entropy word, rho words, mask word and every register of its segment decoder zero, and its engine and hash unit cleared, within 64 cycles of a job end or an abort (5 cycles measured) | abc pdr, anytime schedule off |
-| `zero_eng` | a cleared engine holds only zeros (bank, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
+| `zero_eng` | a cleared engine holds only zeros (bank with its products in flight, entry buffer, ALU, scalar unit with k', the blinding state and the mask copies, table builder, memory-op latches, result) until its next start or mask load | k-induction, depth 2 |
 | `zero_hash` | a cleared hash unit holds only zeros (block buffers with the prefix copy, chaining value, working vector, message words, byte counts, digest) until its next start | k-induction, depth 2 |
 | `zero_mgr` | the AXI4 manager's data registers are zero whenever they hold no beat | abc pdr |
 | `batch_own` | the batch area is never granted to both contexts, a grant follows a request and ends the cycle after it drops, a lone request on a free area is granted the next cycle, a tie goes to the context not granted last, and a wait is bounded by the other context's hold | k-induction, depth 2 |
 | `key_res` | no key slot is reserved by both contexts, a cancelled reservation never writes, a digest is written exactly when an intact reservation completes, and the records stay legal | k-induction, depth 2 (bitwuzla) |
 
-`make mutants` applies each of the 85 one-line faults of
+`make mutants` applies each of the 93 one-line faults of
 `dv/mutants/table.tsv` to its own copy of the tree. These are deliberate test
-faults, never a switch in the product. The draws of this release added
-sixteen rows on the lines changed since release 1.3 (M80 to M95), eight in
-control logic (six in the context's job decode, two in the ring's PEDHASH
-checks) and eight in the segment decoder, a datapath unit. M91, M92 and M94
-widen a loop of the decoder one pass past its array, which writes nothing,
-and eqy proves each equal to the original. Those proofs took over 900 s
-while every wire of the decoder's generate blocks was a partition of its
-own, and about a minute once such wires were no longer cut points. M95 sets
-a bit-count register of the decoder at reset, which no output shows while
-the chunk mask is zero, and a new assertion on the decoder's idle registers
-kills it. The outcome of every row is listed in `dv/mutants/README.rst`.
+faults, never a switch in the product. The draw of release 1.4.1 added eight
+rows on the lines changed since release 1.4 (M96 to M103), four in the
+context's control (the mask-copy load, the key pick, the intake's key copy
+and beat register) and four in datapath units (the register bank's
+constant bits, the decoder's digits, the scalar unit's mask check). M102
+registers the constant bits that are equal on every curve as well, which
+changes only their value in reset and up to the first clock edge after it,
+and is waived with that reason, the second of the two waivers allowed. The
+rows of release 1.4 (M80 to M95) drew six lines of the context's job decode,
+two of the ring's PEDHASH checks and eight of the segment decoder. M91, M92
+and M94 widen a loop of the decoder one pass past its array, which writes
+nothing, and eqy proves each equal to the original. M95 sets a bit-count
+register of the decoder at reset, which an assertion on the decoder's idle
+registers kills. The outcome of every row is listed in `dv/mutants/README.rst`.
 The ROM and the packages are not among the drawn units.
 
 `make check`, which `.ci/run` calls, runs the proofs on one core in the
