@@ -167,8 +167,10 @@ arithmetic.
 
 ### Cycles
 
-The figures below are the `MEASURED` lines of one `make test JOBS=2` of the
-final RTL of release 1.4.1 (commit 71acde7) on a shared 8-core machine, from
+The figures below are the `MEASURED` lines of the `make test` of one
+`.ci/run` of the final tree of release 1.4.1 (commit cc5e5c4), which gave
+the same figures as a `make test JOBS=2` of the RTL before the last two
+changes of the register bank (commit 71acde7), from
 the logs of the top-level tests `timing` (in the group `group_spans`),
 `varmul_span_ed`, `varmul_span_jj`, `batch_claims`, `hash_span`,
 `ped_span`, `abort_tail` and `abort_hardened`, with the hardening on. Compute cycles are
@@ -803,24 +805,23 @@ arm of an if, a case item or a conditional operator. The ranges of
 `dv/coverage_exclusions.txt`, each with its reason, are left out. They are
 functions called only at elaboration and one property.
 
-The figures below are those of one `make coverage JOBS=6` of the final RTL
-of release 1.4 (commit 40ec204) on six cores of a shared machine, which took
-27 minutes. All 67 runs passed under Verilator, and no known issue is
-listed.
+The figures below are those of the `make coverage` of one `.ci/run` of the
+final tree of release 1.4.1 (commit cc5e5c4) on all eight cores of a
+machine with no other work. All 68 runs passed under Verilator, and no known
+issue is listed.
 
 | Quantity | Value | Target |
 |---|---|---|
-| RTL lines covered | 99.8 % (17,738 of 17,773) | at least 90 % |
-| RTL branches covered | 99.9 % (16,132 of 16,154) | at least 90 % |
+| RTL lines covered | 99.8 % (17,747 of 17,784) | at least 90 % |
+| RTL branches covered | 99.9 % (16,091 of 16,113) | at least 90 % |
 | cover bins of `dv/top/bdl_cover.sv` hit | 263 of 263 | every bin |
-| runs merged | 67 | |
+| runs merged | 68 | |
 
-No line or branch of the segment decoder, the context's job decode or the
-ring's read side is left uncovered. A first two-core `.ci/run` of the
-release failed the `frf` unit test under Verilator: the random sequence,
-changed by the new source, ended on an ALU write that met the first bank
-load of the next step in one cycle, which the bank's assertion refuses.
-The test now gives the last random op an idle cycle.
+No line or branch of the segment decoder, the context's job decode and
+intake, or the register bank's products in flight is left uncovered. The
+opening lines of the two functions that build the bank's constant table at
+elaboration are counted as uncovered, as those of the scalar unit's
+elaboration functions are.
 
 The bins include each hardened mode on each curve, the mask-parity fault,
 short and long entropy stalls, for BATCH each outcome (OK, MISMATCH,
@@ -849,9 +850,11 @@ machine as PDR's retries did. With the CONS write of release 1.1.2 the ring
 checker restarts its count from each write that the ring takes, and a lemma
 requires that a ring reporting idle has no transfer in flight. In a
 two-core `.ci/run` of release 1.4 the nine proofs took 4 min 17 s of solver
-time (`key_res` 80 s, `zero_ctx` 76 s, `ring_order` 38 s, `ring_status`
-33 s, `zero_eng` 17 s, `batch_own` 5 s, `zero_hash` 5 s, `slot_iso` 2 s,
-`zero_mgr` 1 s), two at a time on one core beside the other work.
+time. In the eight-core `.ci/run` of release 1.4.1 they took 6 min 17 s
+(`zero_ctx` 198 s, `key_res` 65 s, `zero_eng` 55 s, `ring_order` 26 s,
+`ring_status` 19 s, `batch_own` 6 s, `zero_hash` 5 s, `slot_iso` 2 s,
+`zero_mgr` 1 s), two at a time on one core beside the other work. The
+zero_eng proof now includes the bank's record of the products in flight.
 
 | Job | Property | Engine |
 |---|---|---|
@@ -944,20 +947,14 @@ runs add 3,469,324 cycles (`ped_span` 1,343,572, `ped_model` 683,456 and
 661,853, `ped_sapling` 424,079, `ped_errors` 356,364), each building the
 slots it needs once.
 
-A `.ci/run` of release 1.4 (commit c329c60) ran to its end on a clean clone
-with an empty HOME under `taskset -c 6,7`, so with two jobs, on an 8-core
-machine that ran coverage, gate-level and other work on its other cores. It
-took 80 min 28 s of wall-clock time. Lint and elaboration took about a
-minute, `make coverage` about 45 minutes (67 runs, of which the `frf` unit
-test failed as described above and was then mended), `make test` 17 min
-(67 runs passed) and `make mutants` 17 min (85 rows: 77 killed, 7 proved, 1
-waived), with the nine proofs beside them. The two-core `.ci/run` of
-release 1.3 had taken 51 min 43 s, and the PEDHASH runs and the larger
-context image account for most of the growth. A `.ci/run` of the tree with
-the mended test and this README (commit d62dd80) then passed on a clean
-clone with an empty HOME on all eight cores of the same machine in 33 min
-48 s, with 67 of 67 runs under Verilator, 67 of 67 in the simulator, the
-nine proofs and the 85 mutant rows settled (77 killed, 7 proved, 1 waived).
+A `.ci/run` of release 1.4.1 (commit cc5e5c4) passed on a clean clone with
+an empty HOME on all eight cores of a machine with no other work, in 28 min
+35 s of wall-clock time: lint and elaboration, 68 of 68 runs under
+Verilator with the coverage above, 68 of 68 runs in the simulator, the 93
+mutant rows settled in 434 s (84 killed, 7 proved, 2 waived) and the nine
+proofs. The two-core `.ci/run` of release 1.4 had taken 80 min 28 s under
+`taskset -c 6,7` on a loaded machine, and no two-core run of release 1.4.1
+was made, so CI on a two-core machine is expected to take about as long.
 
 ## Known issues
 
