@@ -139,8 +139,7 @@ package bdl_ref_pallas_pkg;
 
   function automatic logic pallas_is_square(input fe_t a);
     /*verilator no_inline_task*/
-    if (mod_reduce(wide_t'(a), PALLAS_P) == '0) return 1'b1;
-    return pallas_f_pow(a, (PALLAS_P - fe_t'(1)) >> 1) == fe_t'(1);
+    return mod_is_square(a, PALLAS_P);
   endfunction
 
   // Odd part t of p - 1
@@ -155,43 +154,9 @@ package bdl_ref_pallas_pkg;
     return pallas_f_pow(PALLAS_B, pallas_odd_part());
   endfunction
 
-  // Tonelli-Shanks
   function automatic root_t pallas_sqrt(input fe_t a);
     /*verilator no_inline_task*/
-    fe_t t = pallas_odd_part();
-    int unsigned m = PALLAS_TWO_ADICITY;
-    int unsigned i;
-    fe_t c, power, r, b, square;
-    root_t res;
-
-    res.ok = 1'b0;
-    res.value = '0;
-    if (mod_reduce(wide_t'(a), PALLAS_P) == '0) begin
-      res.ok = 1'b1;
-      return res;
-    end
-    if (!pallas_is_square(a)) return res;
-
-    c     = pallas_root_of_unity();
-    power = pallas_f_pow(a, t);
-    r     = pallas_f_pow(a, (t + fe_t'(1)) >> 1);
-    while (power != fe_t'(1)) begin
-      i = 0;
-      square = power;
-      while (square != fe_t'(1)) begin
-        square = pallas_f_mul(square, square);
-        i++;
-      end
-      b = c;
-      for (int unsigned j = 0; j + i + 1 < m; j++) b = pallas_f_mul(b, b);
-      m     = i;
-      c     = pallas_f_mul(b, b);
-      power = pallas_f_mul(power, c);
-      r     = pallas_f_mul(r, b);
-    end
-    res.ok = 1'b1;
-    res.value = r;
-    return res;
+    return mod_sqrt(a, PALLAS_P);
   endfunction
 
   function automatic fe_t pallas_s_reduce(input fe_t k);

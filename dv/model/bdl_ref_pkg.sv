@@ -236,17 +236,15 @@ package bdl_ref_pkg;
     return mod_inv(a, field_p(c));
   endfunction
 
-  function automatic logic f_is_square(input curve_e c, input fe_t a);
+  function automatic logic mod_is_square(input fe_t a, input fe_t p);
     /*verilator no_inline_task*/
-    fe_t p = field_p(c);
     if (mod_reduce(wide_t'(a), p) == '0) return 1'b1;
     return mod_pow(a, (p - fe_t'(1)) >> 1, p) == fe_t'(1);
   endfunction
 
-  // Tonelli-Shanks, valid for both fields
-  function automatic root_t f_sqrt(input curve_e c, input fe_t a);
+  // Tonelli-Shanks, valid for any odd prime field
+  function automatic root_t mod_sqrt(input fe_t a, input fe_t p);
     /*verilator no_inline_task*/
-    fe_t p = field_p(c);
     fe_t q = p - fe_t'(1);
     int unsigned s = 0;
     int unsigned m;
@@ -261,13 +259,13 @@ package bdl_ref_pkg;
       res.ok = 1'b1;
       return res;
     end
-    if (!f_is_square(c, a)) return res;
+    if (!mod_is_square(a, p)) return res;
 
     while (!q[0]) begin
       q = q >> 1;
       s++;
     end
-    while (f_is_square(c, z)) z = z + fe_t'(1);
+    while (mod_is_square(z, p)) z = z + fe_t'(1);
 
     m  = s;
     cc = mod_pow(z, q, p);
@@ -290,6 +288,16 @@ package bdl_ref_pkg;
     res.ok = 1'b1;
     res.value = r;
     return res;
+  endfunction
+
+  function automatic logic f_is_square(input curve_e c, input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_is_square(a, field_p(c));
+  endfunction
+
+  function automatic root_t f_sqrt(input curve_e c, input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_sqrt(a, field_p(c));
   endfunction
 
   // --------------------------------------------------------------------------
