@@ -43,13 +43,23 @@ package bdl_pkg;
   // --------------------------------------------------------------------------
   // Curves and moduli
   // --------------------------------------------------------------------------
-  typedef enum logic {
-    CURVE_ED25519 = 1'b0,
-    CURVE_JUBJUB  = 1'b1
+  localparam int unsigned NUM_CURVES = 3;
+
+  typedef enum logic [1:0] {
+    CURVE_ED25519 = 2'd0,
+    CURVE_JUBJUB  = 2'd1,
+    CURVE_PALLAS  = 2'd2
   } curve_e;
 
-  // {order, curve}: 0 p Ed25519, 1 p Jubjub, 2 l Ed25519, 3 l Jubjub
-  typedef logic [1:0] mod_sel_t;
+  // Point arithmetic of a curve
+  typedef enum logic {
+    FORM_EDWARDS     = 1'b0,   // twisted Edwards, a = -1
+    FORM_WEIERSTRASS = 1'b1    // short Weierstrass, a = 0
+  } curve_form_e;
+
+  // {order, curve}: 0 to 2 the field moduli p, 4 to 6 the group orders, in
+  // curve order
+  typedef logic [2:0] mod_sel_t;
 
   function automatic mod_sel_t mod_sel(input logic order, input curve_e curve);
     return {order, curve};
@@ -67,9 +77,11 @@ package bdl_pkg;
   } bdl_mod_t;
 
   typedef struct packed {
+    curve_form_e form;
     bdl_mod_t   p;
     bdl_mod_t   l;
-    fe_t        d;
+    fe_t        d;      // Edwards d, 0 on a Weierstrass curve
+    fe_t        b;      // Weierstrass b, 0 on an Edwards curve
     logic [3:0] cofactor;
     fe_t        gx;
     fe_t        gy;
@@ -87,8 +99,8 @@ package bdl_pkg;
   } bdl_curve_t;
 
   typedef struct packed {
-    logic [3:0]       num_slots;
-    bdl_curve_t [1:0] curve;
+    logic [3:0]                  num_slots;
+    bdl_curve_t [NUM_CURVES-1:0] curve;
   } bdl_cfg_t;
 
   // Ed25519: p, d, l and the base point from RFC 8032, section 5.1.
@@ -98,6 +110,7 @@ package bdl_pkg;
   // Derived constants follow from these. The reference model recomputes and
   // checks every one of them before a test uses it.
   localparam bdl_curve_t CURVE_ED25519_CFG = '{
+    form: FORM_EDWARDS,
     p: '{
       modulus: 256'h7fffffffffffffff_ffffffffffffffff_ffffffffffffffff_ffffffffffffffed,
       r1:      256'h0000000000000000_0000000000000000_0000000000000000_0000000000000026,
@@ -112,6 +125,7 @@ package bdl_pkg;
       r3:      256'h0e530b773599cec7_8065dc6c04ec5b65_278324e6aef7f3ec_2a9e49687b83a2db,
       ninv:    64'hd2b51da312547e1b
     },
+    b:        '0,
     d:        256'h52036cee2b6ffe73_8cc740797779e898_00700a4d4141d8ab_75eb4dca135978a3,
     cofactor: 4'd8,
     gx:       256'h216936d3cd6e53fe_c0a4e231fdd6dc5c_692cc7609525a7b2_c9562d608f25d51a,
@@ -126,6 +140,7 @@ package bdl_pkg;
   };
 
   localparam bdl_curve_t CURVE_JUBJUB_CFG = '{
+    form: FORM_EDWARDS,
     p: '{
       modulus: 256'h73eda753299d7d48_3339d80809a1d805_53bda402fffe5bfe_ffffffff00000001,
       r1:      256'h1824b159acc5056f_998c4fefecbc4ff5_5884b7fa00034802_00000001fffffffe,
@@ -140,6 +155,7 @@ package bdl_pkg;
       r3:      256'h05874f84946737ec_f0fea3004c2e2ba8_323e3883598d0f85_e0d6c6563d830544,
       ninv:    64'h1ba3a358ef788ef9
     },
+    b:        '0,
     d:        256'h2a9318e74bfa2b48_f5fd9207e6bd7fd4_292d7f6d37579d26_01065fd6d6343eb1,
     cofactor: 4'd8,
     gx:       256'h0926d4f32059c712_d418a7ff26753b6a_d5b9a7d3ef8e2827_47bf46920a95a753,
@@ -153,18 +169,51 @@ package bdl_pkg;
     ped_high: 256'h0e351c1697dae4df_bc5d9029d8afdccd_14ad6bf9b3d3865a_3caa25bb2b7d0768
   };
 
+  // Pallas: p, q, b and the generator (-1, 2) from the Pasta curve
+  // definition (the pasta_curves library), as the Zcash Protocol
+  // Specification, section 5.4.9.6, uses them.
+  localparam bdl_curve_t CURVE_PALLAS_CFG = '{
+    form: FORM_WEIERSTRASS,
+    p: '{
+      modulus: 256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000001,
+      r1:      256'h3fffffffffffffff_ffffffffffffffff_992c350be41914ad_34786d38fffffffd,
+      r2:      256'h096d41af7b9cb714_7797a99bc3c95d18_d7d30dbd8b0de0e7_8c78ecb30000000f,
+      r3:      256'h2ae309222d2d9910_df8d1014353fd42c_f6a68f3b6ac5b1d1_f185a5993a9e10f9,
+      ninv:    64'h992d30ecffffffff
+    },
+    l: '{
+      modulus: 256'h4000000000000000_0000000000000000_224698fc0994a8dd_8c46eb2100000001,
+      r1:      256'h3fffffffffffffff_ffffffffffffffff_992c350be3420567_5b2b3e9cfffffffd,
+      r2:      256'h096d41af7ccfdaa9_7fae231004ccf590_67bb433d891a16e3_fc9678ff0000000f,
+      r3:      256'h07dd97a06e6792c8_88fececb8e15cb63_e13bda50dba41326_008b421c249dae4c,
+      ninv:    64'h8c46eb20ffffffff
+    },
+    b:        256'h0000000000000000_0000000000000000_0000000000000000_0000000000000005,
+    d:        '0,
+    cofactor: 4'd1,
+    gx:       256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000000,
+    gy:       256'h0000000000000000_0000000000000000_0000000000000000_0000000000000002,
+    d_m:      '0,
+    d2_m:     '0,
+    sqrtm1_m: '0,
+    gx_m:     256'h0000000000000000_0000000000000000_891a63f02533e46e_64b4c3b400000004,
+    gy_m:     256'h3fffffffffffffff_ffffffffffffffff_1011d11bbee5303e_cfc3a984fffffff9,
+    blind_w:  8'd160,
+    ped_high: 256'h0531be5d174dfe38_5b9e10a03348c405_444cf8a8a10f809a_17256cbdb2b1b755
+  };
+
   localparam bdl_cfg_t BDL_CFG_DEFAULT = '{
     num_slots: 4'd8,
-    curve:     '{CURVE_JUBJUB_CFG, CURVE_ED25519_CFG}
+    curve:     '{CURVE_PALLAS_CFG, CURVE_JUBJUB_CFG, CURVE_ED25519_CFG}
   };
 
   localparam bdl_cfg_t BDL_CFG_PNR = '{
     num_slots: 4'd2,
-    curve:     '{CURVE_JUBJUB_CFG, CURVE_ED25519_CFG}
+    curve:     '{CURVE_PALLAS_CFG, CURVE_JUBJUB_CFG, CURVE_ED25519_CFG}
   };
 
   function automatic bdl_mod_t cfg_mod(input bdl_cfg_t cfg, input mod_sel_t sel);
-    return sel[1] ? cfg.curve[sel[0]].l : cfg.curve[sel[0]].p;
+    return sel[2] ? cfg.curve[sel[1:0]].l : cfg.curve[sel[1:0]].p;
   endfunction
 
   // Curve constants that the operand network reads, R-dependent ones by
@@ -199,19 +248,23 @@ package bdl_pkg;
   // Scalar blinding and comb geometry
   // --------------------------------------------------------------------------
   // k' = k + rho * l is below 2^(bits of l + BLIND_W). The signed comb takes
-  // 24 * C bits of it and the odd-digit windows 4 * W bits, with W a multiple
-  // of the 16 groups that the l chain is spread over.
-  localparam int unsigned BLIND_MAX     = 128;
-  localparam int unsigned SCALAR_W      = 384;
+  // 24 * C bits of it. On an Edwards curve the odd-digit windows take 4 * W
+  // bits, with W a multiple of the 16 groups that the l chain is spread
+  // over. A Weierstrass curve has no l chain and takes windows of 5 bits.
+  localparam int unsigned BLIND_MAX     = 160;
+  localparam int unsigned SCALAR_W      = 432;
   localparam int unsigned BLIND_LAT     = 40;
   localparam int unsigned COMB_TEETH    = 6;
   localparam int unsigned COMB_TABLES   = 4;
   localparam int unsigned TABLE_ENTRIES = 32;
   localparam int unsigned MASK_W        = 5;
-  localparam int unsigned MAX_COLS      = 16;
+  localparam int unsigned MAX_COLS      = 18;
   localparam int unsigned COL_W         = 4;
   localparam int unsigned VAR_ENTRIES   = 8;
   localparam int unsigned VAR_MASK_W    = 3;
+  localparam int unsigned SW_WINDOW_BITS = 5;
+  localparam int unsigned SW_ENTRIES    = 16;
+  localparam int unsigned SW_MASK_W     = 4;
   localparam int unsigned L_WINDOWS     = 64;
   localparam int unsigned SPREAD_GROUPS = 16;
   localparam int unsigned MAX_WINDOWS   = 96;
@@ -246,6 +299,9 @@ package bdl_pkg;
   endfunction
 
   function automatic int unsigned var_windows(input bdl_cfg_t cfg, input curve_e curve);
+    if (cfg.curve[curve].form == FORM_WEIERSTRASS) begin
+      return (blinded_bits(cfg, curve) + SW_WINDOW_BITS - 1) / SW_WINDOW_BITS;
+    end
     return SPREAD_GROUPS *
         ((blinded_bits(cfg, curve) + 4 * SPREAD_GROUPS - 1) / (4 * SPREAD_GROUPS));
   endfunction
@@ -537,6 +593,16 @@ package bdl_pkg;
     endcase
   endfunction
 
+  // Modes that a curve runs. Pallas has the scalar modes and decompression
+  // alone so far, and the ring refuses it in every other mode.
+  function automatic logic curve_mode_ok(input mode_e mode, input curve_e curve);
+    unique case (curve)
+      CURVE_ED25519, CURVE_JUBJUB: return 1'b1;
+      CURVE_PALLAS: return mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE};
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // --------------------------------------------------------------------------
   // Register map (byte offsets in the 4 KiB window)
   // --------------------------------------------------------------------------
@@ -549,6 +615,7 @@ package bdl_pkg;
   localparam logic [11:0] REG_SLOT_STATE  = 12'h01C;
   localparam logic [11:0] REG_KEY_VALID   = 12'h020;
   localparam logic [11:0] REG_KEY_CLEAR   = 12'h024;
+  localparam logic [11:0] REG_SLOT_CURVE  = 12'h028;
   localparam logic [11:0] REG_CTX_BASE    = 12'h100;
   localparam logic [11:0] REG_CTX_STRIDE  = 12'h040;
   localparam logic [11:0] CTX_RING_LO     = 12'h000;
@@ -898,7 +965,7 @@ package bdl_pkg;
   // target[3] set it counts batch groups instead, padded(n) >> target[1:0],
   // and on counter 1 it also sets the batch base to the counter shifted
   // left by target[1:0], counting up from zero when target[2] is set.
-  localparam int unsigned UCODE_AW = 13;
+  localparam int unsigned UCODE_AW = 14;
 
   typedef enum logic [2:0] {
     C_NEXT  = 3'd0,

@@ -7,31 +7,31 @@
 package bdl_ucode_pkg;
 
   localparam int unsigned UCODE_DEPTH = 7574;
-  localparam int unsigned UCODE_AW = 13;
+  localparam int unsigned UCODE_AW = 14;
 
   // l windows per group of the VARMUL spread
   localparam int unsigned L_GROUP_ED25519 = 3;
   localparam int unsigned L_GROUP_JUBJUB = 3;
 
-  localparam logic [UCODE_AW-1:0] ENTRY_NONE = 13'd0;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_ED25519 = 13'd1;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_JUBJUB = 13'd37;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_ED25519 = 13'd6;
-  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_JUBJUB = 13'd42;
-  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 13'd11;
-  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 13'd47;
-  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 13'd20;
-  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 13'd56;
-  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 13'd29;
-  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 13'd65;
-  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 13'd34;
-  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 13'd70;
-  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 13'd5271;
-  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 13'd5283;
-  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_ED25519 = 13'd7542;
-  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_JUBJUB = 13'd7552;
-  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_ED25519 = 13'd7547;
-  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_JUBJUB = 13'd7557;
+  localparam logic [UCODE_AW-1:0] ENTRY_NONE = 14'd0;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_ED25519 = 14'd1;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_JUBJUB = 14'd37;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_ED25519 = 14'd6;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_JUBJUB = 14'd42;
+  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 14'd11;
+  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 14'd47;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 14'd20;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 14'd56;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 14'd29;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 14'd65;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 14'd34;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 14'd70;
+  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 14'd5271;
+  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 14'd5283;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_ED25519 = 14'd7542;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_JUBJUB = 14'd7552;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_ED25519 = 14'd7547;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_JUBJUB = 14'd7557;
 
   function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,
                                                 input bdl_pkg::curve_e curve);

@@ -16,7 +16,7 @@ import ucode_sim as sim  # noqa: E402
 from ucode_batch_decomp import batch_decompress  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-ADDR_W = 13
+ADDR_W = 14
 REP_MAX = 32
 SLACK = 6
 HALVES = True
@@ -2158,15 +2158,15 @@ def check_layout():
     """The packed word layout against the field widths of bdl_pkg."""
     layout = sim.UOP_LAYOUT
     assert list(layout) == ["ctl", "mul", "alu"]
-    assert layout["alu"] == (0, 39) and layout["mul"] == (39, 20) and layout["ctl"] == (59, 24)
+    assert layout["alu"] == (0, 39) and layout["mul"] == (39, 20) and layout["ctl"] == (59, 25)
     alu = {name: (lsb, width) for name, lsb, width in sim.SUB_LAYOUT["alu"]}
     assert alu["imm"] == (0, 12) and alu["flag"] == (12, 3) and alu["op"] == (34, 5)
     ctl = {name: (lsb, width) for name, lsb, width in sim.SUB_LAYOUT["ctl"]}
-    assert ctl["target"] == (0, ADDR_W) and ctl["op"] == (21, 3)
-    assert sim.UOP_W == 83
+    assert ctl["target"] == (0, ADDR_W) and ctl["op"] == (22, 3)
+    assert sim.UOP_W == 84
     probe = blank()
     probe["ctl"]["op"] = CTL["C_END"]
-    expect = CTL["C_END"] << 80
+    expect = CTL["C_END"] << 81
     for lsb in (46, 39, 22, 15):
         expect |= ZERO << lsb
     assert sim.encode(probe) == expect
