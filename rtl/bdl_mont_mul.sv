@@ -28,7 +28,7 @@ module bdl_mont_mul
   localparam int unsigned PpRows = WORD_W + 2;
   localparam int unsigned QuotRows = 2 * WORD_W;
   localparam int unsigned AccRows = 4;
-  localparam int unsigned NumMods = 4;
+  localparam int unsigned CurveW = $bits(curve_e);
 
   typedef logic [SumW-1:0] sum_t;
   typedef logic [Chunks-1:0] carries_t;
@@ -39,34 +39,96 @@ module bdl_mont_mul
 
   localparam pass_t LastPass = pass_t'(Chunks - 1);
 
-  function automatic fe_t modulus_of(input mod_sel_t sel);
-    return cfg_mod(Cfg, sel).modulus;
+  // One bit per modulus, [order][curve]. A select of a curve beyond
+  // NUM_CURVES sets no bit, so every table below reads zero for it.
+  typedef logic [NUM_ORDERS-1:0][NUM_CURVES-1:0] mod_hot_t;
+
+  typedef fe_t [NUM_ORDERS-1:0][NUM_CURVES-1:0] modulus_table_t;
+  typedef word_t [NUM_ORDERS-1:0][NUM_CURVES-1:0] ninv_table_t;
+  typedef sum_t [NUM_ORDERS-1:0][NUM_CURVES-1:0] neg_modulus_table_t;
+
+  function automatic mod_sel_t sel_of(input logic order, input logic [CurveW-1:0] curve);
+    return {order, curve};
   endfunction
 
-  function automatic word_t ninv_of(input mod_sel_t sel);
-    return cfg_mod(Cfg, sel).ninv;
+  function automatic mod_hot_t mod_hot_of(input mod_sel_t sel);
+    mod_hot_t hot;
+    for (int unsigned o = 0; o < NUM_ORDERS; o++) begin
+      for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+        hot[o][c] = sel == sel_of(o[0], c[CurveW-1:0]);
+      end
+    end
+    return hot;
   endfunction
 
-  function automatic sum_t neg_modulus_of(input mod_sel_t sel);
-    return sum_t'(0) - sum_t'(modulus_of(sel));
+  // Constant tables
+  function automatic modulus_table_t modulus_table();
+    modulus_table_t entries;
+    for (int unsigned o = 0; o < NUM_ORDERS; o++) begin
+      for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+        entries[o][c] = cfg_mod(Cfg, sel_of(o[0], c[CurveW-1:0])).modulus;
+      end
+    end
+    return entries;
   endfunction
 
-  // Tables indexed by mod_sel, so only a select sits in the datapath
-  localparam fe_t [NumMods-1:0] Modulus = {
-    modulus_of(mod_sel_t'(3)),
-    modulus_of(mod_sel_t'(2)),
-    modulus_of(mod_sel_t'(1)),
-    modulus_of(mod_sel_t'(0))
-  };
-  localparam word_t [NumMods-1:0] Ninv = {
-    ninv_of(mod_sel_t'(3)), ninv_of(mod_sel_t'(2)), ninv_of(mod_sel_t'(1)), ninv_of(mod_sel_t'(0))
-  };
-  localparam sum_t [NumMods-1:0] NegModulus = {
-    neg_modulus_of(mod_sel_t'(3)),
-    neg_modulus_of(mod_sel_t'(2)),
-    neg_modulus_of(mod_sel_t'(1)),
-    neg_modulus_of(mod_sel_t'(0))
-  };
+  function automatic ninv_table_t ninv_table();
+    ninv_table_t entries;
+    for (int unsigned o = 0; o < NUM_ORDERS; o++) begin
+      for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+        entries[o][c] = cfg_mod(Cfg, sel_of(o[0], c[CurveW-1:0])).ninv;
+      end
+    end
+    return entries;
+  endfunction
+
+  function automatic neg_modulus_table_t neg_modulus_table();
+    neg_modulus_table_t entries;
+    for (int unsigned o = 0; o < NUM_ORDERS; o++) begin
+      for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+        entries[o][c] = sum_t'(0) - sum_t'(cfg_mod(Cfg, sel_of(o[0], c[CurveW-1:0])).modulus);
+      end
+    end
+    return entries;
+  endfunction
+
+  localparam modulus_table_t Modulus = modulus_table();
+  localparam ninv_table_t Ninv = ninv_table();
+  localparam neg_modulus_table_t NegModulus = neg_modulus_table();
+
+  // Table reads by the one-hot select, so only an AND-OR sits in the datapath
+  function automatic fe_t modulus_of(input mod_hot_t hot);
+    fe_t picked;
+    picked = '0;
+    for (int unsigned o = 0; o < NUM_ORDERS; o++) begin
+      for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+        picked |= Modulus[o][c] & {FE_W{hot[o][c]}};
+      end
+    end
+    return picked;
+  endfunction
+
+  function automatic word_t ninv_of(input mod_hot_t hot);
+    word_t picked;
+    picked = '0;
+    for (int unsigned o = 0; o < NUM_ORDERS; o++) begin
+      for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+        picked |= Ninv[o][c] & {WORD_W{hot[o][c]}};
+      end
+    end
+    return picked;
+  endfunction
+
+  function automatic sum_t neg_modulus_of(input mod_hot_t hot);
+    sum_t picked;
+    picked = '0;
+    for (int unsigned o = 0; o < NUM_ORDERS; o++) begin
+      for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+        picked |= NegModulus[o][c] & {SumW{hot[o][c]}};
+      end
+    end
+    return picked;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Stage registers
@@ -74,7 +136,7 @@ module bdl_mont_mul
   typedef struct packed {
     logic     valid;
     pass_t    pass;
-    mod_sel_t mod_sel;
+    mod_hot_t mod_hot;
     mul_tag_t tag;
     fe_t      a;
     fe_t      b;
@@ -133,11 +195,13 @@ module bdl_mont_mul
   // --------------------------------------------------------------------------
   // Operand register
   // --------------------------------------------------------------------------
+  // The select is decoded before the register, beside the kill gate, so the
+  // loop stages read their tables through an AND-OR of register bits.
   always_comb begin
     operand_d = '0;
     if (req_i.valid && !kill_i[req_i.tag.ctx]) begin
       operand_d.valid   = 1'b1;
-      operand_d.mod_sel = req_i.mod_sel;
+      operand_d.mod_hot = mod_hot_of(req_i.mod_sel);
       operand_d.tag     = req_i.tag;
       operand_d.a       = req_i.a;
       operand_d.b       = req_i.b;
@@ -161,12 +225,12 @@ module bdl_mont_mul
     entry.slot.b = operand_q.b | settled_q.slot.b;
     if (operand_q.valid) begin
       entry.slot.valid   = 1'b1;
-      entry.slot.mod_sel = operand_q.mod_sel;
+      entry.slot.mod_hot = operand_q.mod_hot;
       entry.slot.tag     = operand_q.tag;
     end else if (feedback) begin
       entry.slot.valid   = 1'b1;
       entry.slot.pass    = settled_q.slot.pass + pass_t'(1);
-      entry.slot.mod_sel = settled_q.slot.mod_sel;
+      entry.slot.mod_hot = settled_q.slot.mod_hot;
       entry.slot.tag     = settled_q.slot.tag;
       entry.chunks       = settled_q.chunks;
       entry.carries      = settled_q.carries;
@@ -207,7 +271,7 @@ module bdl_mont_mul
       if (entry.slot.pass == LastPass) begin
         partial_d.slot.a = '0;
       end
-      partial_d.ninv      = Ninv[entry.slot.mod_sel];
+      partial_d.ninv      = ninv_of(entry.slot.mod_hot);
       partial_d.sum_row   = product_out[0];
       partial_d.carry_row = product_out[1];
     end
@@ -257,7 +321,7 @@ module bdl_mont_mul
   fe_t                           modulus;
 
   assign quot    = quotient_q.quot_sum + quotient_q.quot_carry;
-  assign modulus = Modulus[quotient_q.slot.mod_sel];
+  assign modulus = modulus_of(quotient_q.slot.mod_hot);
 
   always_comb begin
     reduce_rows[0] = acc_t'(quotient_q.sum_row);
@@ -294,6 +358,7 @@ module bdl_mont_mul
   sum_t                     shifted_carry;
   sum_t                     chunks;
   carries_t                 carries;
+  sum_t                     neg_modulus;
   sum_t                     diff_sum;
   sum_t                     diff_carry;
   sum_t                     diff_chunks;
@@ -326,14 +391,16 @@ module bdl_mont_mul
   end
 
   // S - M is taken mod 2^258, where bit 257 is its sign.
+  assign neg_modulus = neg_modulus_of(reduced_q.slot.mod_hot);
+
   always_comb begin
     diff_sum   = '0;
     diff_carry = '0;
     if (last_pass) begin
-      diff_sum = shifted_sum ^ shifted_carry ^ NegModulus[reduced_q.slot.mod_sel];
+      diff_sum = shifted_sum ^ shifted_carry ^ neg_modulus;
       diff_carry = (shifted_sum & shifted_carry)
-                 | (shifted_sum & NegModulus[reduced_q.slot.mod_sel])
-                 | (shifted_carry & NegModulus[reduced_q.slot.mod_sel]);
+                 | (shifted_sum & neg_modulus)
+                 | (shifted_carry & neg_modulus);
       diff_carry = {diff_carry[SumW-2:0], low_carry};
     end
     for (int unsigned k = 0; k < Chunks; k++) begin
@@ -437,12 +504,22 @@ module bdl_mont_mul
     mul_tag_t tag;
   } shadow_t;
 
-  shadow_t [SlotCycles-1:0] issued_q;
-  shadow_t [     L_MUL-1:0] shadow_q;
-  logic                     taken;
-  logic                     slot_busy;
+  shadow_t  [SlotCycles-1:0] issued_q;
+  shadow_t  [     L_MUL-1:0] shadow_q;
+  logic                      taken;
+  logic                      slot_busy;
+  mod_hot_t                  req_mod_hot;
+  fe_t                       req_modulus;
+  fe_t                       settled_modulus;
+  logic                      operand_one_hot;
+  logic                      settled_one_hot;
 
-  assign taken = req_i.valid && !kill_i[req_i.tag.ctx];
+  assign taken           = req_i.valid && !kill_i[req_i.tag.ctx];
+  assign req_mod_hot     = mod_hot_of(req_i.mod_sel);
+  assign req_modulus     = modulus_of(req_mod_hot);
+  assign settled_modulus = modulus_of(settled_q.slot.mod_hot);
+  assign operand_one_hot = $onehot(operand_q.mod_hot);
+  assign settled_one_hot = $onehot(settled_q.slot.mod_hot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,9 +551,12 @@ module bdl_mont_mul
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> !slot_busy)
   else $error("request in a busy loop slot");
 
+  a_mod_sel_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> (req_mod_hot != '0))
+  else $error("request with an unused modulus select");
+
   a_b_below_modulus :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_i.valid |-> (req_i.b < Modulus[req_i.mod_sel]))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i.valid |-> (req_i.b < req_modulus))
   else $error("operand b not below the modulus");
 
   a_entry_exclusive :
@@ -511,9 +591,14 @@ module bdl_mont_mul
     && (settled_q.slot.valid || (settled_q == '0)))
   else $error("idle stage register holds data");
 
+  a_one_modulus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!operand_q.valid || operand_one_hot) && (!settled_q.slot.valid || settled_one_hot))
+  else $error("product in flight without exactly one modulus");
+
   a_sum_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    finish |-> (total < (sum_t'(Modulus[settled_q.slot.mod_sel]) << 1))
+    finish |-> (total < (sum_t'(settled_modulus) << 1))
                && (diff[SumW-1] == diff[SumW-2]))
   else $error("sum before subtraction not below 2M");
 

@@ -9,7 +9,7 @@ module tb_mont_mul;
   // Settings
   // --------------------------------------------------------------------------
   localparam logic MulIdx = 1'b0;
-  localparam int unsigned NumMods = 4;
+  localparam int unsigned NumMods = NUM_ORDERS * NUM_CURVES;
   localparam int unsigned MaxCycles = 400_000;
   localparam int unsigned HistLen = 64;
   localparam int unsigned RandomFull = 16000;
@@ -20,6 +20,7 @@ module tb_mont_mul;
   localparam int unsigned Chunks = FE_W / WORD_W;
   localparam int unsigned SumW = FE_W + 2;
   localparam int unsigned ResolveCases = 20000;
+  localparam int unsigned MixRounds = 600;
 
   typedef logic [2*FE_W-1:0] wide_t;
   typedef logic [SumW-1:0] sum_t;
@@ -68,9 +69,11 @@ module tb_mont_mul;
   // --------------------------------------------------------------------------
   // Reference model
   // --------------------------------------------------------------------------
-  fe_t   modulus[NumMods];
-  fe_t   r_inv  [NumMods];
-  word_t ninv   [NumMods];
+  // Moduli by index, p of each curve first, then the group orders
+  mod_sel_t mod_sels[NumMods];
+  fe_t      modulus [NumMods];
+  fe_t      r_inv   [NumMods];
+  word_t    ninv    [NumMods];
 
   // 2^-1 mod M is (M + 1) / 2, so 2^-256 comes from halving 1 that often.
   function automatic fe_t inverse_of_r(input fe_t m);
@@ -110,6 +113,7 @@ module tb_mont_mul;
   int unsigned killed;
   int unsigned issued;
   int unsigned limit_cases;
+  int unsigned mixed_cases;
   int unsigned kill_pulses;
   int unsigned resets_done;
   int unsigned after_kill        [      2];
@@ -121,6 +125,9 @@ module tb_mont_mul;
     errors++;
     if (errors <= MaxShown) $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
+
+  // Products taken per loop slot and modulus
+  int unsigned per_slot_mod[FRAME_LEN][NumMods];
 
   function automatic void clear_scoreboard();
     for (int i = 0; i < HistLen; i++) begin
@@ -152,8 +159,8 @@ module tb_mont_mul;
         fail($sformatf("missing response, tag %0d:%0d", e.tag.ctx, e.tag.dst));
       end else if (rsp.tag != e.tag || rsp.res != e.res) begin
         fail($sformatf(
-             "mod %0d a %h b %h: got %h tag %0d:%0d, expected %h tag %0d:%0d",
-             e.sel,
+             "mod_sel %0d a %h b %h: got %h tag %0d:%0d, expected %h tag %0d:%0d",
+             mod_sels[e.sel],
              e.a,
              e.b,
              rsp.res,
@@ -213,7 +220,7 @@ module tb_mont_mul;
     kill  = k;
     if (taken) begin
       req.valid = 1'b1;
-      req.mod_sel = mod_sel_t'(sel);
+      req.mod_sel = mod_sels[sel];
       req.a = a;
       req.b = b;
       req.tag.ctx = phase_ctx();
@@ -231,6 +238,7 @@ module tb_mont_mul;
       alive_ctx[cycle%HistLen] = req.tag.ctx;
       issued++;
       per_mod[sel]++;
+      per_slot_mod[cycle%FRAME_LEN][sel]++;
     end else begin
       alive[cycle%HistLen] = 1'b0;
     end
@@ -289,6 +297,40 @@ module tb_mont_mul;
           limit_cases++;
         end
       end
+    end
+  endtask
+
+  // Each loop slot takes the moduli in turn, one step on every 16 cycles, so
+  // the four products in flight always use four different moduli.
+  task automatic mixed_traffic(input int unsigned rounds);
+    logic        taken;
+    fe_t         m;
+    fe_t         a;
+    fe_t         b;
+    int unsigned sel;
+    int unsigned a_kind;
+    int unsigned b_kind;
+    for (int unsigned i = 0; i < rounds * MUL_SLOT; i++) begin
+      sel    = ((cycle % FRAME_LEN) + (cycle / MUL_SLOT)) % NumMods;
+      m      = modulus[sel];
+      a_kind = $urandom_range(5);
+      b_kind = $urandom_range(4);
+      unique case (a_kind)
+        0: a = '0;
+        1: a = fe_t'(1);
+        2: a = m - 1;
+        3: a = '1;
+        4: a = random_below(m);
+        default: a = random_fe();
+      endcase
+      unique case (b_kind)
+        0: b = '0;
+        1: b = fe_t'(1);
+        2: b = m - 1;
+        default: b = random_below(m);
+      endcase
+      step(1'b1, sel, a, b, '0, taken);
+      if (taken) mixed_cases++;
     end
   endtask
 
@@ -377,17 +419,20 @@ module tb_mont_mul;
     killed = 0;
     issued = 0;
     limit_cases = 0;
+    mixed_cases = 0;
     kill_pulses = 0;
     resets_done = 0;
     first_after_reset = 0;
     resolver_checks = 0;
     after_kill = '{0, 0};
     for (int unsigned sel = 0; sel < NumMods; sel++) begin
-      mod          = cfg_mod(BDL_CFG_DEFAULT, mod_sel_t'(sel));
-      modulus[sel] = mod.modulus;
-      ninv[sel]    = mod.ninv;
-      r_inv[sel]   = inverse_of_r(mod.modulus);
-      per_mod[sel] = 0;
+      mod_sels[sel] = mod_sel(sel >= NUM_CURVES, curve_e'(sel % NUM_CURVES));
+      mod           = cfg_mod(BDL_CFG_DEFAULT, mod_sels[sel]);
+      modulus[sel]  = mod.modulus;
+      ninv[sel]     = mod.ninv;
+      r_inv[sel]    = inverse_of_r(mod.modulus);
+      per_mod[sel]  = 0;
+      for (int unsigned slot = 0; slot < FRAME_LEN; slot++) per_slot_mod[slot][sel] = 0;
       if (((wide_t'(r_inv[sel]) << FE_W) % wide_t'(modulus[sel])) != wide_t'(1)) begin
         fail($sformatf("model: 2^-256 mod M wrong for modulus %0d", sel));
       end
@@ -406,6 +451,9 @@ module tb_mont_mul;
     limit_traffic();
     idle(L_MUL + 2);
 
+    mixed_traffic(MixRounds);
+    idle(L_MUL + 2);
+
     random_traffic(RandomFull, 100, 0);
     idle(L_MUL + 2);
 
@@ -420,10 +468,20 @@ module tb_mont_mul;
     for (int unsigned i = 0; i < Resets; i++) reset_in_traffic();
     idle(L_MUL + 2);
 
+    for (int unsigned sel = 0; sel < NumMods; sel++) begin
+      for (int unsigned slot = 0; slot < FRAME_LEN; slot++) begin
+        if (per_slot_mod[slot][sel] == 0) begin
+          fail($sformatf("no product on mod_sel %0d in loop slot %0d", mod_sels[sel], slot));
+        end
+      end
+    end
     $display("tb_mont_mul: %0d issued, %0d checked, %0d killed, %0d kill pulses, %0d limit cases",
              issued, checked, killed, kill_pulses, limit_cases);
-    $display("tb_mont_mul: per modulus %0d %0d %0d %0d, %0d resets, %0d resolver cases",
-             per_mod[0], per_mod[1], per_mod[2], per_mod[3], resets_done, resolver_checks);
+    $display("tb_mont_mul: %0d mixed cases, %0d resets, %0d resolver cases", mixed_cases,
+             resets_done, resolver_checks);
+    for (int unsigned sel = 0; sel < NumMods; sel++) begin
+      $display("tb_mont_mul: mod_sel %0d, %0d products", mod_sels[sel], per_mod[sel]);
+    end
     if (errors == 0) begin
       $display("PASS tb_mont_mul");
       $finish;
