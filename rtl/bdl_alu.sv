@@ -43,17 +43,94 @@ module bdl_alu
   localparam int unsigned SumW = FE_W + 2;
   localparam int unsigned NumRoots = 16;
   localparam int unsigned BitIdxW = $clog2(FE_W);
+  localparam int unsigned TsSelW = $clog2(bdl_tsqrt_pkg::TS_TABLES);
+
+  // --------------------------------------------------------------------------
+  // Moduli by bit column
+  // --------------------------------------------------------------------------
+  // A column holds bit i of every modulus, the field moduli in curve order and
+  // then the group orders. The stage keeps one register for each distinct
+  // column, loaded from the decoded modulus select, so that every modulus bit
+  // of the add, subtract and compare paths comes straight from a flop.
+  // Columns of all zeros or all ones are wired.
+  localparam int unsigned NumCurves = $size(Cfg.curve);
+  localparam int unsigned NumModuli = NUM_ORDERS * NumCurves;
+  localparam int unsigned NumPatterns = 2 ** NumModuli;
+
+  typedef logic [NumModuli-1:0] column_t;
+  typedef logic [NumPatterns-1:0] column_set_t;
+
+  function automatic column_t modulus_column(input logic [BitIdxW-1:0] index);
+    column_t column;
+    for (int unsigned c = 0; c < NumCurves; c++) begin
+      column[c]           = Cfg.curve[c].p.modulus[index];
+      column[NumCurves+c] = Cfg.curve[c].l.modulus[index];
+    end
+    return column;
+  endfunction
+
+  function automatic column_set_t columns_used();
+    column_set_t used;
+    used = '0;
+    for (int unsigned position = 0; position < FE_W; position++) begin
+      used[modulus_column(BitIdxW'(position))] = 1'b1;
+    end
+    used[0] = 1'b0;
+    used[NumPatterns-1] = 1'b0;
+    return used;
+  endfunction
+
+  localparam column_set_t ColumnsUsed = columns_used();
+
+  // Register index of a column
+  function automatic int unsigned columns_below(input int unsigned pattern);
+    int unsigned count;
+    count = 0;
+    for (int unsigned v = 0; v < NumPatterns; v++) begin
+      if (v < pattern && ColumnsUsed[v]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned NumColumns = columns_below(NumPatterns);
+
+  typedef column_t [NumColumns-1:0] column_list_t;
+
+  function automatic column_list_t column_list();
+    column_list_t list;
+    list = '0;
+    for (int unsigned v = 0; v < NumPatterns; v++) begin
+      if (ColumnsUsed[v]) begin
+        list[columns_below(v)] = column_t'(v);
+      end
+    end
+    return list;
+  endfunction
+
+  localparam column_list_t Columns = column_list();
+
+  function automatic column_t modulus_onehot(input logic order, input curve_e curve);
+    column_t onehot;
+    for (int unsigned c = 0; c < NumCurves; c++) begin
+      onehot[c]           = (curve == curve_e'(c)) && !order;
+      onehot[NumCurves+c] = (curve == curve_e'(c)) && order;
+    end
+    return onehot;
+  endfunction
 
   typedef struct packed {
-    alu_op_e             op;
-    mod_sel_t            mod_sel;
-    logic [BankIdxW-1:0] dst;
-    logic [FlagIdxW-1:0] flag;
-    logic [9:0]          imm;
-    logic                cond;
-    logic [DigitW-1:0]   digit;
-    fe_t                 a;
-    fe_t                 b;
+    alu_op_e               op;
+    logic [NumColumns-1:0] modulus_bits;
+    logic [TsSelW-1:0]     ts_sel;
+    logic [BankIdxW-1:0]   dst;
+    logic [FlagIdxW-1:0]   flag;
+    logic [9:0]            imm;
+    logic                  cond;
+    logic [DigitW-1:0]     digit;
+    fe_t                   a;
+    fe_t                   b;
   } stage_t;
 
   function automatic logic executes(input alu_op_e op);
@@ -105,16 +182,23 @@ module bdl_alu
   // --------------------------------------------------------------------------
   // Issue stage
   // --------------------------------------------------------------------------
+  column_t modulus_select;
+
+  assign modulus_select = modulus_onehot(order_i, curve_i);
+
   always_comb begin
     stage_d = '0;
     if (issue_i && (executes(op_i) || (op_i == S_TB && imm_i[1:0] == 2'd0))) begin
-      stage_d.op      = op_i;
-      stage_d.mod_sel = mod_sel(order_i, curve_i);
-      stage_d.dst     = dst_i;
-      stage_d.flag    = flag_i;
-      stage_d.imm     = imm_i[9:0];
-      stage_d.a       = takes_a(op_i) ? a_i : '0;
-      stage_d.b       = takes_b(op_i) ? b_i : '0;
+      stage_d.op = op_i;
+      for (int unsigned j = 0; j < NumColumns; j++) begin
+        stage_d.modulus_bits[j] = |(modulus_select & Columns[j]);
+      end
+      stage_d.ts_sel = TsSelW'(curve_i == CURVE_PALLAS);
+      stage_d.dst    = dst_i;
+      stage_d.flag   = flag_i;
+      stage_d.imm    = imm_i[9:0];
+      stage_d.a      = takes_a(op_i) ? a_i : '0;
+      stage_d.b      = takes_b(op_i) ? b_i : '0;
       unique case (op_i)
         A_CNEG, A_CSEL: stage_d.cond = flags_q[flag_i];
         A_FLOP:
@@ -148,8 +232,19 @@ module bdl_alu
   // --------------------------------------------------------------------------
   fe_t modulus;
 
-  assign modulus = stage_q.mod_sel[1] ? Cfg.curve[stage_q.mod_sel[0]].l.modulus
-                                      : Cfg.curve[stage_q.mod_sel[0]].p.modulus;
+  for (genvar i = 0; i < FE_W; i++) begin : g_modulus
+    localparam column_t Column = modulus_column(BitIdxW'(i));
+
+    if (Column == '0) begin : g_zero
+      assign modulus[i] = 1'b0;
+    end else if (Column == '1) begin : g_one
+      assign modulus[i] = 1'b1;
+    end else begin : g_reg
+      localparam int unsigned Index = columns_below(int'(Column));
+
+      assign modulus[i] = stage_q.modulus_bits[Index];
+    end
+  end
 
   // Modular add, subtract and negate
   logic sub_mode;
@@ -178,19 +273,26 @@ module bdl_alu
   assign use_adjusted = sub_mode ? raw_sum[SumW-1] : ~adjusted_sum[SumW-1];
   assign mod_result = use_adjusted ? adjusted_sum[FE_W-1:0] : raw_sum[FE_W-1:0];
 
-  // Sixteenth roots of unity
+  // Sixteenth roots of unity of the job curve
+  fe_t  [NumRoots-1:0] roots;
   logic [NumRoots-1:0] root_match;
   logic [  DigitW-1:0] root_index;
+
+  assign roots = bdl_tsqrt_pkg::ROOT16[stage_q.ts_sel];
 
   always_comb begin
     root_index = '0;
     for (int unsigned k = 0; k < NumRoots; k++) begin
-      root_match[k] = (stage_q.a == bdl_tsqrt_pkg::ROOT16[k]);
+      root_match[k] = (stage_q.a == roots[k]);
       root_index |= root_match[k] ? DigitW'(k) : '0;
     end
   end
 
   // Bank result
+  fe_t lut_value;
+
+  assign lut_value = bdl_tsqrt_pkg::TS_LUT[stage_q.ts_sel][stage_q.imm[7:4]][stage_q.digit];
+
   always_comb begin
     bank_we_o   = 1'b1;
     bank_dst_o  = stage_q.dst;
@@ -201,7 +303,7 @@ module bdl_alu
       A_CSEL:       bank_data_o = stage_q.cond ? stage_q.a : stage_q.b;
       A_MOV:        bank_data_o = stage_q.a;
       A_CLR255:     bank_data_o = {1'b0, stage_q.a[FE_W-2:0]};
-      A_LUT:        bank_data_o = bdl_tsqrt_pkg::TS_LUT[stage_q.imm[7:4]][stage_q.digit];
+      A_LUT:        bank_data_o = lut_value;
       default:      bank_we_o = 1'b0;
     endcase
   end
@@ -282,6 +384,17 @@ module bdl_alu
       stage_q.op
   ))
   else $error("ALU stage holds an op it does not execute");
+
+  a_curve_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && executes(
+      op_i
+  ) |-> (int'(curve_i) < NumCurves))
+  else $error("ALU op issued with an undefined curve");
+
+  a_root_curve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i && (op_i inside {A_ROOT16, A_LUT}) |-> (curve_i != CURVE_ED25519))
+  else $error("square-root table op issued on Ed25519");
 
   a_digit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -167,6 +167,20 @@ module bdl_frf
     return varies;
   endfunction
 
+  // A curve value above the last curve loads the last curve's bits, so that
+  // the registers stay defined while a descriptor of an undefined curve is
+  // refused
+  function automatic logic const_bit(input curve_e curve, input logic [ConstIdxW-1:0] index);
+    logic value;
+    value = ConstByCurve[NumCurves-1][index];
+    for (int unsigned c = 0; c + 1 < NumCurves; c++) begin
+      if (curve == curve_e'(c)) begin
+        value = ConstByCurve[c][index];
+      end
+    end
+    return value;
+  endfunction
+
   (* keep *) curve_e [NumCopies-1:0] curve_copy_q;
   curve_const_t const_q;
 
@@ -186,7 +200,7 @@ module bdl_frf
         if (!rst_ni) begin
           bit_q <= 1'b0;
         end else begin
-          bit_q <= ConstByCurve[curve_copy_q[i/CopyBits]][i];
+          bit_q <= const_bit(curve_copy_q[i/CopyBits], ConstIdxW'(i));
         end
       end
 

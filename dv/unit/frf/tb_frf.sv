@@ -17,8 +17,14 @@ module tb_frf;
   localparam int unsigned NumRoots = 16;
   localparam int unsigned NumLuts = 16;
   localparam int unsigned NumSrcCodes = 128;
+  localparam int unsigned NumCurves = NUM_CURVES;
+  localparam int unsigned NumTables = 2;
+  localparam int unsigned TwoAdicity = 32;
+  localparam int unsigned RootWindow = 4;
+  localparam string DefaultVectors = "dv/tests/cases/pallas_vectors.txt";
 
   typedef logic [FE_W:0] wide_t;
+  typedef logic [2*FE_W-1:0] double_t;
 
   typedef struct packed {
     logic       bank_we;
@@ -126,10 +132,11 @@ module tb_frf;
   // a source reads those of the curve that the job curve held two cycles
   // before, curve 0 one cycle out of reset, and zero before that.
   localparam int unsigned NumConsts = 10;
-  fe_t t_const[2][2][NumConsts];
-  fe_t t_mod[2][2];
-  fe_t t_root[NumRoots];
-  fe_t t_lut[NumLuts][NumRoots];
+  fe_t t_const[NumCurves][2][NumConsts];
+  fe_t t_mod[NumCurves][2];
+  fe_t t_root[NumTables][NumRoots];
+  fe_t t_lut[NumTables][NumLuts][NumRoots];
+  fe_t vectors[string];
   curve_e m_const_curve;
   curve_e m_copy_curve;
   logic m_const_live;
@@ -151,8 +158,176 @@ module tb_frf;
     return t_mod[c][order];
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Wide-integer arithmetic and square-root tables
+  // --------------------------------------------------------------------------
+  function automatic fe_t mul_mod(input fe_t a, input fe_t b, input fe_t m);
+    double_t product;
+    product = double_t'(a) * double_t'(b);
+    return FE_W'(product % double_t'(m));
+  endfunction
+
+  function automatic fe_t pow_mod(input fe_t base, input fe_t exponent, input fe_t m);
+    fe_t result;
+    result = FE_W'(1);
+    for (int i = FE_W - 1; i >= 0; i--) begin
+      result = mul_mod(result, result, m);
+      if (exponent[i]) result = mul_mod(result, base, m);
+    end
+    return result;
+  endfunction
+
+  function automatic fe_t to_mont(input fe_t value, input fe_t m);
+    double_t shifted;
+    shifted = {value, {FE_W{1'b0}}};
+    return FE_W'(shifted % double_t'(m));
+  endfunction
+
+  // Table 0 is Jubjub's and table 1 Pallas's. Ed25519 has none.
+  function automatic int unsigned table_of(input curve_e c);
+    return (c == CURVE_PALLAS) ? 1 : 0;
+  endfunction
+
+  function automatic curve_e curve_of_table(input int unsigned table_sel);
+    return (table_sel == 1) ? CURVE_PALLAS : CURVE_JUBJUB;
+  endfunction
+
+  // With c = g^t for the non-residue g, p - 1 = 2^32 t, and w = c^(2^28):
+  // ROOT16[k] = w^k, TS_LUT[s][d] = c^(-d 2^(4s)) for s below 8,
+  // TS_LUT[8][d] = c^(-(d >> 1)) and TS_LUT[8 + j][d] = c^(-d 2^(4j - 1)),
+  // all in Montgomery form
+  task automatic compute_tables();
+    for (int table_sel = 0; table_sel < NumTables; table_sel++) begin
+      fe_t p;
+      fe_t t;
+      fe_t generator;
+      fe_t c;
+      fe_t c_inv;
+      fe_t w;
+      fe_t step;
+      fe_t value;
+      p = t_mod[curve_of_table(table_sel)][0];
+      generator = (table_sel == 1) ? FE_W'(5) : FE_W'(7);
+      t = (p - FE_W'(1)) >> TwoAdicity;
+      if (!t[0] || (t << TwoAdicity) != p - FE_W'(1))
+        fail($sformatf("table %0d: p - 1 is not 2^32 times an odd number", table_sel));
+      if (pow_mod(generator, (p - FE_W'(1)) >> 1, p) != p - FE_W'(1))
+        fail($sformatf("table %0d: generator is a square", table_sel));
+      c = pow_mod(generator, t, p);
+      if (pow_mod(c, FE_W'(1) << (TwoAdicity - 1), p) != p - FE_W'(1))
+        fail($sformatf("table %0d: c is not a primitive 2^32-th root", table_sel));
+      c_inv = pow_mod(c, (FE_W'(1) << TwoAdicity) - FE_W'(1), p);
+      if (mul_mod(c, c_inv, p) != FE_W'(1))
+        fail($sformatf("table %0d: c inverse wrong", table_sel));
+      w = pow_mod(c, FE_W'(1) << (TwoAdicity - RootWindow), p);
+      value = FE_W'(1);
+      for (int k = 0; k < NumRoots; k++) begin
+        t_root[table_sel][k] = to_mont(value, p);
+        value = mul_mod(value, w, p);
+      end
+      if (value != FE_W'(1)) fail($sformatf("table %0d: w^16 is not 1", table_sel));
+      for (int s = 0; s < NumLuts; s++) begin
+        if (s < 8) step = pow_mod(c_inv, FE_W'(1) << (4 * s), p);
+        else if (s == 8) step = c_inv;
+        else step = pow_mod(c_inv, FE_W'(1) << (4 * (s - 8) - 1), p);
+        value = FE_W'(1);
+        for (int d = 0; d < NumRoots; d++) begin
+          t_lut[table_sel][s][d] = to_mont(value, p);
+          if (s != 8 || d % 2 == 1) value = mul_mod(value, step, p);
+        end
+      end
+    end
+  endtask
+
+  // Constant records of the Pallas vector file
+  task automatic read_vectors();
+    string path;
+    string line;
+    string name;
+    fe_t value;
+    int fd;
+    path = DefaultVectors;
+    void'($value$plusargs("pallas_vectors=%s", path));
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL tb_frf: cannot open %s", path);
+      $fatal(1);
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 6 || line.substr(0, 5) != "const ") continue;
+      if ($sscanf(line, "const %s %h", name, value) != 2) fail($sformatf("bad record: %s", line));
+      else vectors[name] = value;
+    end
+    $fclose(fd);
+  endtask
+
+  // A missing constant reads as zero, and check_tables reports it
+  function automatic fe_t vector(input string name);
+    return vectors.exists(name) ? vectors[name] : '0;
+  endfunction
+
+  // Pallas's configuration and tables against the vector file, and the
+  // generated tables against the ones computed here
+  task automatic check_tables();
+    string  names  [$];
+    curve_e pallas;
+    pallas = CURVE_PALLAS;
+    names = '{
+        "p",
+        "q",
+        "p_r1",
+        "p_r2",
+        "p_r3",
+        "q_r1",
+        "q_r2",
+        "q_r3",
+        "gx_m",
+        "gy_m",
+        "p_t",
+        "p_root_m"
+    };
+    for (int k = 0; k < NumRoots; k++) names.push_back($sformatf("p_root16_m_%02d", k));
+    foreach (names[i]) begin
+      if (!vectors.exists(names[i]))
+        fail($sformatf("constant %s missing from the vector file", names[i]));
+    end
+    if (t_mod[pallas][0] != vector("p")) fail("Pallas p differs from the vector file");
+    if (t_mod[pallas][1] != vector("q")) fail("Pallas q differs from the vector file");
+    if (t_const[pallas][0][int'(K_MONE)] != vector("p_r1")) fail("Pallas R mod p differs");
+    if (t_const[pallas][0][int'(K_R2)] != vector("p_r2")) fail("Pallas R^2 mod p differs");
+    if (t_const[pallas][0][int'(K_R3)] != vector("p_r3")) fail("Pallas R^3 mod p differs");
+    if (t_const[pallas][1][int'(K_MONE)] != vector("q_r1")) fail("Pallas R mod q differs");
+    if (t_const[pallas][1][int'(K_R2)] != vector("q_r2")) fail("Pallas R^2 mod q differs");
+    if (t_const[pallas][1][int'(K_R3)] != vector("q_r3")) fail("Pallas R^3 mod q differs");
+    if (t_const[pallas][0][int'(K_GX)] != vector("gx_m")) fail("Pallas gx differs");
+    if (t_const[pallas][0][int'(K_GY)] != vector("gy_m")) fail("Pallas gy differs");
+    for (int k = int'(K_D); k <= int'(K_SQRTM1); k++) begin
+      if (t_const[pallas][0][k] != '0) fail($sformatf("Pallas constant %0d is not zero", k));
+    end
+    if (to_mont(pow_mod(FE_W'(5), vector("p_t"), vector("p")), vector("p")) != vector("p_root_m"))
+      fail("Pallas root of unity differs from the vector file");
+    for (int k = 0; k < NumRoots; k++) begin
+      if (t_root[1][k] != vector($sformatf("p_root16_m_%02d", k)))
+        fail($sformatf("Pallas ROOT16[%0d] differs from the vector file", k));
+    end
+    for (int table_sel = 0; table_sel < NumTables; table_sel++) begin
+      for (int k = 0; k < NumRoots; k++) begin
+        if (bdl_tsqrt_pkg::ROOT16[table_sel][k] !== t_root[table_sel][k])
+          fail($sformatf("generated ROOT16[%0d][%0d] differs", table_sel, k));
+      end
+      for (int s = 0; s < NumLuts; s++) begin
+        for (int d = 0; d < NumRoots; d++) begin
+          if (bdl_tsqrt_pkg::TS_LUT[table_sel][s][d] !== t_lut[table_sel][s][d])
+            fail($sformatf("generated TS_LUT[%0d][%0d][%0d] differs", table_sel, s, d));
+        end
+      end
+    end
+  endtask
+
   task automatic load_tables();
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < NumCurves; c++) begin
       for (int order = 0; order < 2; order++) begin
         bdl_mod_t field;
         field = (order != 0) ? Cfg.curve[c].l : Cfg.curve[c].p;
@@ -169,11 +344,15 @@ module tb_frf;
         t_const[c][order][int'(K_GY)] = Cfg.curve[c].gy_m;
       end
     end
-    for (int k = 0; k < NumRoots; k++) t_root[k] = bdl_tsqrt_pkg::ROOT16[k];
-    for (int t = 0; t < NumLuts; t++) begin
-      for (int d = 0; d < NumRoots; d++) t_lut[t][d] = bdl_tsqrt_pkg::TS_LUT[t][d];
-    end
+    compute_tables();
+    read_vectors();
+    check_tables();
   endtask
+
+  // A job curve above the last loads the last curve's constants
+  function automatic int unsigned const_curve(input curve_e c);
+    return (int'(c) < NumCurves) ? int'(c) : NumCurves - 1;
+  endfunction
 
   // Source value as seen this cycle, with the multiplier write forwarded
   function automatic fe_t m_src(input src_t code, input logic order);
@@ -186,7 +365,7 @@ module tb_frf;
     if (c >= 16 && c < 20) return m_eb[m_cur][c-16];
     if (c >= 32 && c < 32 + NumConsts) begin
       if (!m_const_live && c >= 32 + int'(K_MONE)) return '0;
-      return t_const[m_const_curve][order][c-32];
+      return t_const[const_curve(m_const_curve)][order][c-32];
     end
     if (c >= 64 && c < 72) return opl[c-64];
     if (c >= 72 && c < 80) return oph[c-72];
@@ -243,7 +422,7 @@ module tb_frf;
       end
       A_LUT: begin
         res.flag_we = 1'b0;
-        res.data = t_lut[word.imm[7:4]][m_digits[word.imm[2:0]]];
+        res.data = t_lut[table_of(curve)][word.imm[7:4]][m_digits[word.imm[2:0]]];
       end
       A_EQ: begin
         res.bank_we = 1'b0;
@@ -270,7 +449,7 @@ module tb_frf;
         res.digit_we = 1'b1;
         res.digit = word.imm[2:0];
         for (int k = 0; k < NumRoots; k++) begin
-          if (a == t_root[k]) begin
+          if (a == t_root[table_of(curve)][k]) begin
             res.flag_value  = 1'b1;
             res.digit_value = 4'(k);
           end
@@ -419,12 +598,12 @@ module tb_frf;
 
   function automatic fe_t rand_value();
     fe_t m;
-    m = modulus_of(1'($urandom), curve_e'(1'($urandom)));
+    m = modulus_of(1'($urandom), curve_e'($urandom % NumCurves));
     case ($urandom % 10)
       0, 1, 2, 3: return rand_below(m);
       4: return FE_W'($urandom % 4);
       5: return m - FE_W'(1 + $urandom % 4);
-      6: return t_root[$urandom%NumRoots];
+      6: return t_root[$urandom%NumTables][$urandom%NumRoots];
       7: return m + FE_W'($urandom % 2);
       default: return rand_fe();
     endcase
@@ -548,11 +727,11 @@ module tb_frf;
   task automatic test_limits();
     fe_t values[$];
     fe_t raw[$];
-    for (int sel = 0; sel < 4; sel++) begin
+    for (int sel = 0; sel < 2 * NumCurves; sel++) begin
       logic order;
       fe_t  m;
-      order = 1'(sel >> 1);
-      curve = curve_e'(sel & 1);
+      order = 1'(sel / NumCurves);
+      curve = curve_e'(sel % NumCurves);
       m = modulus_of(order, curve);
       values = {};
       values.push_back('0);
@@ -761,24 +940,37 @@ module tb_frf;
     end
   endtask
 
-  task automatic test_roots();
+  // Roots of the job curve's table are found, and the other table's are not.
+  // Pallas's roots are taken from the vector file.
+  task automatic test_roots(input int unsigned table_sel);
     fe_t probes[$];
-    for (int k = 0; k < NumRoots; k++) probes.push_back(t_root[k]);
+    for (int k = 0; k < NumRoots; k++) begin
+      if (table_sel == 1) probes.push_back(vector($sformatf("p_root16_m_%02d", k)));
+      else probes.push_back(t_root[table_sel][k]);
+    end
     probes.push_back('0);
-    probes.push_back(t_root[0] + FE_W'(1));
-    probes.push_back(t_root[5] ^ {1'b1, {(FE_W - 1) {1'b0}}});
+    probes.push_back(t_root[table_sel][0] + FE_W'(1));
+    probes.push_back(t_root[table_sel][5] ^ {1'b1, {(FE_W - 1) {1'b0}}});
     probes.push_back(rand_fe());
-    curve = CURVE_JUBJUB;
+    for (int k = 0; k < NumRoots; k += 5) probes.push_back(t_root[1-table_sel][k]);
+    curve = curve_of_table(table_sel);
     foreach (probes[p]) begin
       int unsigned slot;
+      logic root;
       slot = p % NUM_DIGITS;
+      root = 1'b0;
+      for (int k = 0; k < NumRoots; k++) root |= (probes[p] == t_root[table_sel][k]);
+      if ((p < NumRoots) != root)
+        fail($sformatf("table %0d: probe %0d misclassified", table_sel, p));
       load_bank(1, probes[p]);
       tick();
       issue_alu(A_ROOT16, 1'b0, 0, SRC_BANK + src_t'(1), SRC_BANK, p % NUM_FLAGS, 10'(slot));
       tick();
       tick();
-      if (p < NumRoots && !flags[p%NUM_FLAGS]) fail($sformatf("root %0d not found", p));
-      if (p >= NumRoots && flags[p%NUM_FLAGS]) fail($sformatf("non-root probe %0d matched", p));
+      if (root && !flags[p%NUM_FLAGS])
+        fail($sformatf("table %0d: root probe %0d not found", table_sel, p));
+      if (!root && flags[p%NUM_FLAGS])
+        fail($sformatf("table %0d: non-root probe %0d matched", table_sel, p));
       for (int t = 0; t < NumLuts; t++) begin
         issue_alu(A_LUT, 1'b0, t, SRC_BANK, SRC_BANK, 0, {2'b00, 4'(t), 1'b0, 3'(slot)});
         if (t >= 2) observe(t - 2);
@@ -791,10 +983,10 @@ module tb_frf;
     end
   endtask
 
-  // Every source code with both orders on both curves
+  // Every source code with both orders on every curve
   task automatic test_sources();
     rand_operands();
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < NumCurves; c++) begin
       curve = curve_e'(c);
       for (int order = 0; order < 2; order++) begin
         for (int code = 0; code < NumSrcCodes; code++) begin
@@ -820,7 +1012,7 @@ module tb_frf;
       if (i < NUM_FLAGS) issue_alu(A_FSET, 1'b0, 0, SRC_BANK, SRC_BANK, i, 10'd1);
       tick();
     end
-    load_bank(2, t_root[3]);
+    load_bank(2, t_root[0][3]);
     tick();
     curve = CURVE_JUBJUB;
     issue_alu(A_ROOT16, 1'b0, 0, SRC_BANK + src_t'(2), SRC_BANK, 0, '0);
@@ -903,8 +1095,8 @@ module tb_frf;
       logic alu_conflict;
       fe_t  m;
 
-      if ($urandom % 100 == 0) curve = curve_e'(1'($urandom));
-      if ($urandom % 100 == 0) job_curve = curve_e'(1'($urandom));
+      if ($urandom % 100 == 0) curve = curve_e'($urandom % NumCurves);
+      if ($urandom % 100 == 0) job_curve = curve_e'($urandom);
       if ($urandom % 50 == 0) rand_operands();
       base = 3'($urandom);
 
@@ -930,6 +1122,7 @@ module tb_frf;
       end
 
       alu.op = rand_op();
+      if (curve == CURVE_ED25519 && alu.op inside {A_ROOT16, A_LUT}) alu.op = A_MOV;
       alu.order = 1'($urandom);
       alu.dst = 4'($urandom);
       alu.flag = 3'($urandom);
@@ -1021,7 +1214,7 @@ module tb_frf;
     test_kill();
     test_entry_buffer();
     test_flag_ops();
-    test_roots();
+    for (int table_sel = 0; table_sel < NumTables; table_sel++) test_roots(table_sel);
     test_clear();
     test_limits();
     rand_operands();
