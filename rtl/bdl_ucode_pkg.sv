@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 7574;
+  localparam int unsigned UCODE_DEPTH = 8240;
   localparam int unsigned UCODE_AW = 14;
 
   // l windows per group of the VARMUL spread
@@ -24,8 +24,10 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 14'd56;
   localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 14'd29;
   localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 14'd65;
+  localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_PALLAS = 14'd7574;
   localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_ED25519 = 14'd34;
   localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_JUBJUB = 14'd70;
+  localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_PALLAS = 14'd7579;
   localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 14'd5271;
   localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 14'd5283;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_ED25519 = 14'd7542;
@@ -33,20 +35,46 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_ED25519 = 14'd7547;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_JUBJUB = 14'd7557;
 
+  // A mode without a routine on the curve starts at ENTRY_NONE, which ends
+  // at once
   function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,
                                                 input bdl_pkg::curve_e curve);
-    logic jubjub;
-    jubjub = curve == bdl_pkg::CURVE_JUBJUB;
-    unique case (mode)
-      bdl_pkg::MODE_COMMIT2: return jubjub ? ENTRY_COMMIT2_JUBJUB : ENTRY_COMMIT2_ED25519;
-      bdl_pkg::MODE_COMMITN: return jubjub ? ENTRY_COMMITN_JUBJUB : ENTRY_COMMITN_ED25519;
-      bdl_pkg::MODE_VARMUL: return jubjub ? ENTRY_VARMUL_JUBJUB : ENTRY_VARMUL_ED25519;
-      bdl_pkg::MODE_BUILD: return jubjub ? ENTRY_BUILD_JUBJUB : ENTRY_BUILD_ED25519;
-      bdl_pkg::MODE_REDUCE: return jubjub ? ENTRY_REDUCE_JUBJUB : ENTRY_REDUCE_ED25519;
-      bdl_pkg::MODE_VALIDATE: return jubjub ? ENTRY_VALIDATE_JUBJUB : ENTRY_VALIDATE_ED25519;
-      bdl_pkg::MODE_BATCH: return jubjub ? ENTRY_BATCH_JUBJUB : ENTRY_BATCH_ED25519;
-      bdl_pkg::MODE_PEDHASH: return jubjub ? ENTRY_PEDHASH_JUBJUB : ENTRY_PEDHASH_ED25519;
-      bdl_pkg::MODE_PEDHASH_U: return jubjub ? ENTRY_PEDHASH_U_JUBJUB : ENTRY_PEDHASH_U_ED25519;
+    unique case (curve)
+      bdl_pkg::CURVE_ED25519: begin
+        unique case (mode)
+          bdl_pkg::MODE_COMMIT2:   return ENTRY_COMMIT2_ED25519;
+          bdl_pkg::MODE_COMMITN:   return ENTRY_COMMITN_ED25519;
+          bdl_pkg::MODE_VARMUL:    return ENTRY_VARMUL_ED25519;
+          bdl_pkg::MODE_BUILD:     return ENTRY_BUILD_ED25519;
+          bdl_pkg::MODE_REDUCE:    return ENTRY_REDUCE_ED25519;
+          bdl_pkg::MODE_VALIDATE:  return ENTRY_VALIDATE_ED25519;
+          bdl_pkg::MODE_BATCH:     return ENTRY_BATCH_ED25519;
+          bdl_pkg::MODE_PEDHASH:   return ENTRY_PEDHASH_ED25519;
+          bdl_pkg::MODE_PEDHASH_U: return ENTRY_PEDHASH_U_ED25519;
+          default:                 return ENTRY_NONE;
+        endcase
+      end
+      bdl_pkg::CURVE_JUBJUB: begin
+        unique case (mode)
+          bdl_pkg::MODE_COMMIT2:   return ENTRY_COMMIT2_JUBJUB;
+          bdl_pkg::MODE_COMMITN:   return ENTRY_COMMITN_JUBJUB;
+          bdl_pkg::MODE_VARMUL:    return ENTRY_VARMUL_JUBJUB;
+          bdl_pkg::MODE_BUILD:     return ENTRY_BUILD_JUBJUB;
+          bdl_pkg::MODE_REDUCE:    return ENTRY_REDUCE_JUBJUB;
+          bdl_pkg::MODE_VALIDATE:  return ENTRY_VALIDATE_JUBJUB;
+          bdl_pkg::MODE_BATCH:     return ENTRY_BATCH_JUBJUB;
+          bdl_pkg::MODE_PEDHASH:   return ENTRY_PEDHASH_JUBJUB;
+          bdl_pkg::MODE_PEDHASH_U: return ENTRY_PEDHASH_U_JUBJUB;
+          default:                 return ENTRY_NONE;
+        endcase
+      end
+      bdl_pkg::CURVE_PALLAS: begin
+        unique case (mode)
+          bdl_pkg::MODE_REDUCE:   return ENTRY_REDUCE_PALLAS;
+          bdl_pkg::MODE_VALIDATE: return ENTRY_VALIDATE_PALLAS;
+          default:                return ENTRY_NONE;
+        endcase
+      end
       default: return ENTRY_NONE;
     endcase
   endfunction

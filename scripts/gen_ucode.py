@@ -10,7 +10,6 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-import gen_tsqrt  # noqa: E402
 import ucode_sim as sim  # noqa: E402
 
 from ucode_batch_decomp import batch_decompress  # noqa: E402
@@ -756,7 +755,7 @@ ZM = 14
 KTBL = 0
 TBL = sim.LTBL_ROW
 SAVE = 116
-CURVE_TAGS = ["ed", "jj"]
+CURVE_TAGS = ["ed", "jj", "pa"]
 
 
 def inversion(a, curve):
@@ -821,6 +820,16 @@ def sqrt_ratio(a, curve):
     a.mul(0, 7, u)
     a.mul(5, 7, v)
     a.mul(8, 0, 5)
+    ts_digits(a)
+
+    # the root holds only for a square
+    a.mul(2, 0, 0)
+    a.mul(2, v, 2)
+    a.eq(4, 2, u)
+
+
+def ts_digits(a):
+    """r0 = x0 c^(-k/2) for b = c^k in r8, with the powers of b in r8 to r15."""
     for i in range(1, 8):
         a.sqr(8 + i, 7 + i, 4)
 
@@ -847,11 +856,6 @@ def sqrt_ratio(a, curve):
     reg = lut_temp()
     a.lut(reg, 15, 7)
     a.mul(0, 0, reg)
-
-    # the root holds only for a square
-    a.mul(2, 0, 0)
-    a.mul(2, v, 2)
-    a.eq(4, 2, u)
 
 
 def decompress(a, curve):
@@ -883,6 +887,231 @@ def decompress(a, curve):
     a.csel(0, K("K_GX"), 0, 5)
     a.csel(1, K("K_GY"), 1, 5)
     a.ret()
+
+
+# =============================================================================
+# Short-Weierstrass curve
+# =============================================================================
+# Squarings of a split power that its block holds beyond the depth of the
+# second chain, so that the chain has ended before the repeat words issue
+SPLIT_MARGIN = 4
+
+
+def pow_block(a, out, base, exponent, temps, width):
+    """out = base^exponent by sliding windows, every product a field of the block.
+
+    Returns the depth of the chain in dependent products.
+    """
+    square = temps[0]
+    odd = {1: base}
+    for level in range(1, width):
+        a.mul(square, square if level > 1 else base, square if level > 1 else base)
+        for value in range((1 << level) + 1, 1 << (level + 1), 2):
+            odd[value] = temps[value // 2]
+            a.mul(odd[value], odd[value - (1 << level)], square)
+    runs, tail = windows(exponent, width)
+    a.mov(out, odd[runs[0][1]])
+    for squares, value in runs[1:]:
+        for _ in range(squares):
+            a.mul(out, out, out)
+        a.mul(out, out, odd[value])
+    for _ in range(tail):
+        a.mul(out, out, out)
+    return width + sum(squares for squares, _ in runs) + len(runs) - 1 + tail
+
+
+def split_power(a, out, base, exponent, side, temps):
+    """out = base^exponent for an exponent 2^k + m with m far below 2^k.
+
+    base^(2^k) is one run of k squarings and base^m a second chain beside it,
+    so the dependent chain is k + 1 products. The squarings that the second
+    chain overlaps share its block, which is scheduled so that no field of the
+    second chain delays them, and the others are repeat words.
+    """
+    k = exponent.bit_length() - 1
+    low = exponent - (1 << k)
+    assert low and low.bit_length() < k
+    a.flush()
+    a.guard = True
+    probe = Asm()
+    depth = pow_block(probe, side, base, low, temps, best_width(low, len(temps)))
+    overlap = min(k, depth + SPLIT_MARGIN)
+    a.mul(out, base, base)
+    for _ in range(overlap - 1):
+        a.mul(out, out, out)
+    pow_block(a, side, base, low, temps, best_width(low, len(temps)))
+    a.flush()
+    a.guard = False
+    a.sqr(out, out, k - overlap)
+    a.mul(out, out, side)
+
+
+def inversion_sw(a, curve):
+    """r4 = r2^(p-2) for p = 2^254 + m; keeps r0, r1."""
+    a.label("inv_" + CURVE_TAGS[curve.index])
+    split_power(a, 4, 2, curve.p - 2, 3, list(range(5, 13)))
+    a.ret()
+
+
+def sqrt_sw(a, curve):
+    """r0 = sqrt(u) for u = r3, flag 4 = root found; keeps r1.
+
+    p - 1 = 2^32 t with t odd, and c = 5^t generates the 2-Sylow subgroup.
+    tv5 = u^((t-1)/2) gives x0 = tv5 u = u^((t+1)/2) and b = x0 tv5 = u^t,
+    whose logarithm to the base c the digit stage finds as for Jubjub.
+    """
+    u = 3
+    odd = (curve.p - 1) >> 32
+    assert odd & 1 and odd << 32 == curve.p - 1
+    split_power(a, 7, u, (odd - 1) // 2, 6, list(range(8, 16)))
+    a.mul(0, 7, u)
+    a.mul(8, 0, 7)
+    ts_digits(a)
+    a.mul(2, 0, 0)
+    a.eq(4, 2, u)
+
+
+def decompress_sw(a, curve):
+    """r0, r1 = x, y of the point (the generator when rejected).
+
+    x must be below p and x^3 + b a square. The identity's encoding and x = 0
+    need no test of their own, since b is not a square.
+    """
+    assert curve.b == 5
+    a.label("decomp_" + CURVE_TAGS[curve.index])
+    a.fset(FONE, 1)
+    a.bit(6, PT, 255)
+    a.alu("A_CLR255", 1, PT)
+    a.ltm(5, 1)
+    a.mul(1, 1, K("K_R2"))
+    a.csel(1, 1, K("K_GX"), 5)
+
+    # u = x^3 + 5
+    a.mul(2, 1, 1)
+    a.mul(3, 2, 1)
+    a.add(4, MONE, MONE)
+    a.add(4, 4, 4)
+    a.add(4, 4, MONE)
+    a.add(3, 3, 4)
+    sqrt_sw(a, curve)
+
+    # y of the parity in bit 255
+    a.mul(2, 0, ONE)
+    a.bit(2, 2, 0)
+    a.flop(2, "FN_XOR", 2, 6)
+    a.cneg(4, 0, 2)
+
+    a.flop(5, "FN_AND", 5, 4)
+    negate_flag(a, 5)
+    a.verd(5)
+    a.csel(0, K("K_GX"), 1, 5)
+    a.csel(1, K("K_GY"), 4, 5)
+    a.ret()
+
+
+# Complete formulas for a = 0 (Renes, Costello and Batina, algorithms 7 to 9)
+# on projective (X : Y : Z), with the identity (0 : Y : 0). A point is three
+# bank entries, and the result replaces the first operand.
+def times_b3(a, dst, src):
+    """dst = 3b src = 15 src for b = 5, by four doublings and a subtraction."""
+    assert dst != src
+    a.add(dst, src, src)
+    for _ in range(3):
+        a.add(dst, dst, dst)
+    a.sub(dst, dst, src)
+
+
+def sw_add(a, pt, other, temps):
+    """pt + other, both projective, 12 products; other may be entry-buffer sources."""
+    x, y, z = pt
+    x2, y2, z2 = other
+    ta, tb, tc, td, te = temps
+    a.add(ta, x, y)
+    a.add(tb, x2, y2)
+    a.add(tc, y, z)
+    a.add(td, y2, z2)
+    a.add(te, x, z)
+    a.mul(x, x, x2)
+    a.mul(y, y, y2)
+    a.mul(z, z, z2)
+    a.mul(ta, ta, tb)
+    a.add(tb, x2, z2)
+    a.mul(tc, tc, td)
+    a.mul(te, te, tb)
+
+    # t3 = (X1+Y1)(X2+Y2) - X1X2 - Y1Y2, t4 and Y3 alike
+    a.add(tb, x, y)
+    a.sub(ta, ta, tb)
+    a.add(td, y, z)
+    a.sub(tc, tc, td)
+    a.add(tb, x, z)
+    a.sub(te, te, tb)
+    sw_finish(a, pt, (ta, tb, tc, td, te))
+
+
+def sw_finish(a, pt, temps):
+    """Second half of the additions from X1X2, Y1Y2 and the Z term in pt, t3 in
+    temps[0], t4 in temps[2] and the unscaled Y3 in temps[4]."""
+    x, y, z = pt
+    ta, tb, tc, td, te = temps
+    a.add(tb, x, x)
+    a.add(x, tb, x)
+    times_b3(a, td, z)
+    a.add(z, y, td)
+    a.sub(y, y, td)
+    times_b3(a, td, te)
+    a.mul(te, tc, td)
+    a.mul(tb, ta, y)
+    a.mul(td, td, x)
+    a.mul(y, y, z)
+    a.mul(x, x, ta)
+    a.mul(z, z, tc)
+    a.add(z, z, x)
+    a.sub(x, tb, te)
+    a.add(y, y, td)
+
+
+def sw_madd(a, pt, other, temps):
+    """pt + (x2, y2), 11 products; the affine operand must not be the identity."""
+    x, y, z = pt
+    x2, y2 = other
+    ta, tb, tc, td, te = temps
+    a.add(ta, x2, y2)
+    a.add(tb, x, y)
+    a.mul(ta, ta, tb)
+    a.mul(tc, y2, z)
+    a.mul(te, x2, z)
+    a.add(tc, tc, y)
+    a.add(te, te, x)
+    a.mul(x, x, x2)
+    a.mul(y, y, y2)
+    a.add(tb, x, y)
+    a.sub(ta, ta, tb)
+    sw_finish(a, pt, (ta, tb, tc, td, te))
+
+
+def sw_dbl(a, pt, temps):
+    """2 pt, 8 products."""
+    x, y, z = pt
+    ta, tb, tc, td = temps
+    a.mul(ta, y, y)
+    a.mul(tb, y, z)
+    a.mul(x, x, y)
+    a.mul(z, z, z)
+    a.add(tc, ta, ta)
+    a.add(tc, tc, tc)
+    a.add(tc, tc, tc)
+    times_b3(a, td, z)
+    a.mul(y, td, tc)
+    a.mul(z, tb, tc)
+    a.add(tb, ta, td)
+    a.add(tc, td, td)
+    a.add(tc, tc, td)
+    a.sub(ta, ta, tc)
+    a.mul(tb, ta, tb)
+    a.mul(tc, ta, x)
+    a.add(y, y, tb)
+    a.add(x, tc, tc)
 
 
 def comb_select(table, base=None):
@@ -1985,6 +2214,14 @@ MODE_ORDER = ["MODE_COMMIT2", "MODE_COMMITN", "MODE_VARMUL", "MODE_BUILD", "MODE
               "MODE_BATCH", "MODE_PEDHASH", "MODE_PEDHASH_U"]
 FIRST_MODES = MODE_ORDER[:6]
 LATE_MODES = MODE_ORDER[7:]
+SW_MODES = ["MODE_REDUCE", "MODE_VALIDATE"]
+
+# Operands of the formula checks: the first point, the second in the bank or
+# in the entry buffer, and the temporaries
+SW_PT = (0, 1, 2)
+SW_OTHER = (10, 11, 12)
+SW_TEMPS = (5, 6, 7, 8, 9)
+SW_PRODUCTS = {"add": 12, "madd": 11, "dbl": 8}
 
 
 class Program:
@@ -1992,13 +2229,13 @@ class Program:
         a = Asm()
         self.asm = a
         self.entries = {}
-        self.tsqrt = [(None, None), (self._root16(), self._ts_lut())]
+        self.tsqrt = [sim.ts_tables(curve) for curve in sim.CURVES]
 
         a.label("none")
         a.end()
 
         # job routines, one per mode and curve
-        for curve in sim.CURVES:
+        for curve in sim.EDWARDS:
             tag = CURVE_TAGS[curve.index]
             for mode in FIRST_MODES:
                 a.label("%s_%s" % (mode, tag))
@@ -2006,7 +2243,7 @@ class Program:
                 getattr(self, "_" + mode.lower())(a, tag)
 
         # shared subroutines
-        for curve in sim.CURVES:
+        for curve in sim.EDWARDS:
             commit2(a, curve)
             commitn(a, curve)
             var_spread(a, curve)
@@ -2018,34 +2255,46 @@ class Program:
         release_checks(a)
         encode(a)
         build_back(a)
-        for curve in sim.CURVES:
+        for curve in sim.EDWARDS:
             inversion(a, curve)
             decompress(a, curve)
 
         # BATCH after every other routine, so their schedules stay as they were
-        for curve in sim.CURVES:
+        for curve in sim.EDWARDS:
             tag = CURVE_TAGS[curve.index]
             a.label("MODE_BATCH_" + tag)
             self.entries[(sim.MODES["MODE_BATCH"], curve.index)] = "MODE_BATCH_" + tag
             self._mode_batch(a, tag)
         batch_subroutines(a)
-        for curve in sim.CURVES:
+        for curve in sim.EDWARDS:
             a.label("batch_decomp_" + CURVE_TAGS[curve.index])
             batch_decompress(a, curve)
             a.ret()
 
         # PEDHASH after BATCH, for the same reason
-        for curve in sim.CURVES:
+        for curve in sim.EDWARDS:
             tag = CURVE_TAGS[curve.index]
             for mode in LATE_MODES:
                 a.label("%s_%s" % (mode, tag))
                 self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
                 getattr(self, "_" + mode.lower())(a, tag)
         encode_u(a)
+
+        # the short-Weierstrass curve last, for the same reason
+        for curve in sim.CURVES:
+            if curve in sim.EDWARDS:
+                continue
+            tag = CURVE_TAGS[curve.index]
+            for mode in SW_MODES:
+                a.label("%s_%s" % (mode, tag))
+                self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
+                getattr(self, "_sw_" + mode.lower())(a, tag)
+            decompress_sw(a, curve)
+            inversion_sw(a, curve)
         a.resolve()
         self.words = a.words
         self.labels = a.labels
-        self.l_group = [l_group(curve) for curve in sim.CURVES]
+        self.l_group = [l_group(curve) if curve in sim.EDWARDS else None for curve in sim.CURVES]
         assert len(self.words) <= 1 << ADDR_W
 
     # job routines
@@ -2121,6 +2370,14 @@ class Program:
         a.call("encode")
         a.end()
 
+    def _sw_mode_reduce(self, a, tag):
+        self._mode_reduce(a, tag)
+
+    @staticmethod
+    def _sw_mode_validate(a, tag):
+        a.call("decomp_" + tag)
+        a.end()
+
     @staticmethod
     def _mode_reduce(a, tag):
         reduce_scalar(a, 0, OPL(0), OPL(1), 1)
@@ -2128,14 +2385,36 @@ class Program:
         a.res(0, 0)
         a.end()
 
-    # tables of the Jubjub square root
+    def call_program(self, name, curve):
+        """Encoded ROM with a call of subroutine name_<curve> appended, and its entry."""
+        word = blank()
+        word["ctl"].update(op=CTL["C_CALL"], target=self.labels["%s_%s" % (name, CURVE_TAGS[curve])])
+        stop = blank()
+        stop["ctl"]["op"] = CTL["C_END"]
+        return self.encoded() + [sim.encode(word), sim.encode(stop)], len(self.words)
+
+    # formulas of the short-Weierstrass curve, alone in a program
     @staticmethod
-    def _root16():
-        return [gen_tsqrt.mont(pow(gen_tsqrt.W, k, gen_tsqrt.P)) for k in range(16)]
+    def formula_sources(kind):
+        return ("bank",) if kind == "dbl" else ("bank", "entry")
 
     @staticmethod
-    def _ts_lut():
-        return [[gen_tsqrt.mont(gen_tsqrt.lut(s, d)) for d in range(16)] for s in range(16)]
+    def formula(kind, source):
+        """Encoded words, first operand, second operand's sources, result and products."""
+        a = Asm()
+        a.label("formula")
+        other = SW_OTHER if source == "bank" else (EB(0), EB(1), EB(2))
+        if kind == "add":
+            sw_add(a, SW_PT, other, SW_TEMPS)
+        elif kind == "madd":
+            other = other[:2]
+            sw_madd(a, SW_PT, other, SW_TEMPS)
+        else:
+            other = ()
+            sw_dbl(a, SW_PT, SW_TEMPS[:4])
+        a.end()
+        a.resolve()
+        return [sim.encode(word) for word in a.words], SW_PT, other, SW_PT, SW_PRODUCTS[kind]
 
     # queries
     def encoded(self):
@@ -2180,24 +2459,34 @@ def write_pkg(program, path):
     lines.append("  localparam int unsigned UCODE_AW = %d;" % ADDR_W)
     lines.append("")
     lines.append("  // l windows per group of the VARMUL spread")
-    for curve in sim.CURVES:
+    for curve in sim.EDWARDS:
         lines.append("  localparam int unsigned L_GROUP_%s = %d;" % (curve.name.upper(),
                                                                    program.l_group[curve.index]))
     lines.append("")
     lines.append("  localparam logic [UCODE_AW-1:0] ENTRY_NONE = %d'd%d;" % (ADDR_W, program.labels["none"]))
     for mode in MODE_ORDER:
         for curve in sim.CURVES:
-            lines.append("  localparam logic [UCODE_AW-1:0] ENTRY_%s_%s = %d'd%d;" % (
-                mode[5:], curve.name.upper(), ADDR_W, program.entry(modes[mode], curve.index)))
+            if program.has(modes[mode], curve.index):
+                lines.append("  localparam logic [UCODE_AW-1:0] ENTRY_%s_%s = %d'd%d;" % (
+                    mode[5:], curve.name.upper(), ADDR_W, program.entry(modes[mode], curve.index)))
     lines.append("")
+    lines.append("  // A mode without a routine on the curve starts at ENTRY_NONE, which ends")
+    lines.append("  // at once")
     lines.append("  function automatic logic [UCODE_AW-1:0] entry(input bdl_pkg::mode_e mode,")
     lines.append("                                                input bdl_pkg::curve_e curve);")
-    lines.append("    logic jubjub;")
-    lines.append("    jubjub = curve == bdl_pkg::CURVE_JUBJUB;")
-    lines.append("    unique case (mode)")
-    for mode in MODE_ORDER:
-        lines.append("      bdl_pkg::%s: return jubjub ? ENTRY_%s_JUBJUB : ENTRY_%s_ED25519;" % (
-            mode, mode[5:], mode[5:]))
+    lines.append("    unique case (curve)")
+    curve_enum = {value: name for name, value in sim.PK.enums["curve_e"].items()}
+    for curve in sim.CURVES:
+        routines = [mode for mode in MODE_ORDER if program.has(modes[mode], curve.index)]
+        width = max(len(mode) for mode in routines) + len("bdl_pkg::") + 1
+        lines.append("      bdl_pkg::%s: begin" % curve_enum[curve.index])
+        lines.append("        unique case (mode)")
+        for mode in routines:
+            lines.append("          %-*s return ENTRY_%s_%s;" % (
+                width, "bdl_pkg::%s:" % mode, mode[5:], curve.name.upper()))
+        lines.append("          %-*s return ENTRY_NONE;" % (width, "default:"))
+        lines.append("        endcase")
+        lines.append("      end")
     lines.append("      default: return ENTRY_NONE;")
     lines.append("    endcase")
     lines.append("  endfunction")
@@ -2407,7 +2696,7 @@ def schedule_report():
             else:
                 l_window(a, B_PT, 1, i, (12, 13, 15), add=adds[i])
 
-    for curve in sim.CURVES:
+    for curve in sim.EDWARDS:
         tag = curve.name
         rows.append(("inv", tag, lambda a, c=curve: inversion(a, c)))
         rows.append(("sqrt", tag, lambda a, c=curve: sqrt_ratio(a, c)))
@@ -2419,11 +2708,22 @@ def schedule_report():
             rows.append(("tail step", tag, lambda a, t=tail: tail_step(a, 10, 11, 249 // t, 0)))
         elif tail:
             rows.append(("tail", tag, lambda a, c=curve: tail_chain(a, c)))
+    for curve in sim.CURVES:
+        if curve in sim.EDWARDS:
+            continue
+        tag = curve.name
+        rows.append(("inv", tag, lambda a, c=curve: inversion_sw(a, c)))
+        rows.append(("sqrt", tag, lambda a, c=curve: sqrt_sw(a, c)))
+        rows.append(("decompression", tag, lambda a, c=curve: decompress_sw(a, c)))
+        rows.append(("add", tag, lambda a: sw_add(a, SW_PT, SW_OTHER, SW_TEMPS)))
+        rows.append(("add, entry", tag, lambda a: sw_add(a, SW_PT, (EB(0), EB(1), EB(2)), SW_TEMPS)))
+        rows.append(("madd", tag, lambda a: sw_madd(a, SW_PT, SW_OTHER[:2], SW_TEMPS)))
+        rows.append(("dbl", tag, lambda a: sw_dbl(a, SW_PT, SW_TEMPS[:4])))
     for name, tag, emit in rows:
         print("%-18s %-8s %8d" % (name, tag, schedule_cycles(emit)))
     print()
     print("%-18s %-8s %8s %8s %8s" % ("l windows", "curve", "spread", "group", "tail"))
-    for curve in sim.CURVES:
+    for curve in sim.EDWARDS:
         tail = L_TAIL[curve.index]
         print("%-18s %-8s %8d %8d %8d" % ("split", curve.name, sim.L_WINDOWS - tail, l_group(curve), tail))
 
@@ -2431,7 +2731,7 @@ def schedule_report():
 def main(argv=None):
     parser = argparse.ArgumentParser(description="microcode assembler")
     parser.add_argument("--check", action="store_true", help="simulate every routine")
-    parser.add_argument("--only", nargs="*", help="modes to check (MODE_...)")
+    parser.add_argument("--only", nargs="*", help="modes to check (MODE_...), FORMULAS for the Weierstrass formulas and inversion")
     parser.add_argument("--runs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=str(ROOT / "rtl"))

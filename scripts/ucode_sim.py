@@ -3,6 +3,7 @@
 # ucode_sim.py : instruction-level microcode simulator and checks
 # =============================================================================
 """Instruction-level model of the micro-op sequencer and its issue timing."""
+import hashlib
 import pathlib
 import random
 import re
@@ -10,6 +11,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PKG = ROOT / "rtl" / "bdl_pkg.sv"
+TSQRT_PKG = ROOT / "rtl" / "bdl_tsqrt_pkg.sv"
 R = 1 << 256
 
 
@@ -64,7 +66,9 @@ class Package:
                 kind = " ".join(parts[:-1])
                 fields.append((name, kind))
             self.structs[match.group(2)] = fields
-        self.curves = [self._curve(text, "CURVE_ED25519_CFG"), self._curve(text, "CURVE_JUBJUB_CFG")]
+        self.curves = [self._curve(text, name) for name in
+                       ("CURVE_ED25519_CFG", "CURVE_JUBJUB_CFG", "CURVE_PALLAS_CFG")]
+        self.curve_modes = self._curve_modes(text)
 
     def width(self, kind):
         kind = kind.strip()
@@ -104,7 +108,27 @@ class Package:
         curve = dict(zip(keys, [v for _, v in values[:10]]))
         for key, value in values[10:]:
             curve[key] = value
+        curve["form"] = re.search(r"form:\s*(\w+)", block).group(1)
         return curve
+
+    def _curve_modes(self, text):
+        """Modes that each curve takes, from curve_mode_ok."""
+        start = text.index("function automatic logic curve_mode_ok")
+        body = text[start:text.index("endfunction", start)]
+        curves = self.enums["curve_e"]
+        taken = {}
+        for match in re.finditer(r"([\w, ]+):\s*return ([^;]+);", body):
+            names = [name.strip() for name in match.group(1).split(",")]
+            rule = match.group(2).strip()
+            if rule == "1'b1":
+                modes = set(self.enums["mode_e"])
+            else:
+                inside = re.fullmatch(r"mode inside \{(.*)\}", rule)
+                modes = {name.strip() for name in inside.group(1).split(",")} if inside else set()
+            for name in names:
+                if name in curves:
+                    taken[curves[name]] = modes
+        return [taken[index] for index in range(len(curves))]
 
 
 PK = Package()
@@ -472,7 +496,167 @@ class Curve:
         return [self.mont((y + x) % p), self.mont((y - x) % p), self.mont(2 * self.d * x * y % p)]
 
 
-CURVES = [Curve(0), Curve(1)]
+# =============================================================================
+# Curve arithmetic (affine, short Weierstrass, a = 0)
+# =============================================================================
+class Weierstrass:
+    """y^2 = x^3 + b, the identity as None."""
+
+    def __init__(self, index):
+        cfg = PK.curves[index]
+        assert cfg["form"] == "FORM_WEIERSTRASS"
+        self.index = index
+        self.name = "pallas"
+        self.cfg = cfg
+        self.p = cfg["p"]
+        self.l = cfg["l"]
+        self.b = cfg["b"]
+        self.g = (cfg["gx"], cfg["gy"])
+        self.blind_w = cfg["blind_w"]
+        p = self.p
+        assert (self.g[1] ** 2 - self.g[0] ** 3 - self.b) % p == 0
+        for mod, pre in ((self.p, "p"), (self.l, "l")):
+            assert cfg[pre + "_r1"] == R % mod
+            assert cfg[pre + "_r2"] == R * R % mod
+            assert cfg[pre + "_r3"] == R ** 3 % mod
+            assert (cfg[pre + "_ninv"] * mod) % (1 << 64) == (1 << 64) - 1
+        assert cfg["gx_m"] == self.g[0] * R % p and cfg["gy_m"] == self.g[1] * R % p
+        assert pow(self.b, (p - 1) // 2, p) == p - 1, "b is a square, so x = 0 has a point"
+        self.ped_high = cfg["ped_high"]
+        assert self.ped_high < self.l and (self.ped_high * R + PED_FILL) % self.l == 0
+        assert self.mul(self.l, self.g) is None
+
+    def mont(self, x, order=0):
+        return x * R % (self.l if order else self.p)
+
+    def add(self, a, b):
+        if a is None:
+            return b
+        if b is None:
+            return a
+        p = self.p
+        (x1, y1), (x2, y2) = a, b
+        if x1 == x2:
+            if (y1 + y2) % p == 0:
+                return None
+            slope = 3 * x1 * x1 * pow(2 * y1, -1, p) % p
+        else:
+            slope = (y2 - y1) * pow(x2 - x1, -1, p) % p
+        x3 = (slope * slope - x1 - x2) % p
+        return (x3, (slope * (x1 - x3) - y1) % p)
+
+    def mul(self, k, pt):
+        acc = None
+        for bit in bin(k)[2:] if k else "":
+            acc = self.add(acc, acc)
+            if bit == "1":
+                acc = self.add(acc, pt)
+        return acc
+
+    sqrt = Curve.sqrt
+
+    def y_of(self, x):
+        return self.sqrt(x ** 3 + self.b)
+
+    def encode(self, pt):
+        """x with the parity of y in bit 255, the identity as zero."""
+        if pt is None:
+            return 0
+        return pt[0] | ((pt[1] & 1) << 255)
+
+    def decode(self, enc):
+        """Affine point or None: x not below p, a non-square x^3 + b and the
+        identity's encoding are rejected."""
+        x, sign = enc & ((1 << 255) - 1), enc >> 255
+        if enc == 0 or x >= self.p:
+            return None
+        y = self.y_of(x)
+        if y is None:
+            return None
+        if y & 1 != sign:
+            y = self.p - y
+        return (x, y)
+
+    def random_point(self, rng):
+        while True:
+            x = rng.randrange(self.p)
+            y = self.y_of(x)
+            if y is not None:
+                return (x, y if rng.getrandbits(1) else (-y) % self.p)
+
+    def affine(self, xyz):
+        """Affine point of plain projective (X : Y : Z), None for Z = 0."""
+        x, y, z = xyz
+        if z == 0:
+            return None
+        zi = pow(z, -1, self.p)
+        return (x * zi % self.p, y * zi % self.p)
+
+
+CURVES = [Curve(0), Curve(1), Weierstrass(2)]
+EDWARDS = [curve for curve in CURVES if isinstance(curve, Curve)]
+
+
+# =============================================================================
+# Square-root tables
+# =============================================================================
+# Non-residue g of each field with 2-adicity 32, c = g^t, and the table select
+# of the ALU (ts_sel) in curve order
+TS_GENERATOR = {"jubjub": 7, "pallas": 5}
+TS_SELECT = ["jubjub", "pallas"]
+TS_ROOTS = 16
+
+
+def ts_tables(curve):
+    """ROOT16 and TS_LUT of the curve's field in Montgomery form, None for Ed25519.
+
+    With p - 1 = 2^32 t, c = g^t and w = c^(2^28), ROOT16[k] = w^k, TS_LUT[s][d]
+    = c^(-d 2^(4s)) for s < 8, TS_LUT[8][d] = c^(-(d >> 1)) and TS_LUT[8 + j][d]
+    = c^(-d 2^(4j - 1)).
+    """
+    if curve.name not in TS_GENERATOR:
+        return (None, None)
+    p = curve.p
+    t = (p - 1) >> 32
+    assert t & 1 and t << 32 == p - 1
+    g = TS_GENERATOR[curve.name]
+    assert pow(g, (p - 1) // 2, p) == p - 1
+    c = pow(g, t, p)
+    w = pow(c, 1 << 28, p)
+    cinv = pow(c, p - 2, p)
+    assert pow(c, 1 << 31, p) == p - 1 and pow(w, 8, p) == p - 1
+
+    def exponent(s, d):
+        if s < 8:
+            return d << (4 * s)
+        if s == 8:
+            return d >> 1
+        return d << (4 * (s - 8) - 1)
+    root16 = [pow(w, k, p) * R % p for k in range(TS_ROOTS)]
+    lut = [[pow(cinv, exponent(s, d), p) * R % p for d in range(TS_ROOTS)] for s in range(16)]
+    return (root16, lut)
+
+
+def ts_package(path=TSQRT_PKG):
+    """ROOT16 and TS_LUT of the constant package, by table select."""
+    text = re.sub(r"//[^\n]*", "", pathlib.Path(path).read_text())
+    tables = _int(re.search(r"TS_TABLES\s*=\s*(\d+)", text).group(1))
+
+    def values(name):
+        start = text.index(name + " = {")
+        block = text[start:text.index("};", start)]
+        return [_int(v) for v in re.findall(r"256'h[0-9a-fA-F_]+", block)]
+    roots = values("ROOT16")
+    luts = values("TS_LUT")
+    assert len(roots) == tables * TS_ROOTS and len(luts) == tables * 16 * TS_ROOTS
+    # the first literal is the last element
+    roots, luts = roots[::-1], luts[::-1]
+    out = []
+    for sel in range(tables):
+        root16 = roots[sel * TS_ROOTS:(sel + 1) * TS_ROOTS]
+        lut = [luts[(sel * 16 + s) * TS_ROOTS:(sel * 16 + s + 1) * TS_ROOTS] for s in range(16)]
+        out.append((root16, lut))
+    return out
 
 
 def neg(curve, pt):
@@ -543,6 +727,12 @@ def booth_digit(s, w):
 
 def padded(n):
     return 4 * ((n + 3) // 4)
+
+
+def engine_mode(mode):
+    """Routine that the context starts for a descriptor mode: a HASH runs the
+    reduction of REDUCE on its digest."""
+    return "MODE_REDUCE" if mode == "MODE_HASH" else mode
 
 
 # =============================================================================
@@ -667,6 +857,9 @@ class Machine:
             KC["K_GX"]: cfg["gx_m"],
             KC["K_GY"]: cfg["gy_m"],
         }
+        if self.curve.cfg["form"] == "FORM_WEIERSTRASS":
+            for name in ("K_D", "K_D2", "K_SQRTM1"):
+                table.pop(KC[name])
         if k not in table:
             raise SimError("undefined constant %d" % k)
         return table[k]
@@ -889,12 +1082,14 @@ class Machine:
         elif name == "A_FSET":
             fl[f] = imm & 1
         elif name == "A_ROOT16":
-            if self.job.curve != 1:
-                raise SimError("A_ROOT16 on Ed25519")
+            if self.root16 is None:
+                raise SimError("A_ROOT16 on a curve without square-root tables")
             match = [k for k in range(16) if self.root16[k] == a]
             self.digits[imm & 7] = match[0] if match else 0
             fl[f] = int(bool(match))
         elif name == "A_LUT":
+            if self.ts_lut is None:
+                raise SimError("A_LUT on a curve without square-root tables")
             bank_write(self.ts_lut[(imm >> 4) & 15][self.digits[imm & 7]])
         elif name == "M_RD" and imm >> AM_SHIFT == AM["AM_BDIG"]:
             self.booth_read(imm & ((1 << AM_SHIFT) - 1))
@@ -1131,7 +1326,8 @@ class Checker:
 
     def run(self, name, job, ram):
         job.ctx = self.ctx
-        entry = self.program.entry(job.mode, job.curve)
+        mode = {value: key for key, value in MODES.items()}[job.mode]
+        entry = self.program.entry(MODES[engine_mode(mode)], job.curve)
         machine = Machine(self.rom, job, ram, self.tsqrt[job.curve], self.program.l_group[job.curve])
         try:
             cycles = machine.run(entry)
@@ -1207,9 +1403,23 @@ class Checker:
             if machine and machine.result != expect:
                 self.fail("MODE_REDUCE", "%s result %x expected %x" % (curve.name, machine.result, expect))
 
+    def check_hash(self, curve):
+        """The reduction of a HASH digest, read as a 512-bit little-endian integer."""
+        rng = self.rng
+        for length in (0, 1, 128, rng.randrange(2, 300)):
+            message = bytes(rng.getrandbits(8) for _ in range(length))
+            person = bytes(rng.getrandbits(8) for _ in range(16))
+            digest = int.from_bytes(hashlib.blake2b(message, digest_size=64, person=person).digest(), "little")
+            job = Job(MODES["MODE_HASH"], curve.index, opl=[digest % R, digest >> 256], z=rng.getrandbits(256))
+            machine = self.run("MODE_HASH", job, {})
+            if machine and machine.result != digest % curve.l:
+                self.fail("MODE_HASH", "%s result %x expected %x" % (curve.name, machine.result, digest % curve.l))
+
     def point_cases(self, curve):
         """Encodings with their decoded point (None when rejected)."""
         rng = self.rng
+        if isinstance(curve, Weierstrass):
+            return self.weierstrass_cases(curve)
         cases = []
         pt = curve.mul(rng.randrange(1, curve.l), curve.g)
         cases.append(("valid", curve.encode(pt)))
@@ -1224,6 +1434,31 @@ class Checker:
         cases.append(("small-order", curve.encode(curve.torsion(rng))))
         cases.append(("mixed-order", curve.encode(curve.add(pt, curve.torsion(rng)))))
         cases.append(("order-2", curve.p - 1))
+        return [(label, enc, curve.decode(enc)) for label, enc in cases]
+
+    def weierstrass_cases(self, curve):
+        """Encodings of valid points of both parities and of every reject."""
+        rng = self.rng
+        p = curve.p
+        cases = []
+        for parity in (0, 1):
+            while True:
+                pt = curve.random_point(rng)
+                if pt[1] & 1 == parity:
+                    break
+            cases.append(("valid y%s" % ("odd" if parity else "even"), curve.encode(pt)))
+        cases.append(("generator", curve.encode(curve.g)))
+        cases.append(("-generator", curve.encode((curve.g[0], p - curve.g[1]))))
+        cases.append(("x>=p", (p + rng.randrange((1 << 255) - p)) | (rng.getrandbits(1) << 255)))
+        cases.append(("x=p", p))
+        cases.append(("x all ones", (1 << 256) - 1))
+        while True:
+            x = rng.randrange(p)
+            if curve.y_of(x) is None:
+                break
+        cases.append(("non-square", x | (rng.getrandbits(1) << 255)))
+        cases.append(("identity", 0))
+        cases.append(("x=0 sign", 1 << 255))
         return [(label, enc, curve.decode(enc)) for label, enc in cases]
 
     def check_varmul(self, curve, mode):
@@ -1253,6 +1488,10 @@ class Checker:
             if machine.verdict != (pt is None):
                 self.fail(mode, "%s %s verdict %d" % (curve.name, label, machine.verdict))
                 continue
+            if isinstance(curve, Weierstrass):
+                point = curve.g if pt is None else pt
+                if machine.bank[:2] != [curve.mont(point[0]), curve.mont(point[1])]:
+                    self.fail(mode, "%s %s decompressed point differs" % (curve.name, label))
             if pt is None:
                 continue
             if mode == "MODE_VARMUL":
@@ -1478,6 +1717,97 @@ class Checker:
                     for wide_r in ((0, 1) if commit else (0,)):
                         self.check_pedhash(curve, pool, segments, commit, u_out, length, wide_r)
 
+    def check_formulas(self, curve):
+        """Projective formulas of the program against affine arithmetic.
+
+        Every case starts from operands with random Z, the identity being
+        (0 : Y : 0), and checks the product count and the sum: a point on the
+        curve with the expected affine form, or (0 : Y : 0) with Y nonzero.
+        """
+        rng = self.rng
+        p = curve.p
+
+        def projective(pt):
+            z = rng.randrange(1, p)
+            return (0, z, 0) if pt is None else (pt[0] * z % p, pt[1] * z % p, z)
+
+        def neg(pt):
+            return (pt[0], (-pt[1]) % p)
+
+        first = curve.random_point(rng)
+        cases = []
+        for kind in ("add", "madd"):
+            second = curve.random_point(rng)
+            cases += [(kind, "P + Q", first, second), (kind, "P + P", second, second),
+                      (kind, "P + (-P)", second, neg(second)), (kind, "O + P", None, second),
+                      (kind, "G + P", curve.g, second), (kind, "P + G", second, curve.g)]
+        cases += [("add", "P + O", first, None), ("add", "O + O", None, None),
+                  ("dbl", "2 P", first, None), ("dbl", "2 G", curve.g, None), ("dbl", "2 O", None, None)]
+        for kind, label, one, two in cases:
+            for source in self.program.formula_sources(kind):
+                words, first_regs, second_srcs, result_regs, products = self.program.formula(kind, source)
+                name = "formula %s %s" % (kind, source)
+                job = Job(MODES["MODE_VALIDATE"], curve.index, ctx=self.ctx)
+                machine = Machine([decode(value) for value in words], job, {}, self.tsqrt[curve.index], None)
+                for reg, value in zip(first_regs, projective(one)):
+                    machine.bank[reg] = curve.mont(value)
+                second = () if kind == "dbl" else two if kind == "madd" else projective(two)
+                for src, value in zip(second_srcs, [curve.mont(v) for v in second]):
+                    if eb_src(src):
+                        machine.eb[machine.cur][src - SRC_EB] = value
+                    else:
+                        machine.bank[src] = value
+                try:
+                    cycles = machine.run(0)
+                except SimError as err:
+                    self.fail(name, "simulator stopped: %s" % err)
+                    continue
+                key = (name, curve.name, self.ctx)
+                if key in self.cycles and self.cycles[key][0] != cycles:
+                    self.fail(name, "cycle count varies with the data")
+                self.cycles[key] = (cycles, machine.mul_issues, machine.issues)
+                if machine.mul_issues != products:
+                    self.fail(name, "%d products, expected %d" % (machine.mul_issues, products))
+                rinv = pow(R, -1, p)
+                x, y, z = (machine.bank[reg] * rinv % p for reg in result_regs)
+                if kind == "dbl":
+                    expect = curve.add(one, one)
+                else:
+                    expect = curve.add(one, two)
+                if expect is None:
+                    good = x == 0 and z == 0 and y != 0
+                else:
+                    good = (z != 0 and (y * y * z - x ** 3 - curve.b * z ** 3) % p == 0 and
+                            curve.affine((x, y, z)) == expect)
+                if not good:
+                    self.fail(name, "%s %s gives (%x : %x : %x)" % (curve.name, label, x, y, z))
+
+    def check_inversion(self, curve):
+        """The inversion subroutine alone: r4 = r2^(p-2), r0 and r1 kept."""
+        rng = self.rng
+        p = curve.p
+        words, entry = self.program.call_program("inv", curve.index)
+        rom = [decode(value) for value in words]
+        names = {index: label for label, index in self.program.labels.items()}
+        for z in (0, 1, p - 1, rng.randrange(p), rng.randrange(p)):
+            job = Job(MODES["MODE_VALIDATE"], curve.index, ctx=self.ctx)
+            machine = Machine(rom, job, {}, self.tsqrt[curve.index], None)
+            kept = [rng.randrange(p), rng.randrange(p)]
+            machine.bank[:3] = kept + [curve.mont(z)]
+            try:
+                machine.run(entry)
+            except SimError as err:
+                self.fail("inversion", "simulator stopped: %s" % err)
+                return
+            for target, start, stop, _ in machine.profile:
+                key = (names[target], curve.name, self.ctx)
+                if key in self.calls and self.calls[key] != stop - start:
+                    self.fail("inversion", "cycle count varies with the data")
+                self.calls[key] = stop - start
+            expect = curve.mont(pow(z, p - 2, p))
+            if machine.bank[4] != expect or machine.bank[:2] != kept:
+                self.fail("inversion", "%s inverse of %x differs or r0, r1 not kept" % (curve.name, z))
+
     def count(self, name, curve):
         """Cycle count of a routine in context 0, None when it did not run."""
         return self.cycles.get((name, CURVES[curve].name, 0), (None,))[0]
@@ -1503,19 +1833,39 @@ class Checker:
                 self.fail("MODE_PEDHASH_U", "%s count %d above %d" % (job, count, budget))
         return rows
 
+    def check_tables(self):
+        """The square-root tables of the model against the constant package."""
+        try:
+            package = ts_package()
+        except (OSError, ValueError, AssertionError, AttributeError) as err:
+            self.fail("tables", "%s does not parse: %s" % (TSQRT_PKG.name, err))
+            return
+        if len(package) != len(TS_SELECT):
+            self.fail("tables", "%d square-root tables, expected %d" % (len(package), len(TS_SELECT)))
+            return
+        for sel, name in enumerate(TS_SELECT):
+            curve = next(curve for curve in CURVES if curve.name == name)
+            if package[sel] != tuple(self.tsqrt[curve.index]):
+                self.fail("tables", "square-root table %d differs from the %s tables" % (sel, name))
+
     def check_all(self, only=None):
+        """Every mode that a curve takes, and the formulas and the inversion of a
+        Weierstrass curve (FORMULAS in only)."""
+        self.check_tables()
         for curve in CURVES:
-            for mode in ["MODE_REDUCE", "MODE_COMMIT2", "MODE_COMMITN", "MODE_VALIDATE",
+            for mode in ["MODE_REDUCE", "MODE_HASH", "MODE_COMMIT2", "MODE_COMMITN", "MODE_VALIDATE",
                          "MODE_VARMUL", "MODE_BUILD", "MODE_BATCH", "MODE_PEDHASH"]:
-                if only and mode not in only:
+                if only and mode not in only or mode not in PK.curve_modes[curve.index]:
                     continue
-                if not self.program.has(MODES[mode], curve.index):
-                    print("SKIP %s %s: no routine" % (mode, curve.name))
+                if not self.program.has(MODES[engine_mode(mode)], curve.index):
+                    self.fail(mode, "%s takes the mode and has no routine" % curve.name)
                     continue
                 for run in range(self.runs):
                     self.ctx = run % 2
                     if mode == "MODE_REDUCE":
                         self.check_reduce(curve)
+                    elif mode == "MODE_HASH":
+                        self.check_hash(curve)
                     elif mode == "MODE_COMMIT2":
                         self.check_commit(curve, 2, mode)
                     elif mode == "MODE_COMMITN":
@@ -1527,6 +1877,11 @@ class Checker:
                         self.check_pedhashes(curve)
                     else:
                         self.check_varmul(curve, mode)
+            if isinstance(curve, Weierstrass) and (not only or "FORMULAS" in only):
+                for run in range(self.runs):
+                    self.ctx = run % 2
+                    self.check_formulas(curve)
+                    self.check_inversion(curve)
         self.ped_rows = self.ped_budgets()
         return self.errors
 
