@@ -239,7 +239,8 @@ module bdl_comb
     // slot stays until its job releases it, so that no BUILD can rewrite the
     // table under a running job.
     for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
-      illegal[slot] = !(slot_q[slot].state inside {SLOT_EMPTY, SLOT_BUILDING, SLOT_READY});
+      illegal[slot] = !(slot_q[slot].state inside {SLOT_EMPTY, SLOT_BUILDING, SLOT_READY}) ||
+          !(slot_q[slot].curve inside {CURVE_ED25519, CURVE_JUBJUB, CURVE_PALLAS});
       if (illegal[slot] || !SlotExists[slot]) begin
         slot_d[slot] = '0;
       end

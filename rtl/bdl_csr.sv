@@ -67,6 +67,7 @@ module bdl_csr
     R_SLOT_STATE,
     R_KEY_VALID,
     R_KEY_CLEAR,
+    R_SLOT_CURVE,
     R_RING_LO,
     R_RING_HI,
     R_RING_SIZE,
@@ -118,6 +119,7 @@ module bdl_csr
         REG_SLOT_STATE: hit.sel = R_SLOT_STATE;
         REG_KEY_VALID:  hit.sel = R_KEY_VALID;
         REG_KEY_CLEAR:  hit.sel = R_KEY_CLEAR;
+        REG_SLOT_CURVE: hit.sel = R_SLOT_CURVE;
         default:        hit.sel = R_NONE;
       endcase
     end
@@ -466,8 +468,14 @@ module bdl_csr
       R_SLOT_STATE: begin
         for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
           read_data[4*slot+:4] = {
-            slot_info_i[slot].owner, slot_info_i[slot].curve, slot_info_i[slot].state
+            slot_info_i[slot].owner, slot_info_i[slot].curve[0], slot_info_i[slot].state
           };
+        end
+      end
+      R_SLOT_CURVE: begin
+        for (int unsigned slot = 0; slot < MAX_SLOTS; slot++) begin
+          read_data[2*slot+:2] = (slot_info_i[slot].state == SLOT_EMPTY) ?
+              2'b00 : slot_info_i[slot].curve;
         end
       end
       R_KEY_VALID:  read_data = 32'(key_valid_i);

@@ -235,9 +235,14 @@ module bdl_ctx_job
     end
   end
 
-  // A refused shape raises the handoff fault in the top level, and the job
-  // ends at its start so that nothing is claimed, read or computed
-  assign shape_bad_o = ~job_shape_ok(job_q.mode, job_q.num_bases);
+  // A refused shape or curve raises the handoff fault in the top level, and
+  // the job ends at its start so that nothing is claimed, read or computed
+  logic shape_ok;
+  logic curve_ok;
+
+  assign shape_ok    = job_shape_ok(job_q.mode, job_q.num_bases);
+  assign curve_ok    = curve_mode_ok(job_q.mode, job_q.curve);
+  assign shape_bad_o = ~shape_ok | ~curve_ok;
 
   always_comb begin
     claim_o            = '0;

@@ -75,12 +75,15 @@ module bdl_engine
   localparam int unsigned WindowW = 6;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
 
-  // k and l windows per group of the spread, per curve
-  localparam logic [1:0][GroupLenW-1:0] KGroup = '{
+  // k and l windows per group of the spread, per curve. Pallas spreads no
+  // windows over groups and has no l chain, so both of its entries are 0.
+  localparam logic [NUM_CURVES-1:0][GroupLenW-1:0] KGroup = '{
+      GroupLenW'(0),
       GroupLenW'(var_windows(Cfg, CURVE_JUBJUB) / SPREAD_GROUPS),
       GroupLenW'(var_windows(Cfg, CURVE_ED25519) / SPREAD_GROUPS)
   };
-  localparam logic [1:0][GroupLenW-1:0] LGroup = '{
+  localparam logic [NUM_CURVES-1:0][GroupLenW-1:0] LGroup = '{
+      GroupLenW'(0),
       GroupLenW'(bdl_ucode_pkg::L_GROUP_JUBJUB),
       GroupLenW'(bdl_ucode_pkg::L_GROUP_ED25519)
   };
@@ -460,6 +463,13 @@ module bdl_engine
   a_run_curve :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> run_curve_q == curve_i)
   else $error("curve register out of step with the job");
+
+  // The ring refuses every mode that a curve has no routine for
+  a_curve_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> curve_mode_ok(
+      mode_i, curve_i
+  ))
+  else $error("routine started for a mode that the curve does not run");
 
   a_run_consts :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> u_frf.const_q == curve_consts(

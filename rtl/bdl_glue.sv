@@ -28,15 +28,16 @@ module bdl_glue
   // --------------------------------------------------------------------------
   // Descriptor hand-off check
   // --------------------------------------------------------------------------
-  // A descriptor that reaches a context with a mode or base count that the
-  // ring must have refused means the ring state is corrupt.
+  // A descriptor that reaches a context with a mode, curve or base count that
+  // the ring must have refused means the ring state is corrupt.
   logic handoff_fault;
 
   always_comb begin
     handoff_fault = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (desc_valid_i[c] && desc_ready_i[c]) begin
-        handoff_fault |= !job_shape_ok(desc_i[c].mode, desc_i[c].num_bases);
+        handoff_fault |= !job_shape_ok(desc_i[c].mode, desc_i[c].num_bases) ||
+            !curve_mode_ok(desc_i[c].mode, desc_i[c].curve);
       end
     end
   end

@@ -188,7 +188,8 @@ module bdl_ring_fetch
     // Checks
     desc_bad = 1'b0;
     if (dword0[0] > 8'(MODE_PEDHASH)) desc_bad = 1'b1;
-    if (dword0[1] > 8'(CURVE_JUBJUB)) desc_bad = 1'b1;
+    if (dword0[1] > 8'(CURVE_PALLAS)) desc_bad = 1'b1;
+    if (!curve_mode_ok(mode_e'(dword0[0]), curve_e'(dword0[1][1:0]))) desc_bad = 1'b1;
     if ((dword0[0] == 8'(MODE_COMMIT2)) && (dword0[2] != 8'd2)) desc_bad = 1'b1;
     if (((dword0[0] == 8'(MODE_COMMITN)) || ped) &&
         ((dword0[2] == 8'd0) || (dword0[2] > 8'(MAX_BASES)))) begin
@@ -244,7 +245,7 @@ module bdl_ring_fetch
     // Decoded fields, unused ones zero
     desc_dec = '0;
     desc_dec.mode = mode_e'(dword0[0]);
-    desc_dec.curve = curve_e'(dword0[1][0]);
+    desc_dec.curve = curve_e'(dword0[1][1:0]);
     desc_dec.num_bases = ((dword0[0] == 8'(MODE_COMMITN)) || (dword0[0] == 8'(MODE_BATCH)) || ped) ?
         dword0[2][BASES_W-1:0] : (dword0[0] == 8'(MODE_COMMIT2)) ? BASES_W'(2) : BASES_W'(1);
     desc_dec.build_slot = (dword0[0] == 8'(MODE_BUILD)) ? dword0[3][2:0] : 3'd0;

@@ -27,6 +27,7 @@
 #define BDL_REG_SLOT_STATE      0x01Cu
 #define BDL_REG_KEY_VALID       0x020u
 #define BDL_REG_KEY_CLEAR       0x024u
+#define BDL_REG_SLOT_CURVE      0x028u
 
 #define BDL_REG_CTX_BASE        0x100u
 #define BDL_REG_CTX_STRIDE      0x040u
@@ -54,7 +55,7 @@
  * ----------------------------------------------------------------------------
  */
 #define BDL_ID_VALUE            0x42444C45u
-#define BDL_VERSION_VALUE       0x00010401u
+#define BDL_VERSION_VALUE       0x00010402u
 
 #define BDL_CONFIG_SLOTS_SHIFT  0u
 #define BDL_CONFIG_SLOTS_MASK   0x0000000Fu
@@ -93,6 +94,11 @@
 #define BDL_SLOT_EMPTY          0u
 #define BDL_SLOT_BUILDING       1u
 #define BDL_SLOT_READY          2u
+
+/* SLOT_CURVE: two bits per table slot, 0 when EMPTY */
+#define BDL_SLOT_CURVE_SHIFT(slot)     (2u * (slot))
+#define BDL_SLOT_CURVE_MASK            0x3u
+#define BDL_SLOT_CURVE_FIELD(reg, slot) (((reg) >> BDL_SLOT_CURVE_SHIFT(slot)) & BDL_SLOT_CURVE_MASK)
 
 /* RING_LO, RING_SIZE, PROD and CONS. RING_LO, RING_HI, RING_SIZE and CONS
  * take a write only while CTRL.RUN is 0 and STATUS.busy reads 0, and ignore
@@ -134,7 +140,8 @@ enum bdl_mode {
 
 enum bdl_curve {
   BDL_CURVE_ED25519 = 0,
-  BDL_CURVE_JUBJUB  = 1
+  BDL_CURVE_JUBJUB  = 1,
+  BDL_CURVE_PALLAS  = 2
 };
 
 enum bdl_status {

@@ -665,7 +665,9 @@ module tb_bus;
         bad = 1'b1;
       end
     endcase
-    if (b[1] > 8'd1) bad = 1'b1;
+    // Curves 0 to 2, Pallas in REDUCE, VALIDATE and HASH only
+    if (b[1] > 8'd2) bad = 1'b1;
+    if ((b[1] == 8'd2) && !(mode inside {4, 5, 7})) bad = 1'b1;
     if ((b[6] != 0) || (b[7] != 0)) bad = 1'b1;
     for (int k = 0; k < 8; k++) if ((k < used) && (int'(b[8+k]) >= int'(Cfg.num_slots))) bad = 1'b1;
     if ((mode == 3) && (int'(b[3]) >= int'(Cfg.num_slots))) bad = 1'b1;
@@ -682,7 +684,7 @@ module tb_bus;
 
     dec            = '0;
     dec.mode       = mode_e'(b[0]);
-    dec.curve      = curve_e'(b[1][0]);
+    dec.curve      = curve_e'(b[1][1:0]);
     dec.num_bases  = (mode inside {1, 6, 8}) ? nb[BASES_W-1:0] :
         (mode == 0) ? BASES_W'(2) : BASES_W'(1);
     dec.build_slot = (mode == 3) ? b[3][2:0] : 3'd0;
@@ -762,7 +764,8 @@ module tb_bus;
 
     raw = '0;
     raw[7:0] = 8'(mode);
-    raw[15:8] = 8'($urandom_range(1));
+    raw[15:8] = (mode inside {MODE_REDUCE, MODE_VALIDATE, MODE_HASH}) ? 8'($urandom_range(2)) :
+        8'($urandom_range(1));
     raw[23:16] = 8'(nb);
     raw[31:24] = (mode == MODE_BUILD) ? 8'($urandom_range(Cfg.num_slots - 1)) :
         8'($urandom_range(255));
@@ -1230,7 +1233,11 @@ module tb_bus;
     desc_raw_t raw;
     exp_t e;
     int rules;
-    rules = 34;
+    mode_e pallas_refused[6] = '{
+        MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD, MODE_BATCH, MODE_PEDHASH
+    };
+    mode_e pallas_taken[3] = '{MODE_REDUCE, MODE_VALIDATE, MODE_HASH};
+    rules = 43;
     for (int rule = 0; rule < rules; rule++) begin
       unique case (rule)
         0: begin
@@ -1375,6 +1382,23 @@ module tb_bus;
           make_job(1, MODE_BATCH, raw, e);
           raw = set_byte(raw, 48 + $urandom_range(15), 8'h04);
         end
+        // Pallas in every mode that refuses it, and curves above 2
+        34, 35, 36, 37, 38, 39: begin
+          make_job(1, pallas_refused[rule-34], raw, e);
+          raw = set_byte(raw, 1, 8'd2);
+        end
+        40: begin
+          make_job(1, pallas_taken[$urandom_range(2)], raw, e);
+          raw = set_byte(raw, 1, 8'd3);
+        end
+        41: begin
+          make_job(1, pallas_taken[$urandom_range(2)], raw, e);
+          raw = set_byte(raw, 1, 8'h02 | (8'h04 << $urandom_range(5)));
+        end
+        42: begin
+          make_job(1, pallas_taken[$urandom_range(2)], raw, e);
+          raw = set_byte(raw, 1, 8'hff);
+        end
         default: begin
           make_job(1, MODE_VARMUL, raw, e);
           raw = set_word(raw, 4, e.result_addr + 64'd4);
@@ -1382,6 +1406,14 @@ module tb_bus;
       endcase
       e.bad = 1'b1;
       push_job(1, raw, e);
+
+      // A legal neighbour: Pallas in a mode that takes it
+      if (rule >= 34) begin
+        make_job(1, pallas_taken[rule%3], raw, e);
+        raw = set_byte(raw, 1, 8'd2);
+        push_job(1, raw, e);
+        continue;
+      end
 
       // A legal neighbour: ignored fields at odd values
       if (rule >= 27) begin

@@ -255,7 +255,7 @@ module tb_comb;
     request = '0;
     request.valid = 1'b1;
     request.build = ($urandom_range(0, 2) == 0);
-    request.curve = curve_e'($urandom_range(0, 1));
+    request.curve = curve_e'($urandom_range(0, 2));
     request.build_slot =
         3'($urandom_range(0, (slots > 4 || $urandom_range(0, 7) == 0) ? 7 : slots - 1));
     for (int pick = 0; pick < $urandom_range(0, 3); pick++) begin
@@ -813,6 +813,41 @@ module tb_comb;
     claim_op(0, build(CURVE_JUBJUB, 3), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
     claim_op(0, NoClaim, NoClaim, Failed, NoRelease, CLAIM_OK, CLAIM_OK);
     check_slot(0, 3, SLOT_EMPTY, CURVE_JUBJUB, 1'b0);
+
+    // Pallas slots, beside the Ed25519 slot 5
+    claim_op(0, build(CURVE_PALLAS, 1), build(CURVE_PALLAS, 0), NoRelease, NoRelease, CLAIM_OK,
+             CLAIM_OK);
+    check_slot(0, 1, SLOT_BUILDING, CURVE_PALLAS, 1'b0);
+    check_slot(0, 0, SLOT_BUILDING, CURVE_PALLAS, 1'b1);
+    claim_op(0, NoClaim, NoClaim, Built, Built, CLAIM_OK, CLAIM_OK);
+    check_slot(0, 1, SLOT_READY, CURVE_PALLAS, 1'b0);
+    check_slot(0, 0, SLOT_READY, CURVE_PALLAS, 1'b1);
+    check_slot(0, 5, SLOT_READY, CURVE_ED25519, 1'b1);
+
+    // A Pallas slot named by a job of another curve gives the slot status
+    claim_op(0, job(CURVE_ED25519, 8'h02), job(CURVE_JUBJUB, 8'h01), NoRelease, NoRelease,
+             CLAIM_SLOT, CLAIM_SLOT);
+    claim_op(0, job(CURVE_ED25519, 8'h21), job(CURVE_PALLAS, 8'h23), NoRelease, NoRelease,
+             CLAIM_SLOT, CLAIM_SLOT);
+    claim_op(0, job(CURVE_ED25519, 8'h20), job(CURVE_PALLAS, 8'h03), NoRelease, NoRelease,
+             CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, build(CURVE_PALLAS, 5), NoRelease, NoRelease, CLAIM_OK, CLAIM_BUSY);
+    claim_op(0, NoClaim, NoClaim, Failed, Failed, CLAIM_OK, CLAIM_OK);
+
+    // A slot rebuilt for another curve serves that curve alone
+    claim_op(0, NoClaim, build(CURVE_JUBJUB, 1), NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, job(CURVE_PALLAS, 8'h02), NoClaim, NoRelease, NoRelease, CLAIM_SLOT, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, NoRelease, Built, CLAIM_OK, CLAIM_OK);
+    check_slot(0, 1, SLOT_READY, CURVE_JUBJUB, 1'b1);
+    claim_op(0, job(CURVE_PALLAS, 8'h02), job(CURVE_JUBJUB, 8'h02), NoRelease, NoRelease,
+             CLAIM_SLOT, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, Failed, Failed, CLAIM_OK, CLAIM_OK);
+    claim_op(0, build(CURVE_PALLAS, 5), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, job(CURVE_ED25519, 8'h20), Built, NoRelease, CLAIM_OK, CLAIM_SLOT);
+    check_slot(0, 5, SLOT_READY, CURVE_PALLAS, 1'b0);
+    claim_op(0, job(CURVE_PALLAS, 8'h21), job(CURVE_PALLAS, 8'h20), NoRelease, NoRelease, CLAIM_OK,
+             CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, Failed, Failed, CLAIM_OK, CLAIM_OK);
   endtask
 
   task automatic test_slot_limit();
@@ -853,6 +888,26 @@ module tb_comb;
     fault_allowed = 1'b0;
     if (fault_seen[0] == faults_before) fail("illegal slot state raised no fault");
     check_slot(0, 6, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+
+    // Curve code 3 in a READY slot
+    claim_op(0, build(CURVE_PALLAS, 6), NoClaim, NoRelease, NoRelease, CLAIM_OK, CLAIM_OK);
+    claim_op(0, NoClaim, NoClaim, Built, NoRelease, CLAIM_OK, CLAIM_OK);
+    faults_before = fault_seen[0];
+    fault_allowed = 1'b1;
+    @(negedge clk);
+    m_slot[0][6].curve = curve_e'(2'd3);
+    force u_dut.slot_q[6] = m_slot[0][6];
+    @(negedge clk);
+    release u_dut.slot_q[6];
+    // The masks clear at the edge that saw the illegal code
+    m_mask[0][6] = '0;
+    @(negedge clk);
+    m_slot[0][6] = '0;
+    idle(3);
+    fault_allowed = 1'b0;
+    if (fault_seen[0] == faults_before) fail("illegal slot curve raised no fault");
+    check_slot(0, 6, SLOT_EMPTY, CURVE_ED25519, 1'b0);
+    claim_op(0, job(CURVE_PALLAS, 8'h40), NoClaim, NoRelease, NoRelease, CLAIM_SLOT, CLAIM_OK);
   endtask
 
   task automatic test_reset_in_traffic();

@@ -192,7 +192,8 @@ module tb_csr;
     word = {addr[11:2], 2'b00};
     if (word >= 12'h800 && word < 12'hA00) return K_KEY;
     if (word >= 12'h100 && word < 12'h180) return (word[5:0] < 6'h20) ? K_CTX : K_NONE;
-    if (word inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024}) begin
+    if (word inside {12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024,
+                     12'h028}) begin
       return K_GLOBAL;
     end
     return K_NONE;
@@ -235,7 +236,7 @@ module tb_csr;
       default: begin
         unique case (word)
           12'h000: return 32'h4244_4C45;
-          12'h004: return 32'h0001_0401;
+          12'h004: return 32'h0001_0402;
           12'h008: return {16'h0, 8'd8, 4'd2, Cfg.num_slots};
           12'h010: return 32'(m_irq_status);
           12'h014: return 32'(m_irq_enable);
@@ -244,12 +245,21 @@ module tb_csr;
             logic [31:0] value;
             for (int slot = 0; slot < 8; slot++) begin
               value[4*slot+:4] = {
-                slot_info[slot].owner, slot_info[slot].curve, 2'(slot_info[slot].state)
+                slot_info[slot].owner, slot_info[slot].curve[0], 2'(slot_info[slot].state)
               };
             end
             return value;
           end
           12'h020: return 32'(m_valid);
+          // Two bits of curve per slot, 0 for an EMPTY slot whatever its curve field
+          12'h028: begin
+            logic [31:0] value;
+            value = '0;
+            for (int slot = 0; slot < 8; slot++) begin
+              if (slot_info[slot].state != SLOT_EMPTY) value[2*slot+:2] = 2'(slot_info[slot].curve);
+            end
+            return value;
+          end
           default: return '0;
         endcase
       end
@@ -593,7 +603,7 @@ module tb_csr;
     for (int slot = 0; slot < MAX_SLOTS; slot++) begin
       slot_info[slot] <= '{
           state: slot_state_e'($urandom_range(0, 2)),
-          curve: curve_e'($urandom_range(0, 1)),
+          curve: curve_e'($urandom_range(0, 2)),
           owner: 1'($urandom)
       };
     end
@@ -602,7 +612,7 @@ module tb_csr;
   endtask
 
   // Addresses drawn by the random phase
-  localparam logic [11:0] Globals[9] = '{
+  localparam logic [11:0] Globals[10] = '{
       12'h000,
       12'h004,
       12'h008,
@@ -611,11 +621,12 @@ module tb_csr;
       12'h018,
       12'h01C,
       12'h020,
-      12'h024
+      12'h024,
+      12'h028
   };
   localparam logic [11:0] Unmapped[10] = '{
       12'h00C,
-      12'h028,
+      12'h02C,
       12'h0FC,
       12'h120,
       12'h13C,
@@ -629,7 +640,7 @@ module tb_csr;
   function automatic logic [11:0] random_addr();
     int unsigned pick;
     pick = $urandom_range(0, 99);
-    if (pick < 25) return Globals[$urandom_range(0, 8)];
+    if (pick < 25) return Globals[$urandom_range(0, 9)];
     if (pick < 65) return 12'h100 + 12'(64 * $urandom_range(0, 1)) + 12'(4 * $urandom_range(0, 7));
     if (pick < 90) return 12'h800 + 12'(64 * $urandom_range(0, 7)) + 12'(4 * $urandom_range(0, 15));
     if (pick < 95) return Unmapped[$urandom_range(0, 9)];
@@ -664,7 +675,7 @@ module tb_csr;
   // Tests
   // ==========================================================================
   task automatic test_reset_values();
-    for (int index = 0; index < 9; index++) read_check(Globals[index]);
+    for (int index = 0; index < 10; index++) read_check(Globals[index]);
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       for (int reg_index = 0; reg_index < 8; reg_index++) begin
         read_check(12'h100 + 12'(64 * ctx) + 12'(4 * reg_index));
@@ -683,13 +694,47 @@ module tb_csr;
   endtask
 
   task automatic test_read_only();
-    logic [11:0] ro[8] = '{12'h000, 12'h004, 12'h008, 12'h01C, 12'h020, 12'h11C, 12'h118, 12'h15C};
-    for (int index = 0; index < 8; index++) begin
+    logic [11:0] ro[9] = '{
+        12'h000, 12'h004, 12'h008, 12'h01C, 12'h020, 12'h028, 12'h11C, 12'h118, 12'h15C
+    };
+    for (int index = 0; index < 9; index++) begin
       write_check(ro[index], 32'hFFFF_FFFF);
       read_check(ro[index]);
     end
     write_check(12'h024, 32'h0);
     read_check(12'h024);
+    check_outputs();
+  endtask
+
+  // Slot states of each curve, with literal expectations for the model too
+  task automatic slot_pattern(input slot_state_e state, input int curve_step,
+                              input logic [31:0] want_state, input logic [31:0] want_curve);
+    logic [1:0] resp;
+    for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+      slot_info[slot] <= '{
+          state: state,
+          curve: curve_e'((curve_step == 0) ? 2 : (slot % 3)),
+          owner: (curve_step == 0) ? 1'b1 : 1'(slot % 2)
+      };
+    end
+    @(posedge clk);
+    if (expect_read(12'h01C, resp) !== want_state) fail("slot state model disagrees");
+    if (expect_read(12'h028, resp) !== want_curve) fail("slot curve model disagrees");
+    read_check(12'h01C);
+    read_check(12'h028);
+    write_check(12'h028, 32'hFFFF_FFFF);
+    read_check(12'h028);
+  endtask
+
+  task automatic test_slot_curve();
+    slot_pattern(SLOT_READY, 0, 32'hAAAA_AAAA, 32'h0000_AAAA);
+    slot_pattern(SLOT_BUILDING, 0, 32'h9999_9999, 32'h0000_AAAA);
+    slot_pattern(SLOT_EMPTY, 0, 32'h8888_8888, 32'h0000_0000);
+    slot_pattern(SLOT_BUILDING, 1, 32'hD195_91D1, 32'h0000_4924);
+    slot_pattern(SLOT_READY, 1, 32'hE2A6_A2E2, 32'h0000_4924);
+    slot_info <= '0;
+    @(posedge clk);
+    read_check(12'h028);
     check_outputs();
   endtask
 
@@ -1507,6 +1552,7 @@ module tb_csr;
     test_reset_values();
     test_unmapped();
     test_read_only();
+    test_slot_curve();
     randomize_inputs();
     ring_sts[0].busy <= 1'b0;
     ring_sts[1].busy <= 1'b0;

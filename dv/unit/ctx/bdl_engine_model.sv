@@ -85,6 +85,7 @@ module bdl_engine
   int unsigned        bad_starts;
   int unsigned        param_changes;
   mode_e              snap_mode;
+  curve_e             snap_curve;
   fe_t         [ 7:0] snap_opl;
   fe_t         [ 7:0] snap_oph;
   fe_t                snap_pt;
@@ -165,6 +166,7 @@ module bdl_engine
       aborts         <= 0;
       bad_starts     <= 0;
       snap_mode      <= MODE_COMMIT2;
+      snap_curve     <= CURVE_ED25519;
       snap_opl       <= '0;
       snap_oph       <= '0;
       snap_pt        <= '0;
@@ -177,6 +179,7 @@ module bdl_engine
         count          <= 1;
         starts         <= starts + 1;
         snap_mode      <= mode_i;
+        snap_curve     <= curve_i;
         snap_opl       <= opl_i;
         snap_oph       <= oph_i;
         snap_pt        <= pt_i;

@@ -556,8 +556,18 @@ module tb_ctx;
         int'(d.num_bases) : (d.mode == MODE_VARMUL) ? 1 : 0;
   endfunction
 
+  // Blinding factors of 128, 64 and 160 bits
   function automatic int words_per_scalar(input curve_e curve);
-    return (curve == CURVE_ED25519) ? 4 : 2;
+    unique case (curve)
+      CURVE_ED25519: return 4;
+      CURVE_JUBJUB:  return 2;
+      default:       return 5;
+    endcase
+  endfunction
+
+  // Pallas runs REDUCE, VALIDATE and HASH alone so far
+  function automatic bit curve_refused(input bdl_desc_t d);
+    return (d.curve == CURVE_PALLAS) && !(d.mode inside {MODE_REDUCE, MODE_VALIDATE, MODE_HASH});
   endfunction
 
   // Entropy words of a job, counted independently of the package function
@@ -956,10 +966,11 @@ module tb_ctx;
     jobs_run++;
 
     // Expected outcome
-    exp_claim = mode_claims(job_desc.mode) && !key_bad(job_desc) && job_abort_at != AT_START;
-    exp_req = batch && !key_bad(job_desc) && job_abort_at != AT_START;
+    exp_claim = mode_claims(job_desc.mode) && !key_bad(job_desc) && job_abort_at != AT_START &&
+        !curve_refused(job_desc);
+    exp_req = batch && !key_bad(job_desc) && job_abort_at != AT_START && !curve_refused(job_desc);
     exp_fetch = !key_bad(job_desc) && !(job_abort_at inside {AT_START, AT_CLAIM}) &&
-        (!mode_claims(job_desc.mode) || claim_answer == CLAIM_OK);
+        (!mode_claims(job_desc.mode) || claim_answer == CLAIM_OK) && !curve_refused(job_desc);
     // Every start of a job that claims slots for its bases loads the mask
     // copies, but only a held claim has them checked. A mask fault in the
     // fetch follows the mask load, and one in the run acts as an engine fault.
@@ -973,6 +984,7 @@ module tb_ctx;
         && !mask_run;
     exp_faults = 0;
     if (job_abort_at == AT_START) exp_code = ST_ABORTED;
+    else if (curve_refused(job_desc)) exp_code = ST_FAULT;
     else if (key_bad(job_desc)) exp_code = ST_KEY;
     else if (mode_claims(job_desc.mode) && claim_answer == CLAIM_SLOT) exp_code = ST_SLOT;
     else if (mode_claims(job_desc.mode) && claim_answer != CLAIM_OK) exp_code = ST_BUSY;
@@ -1148,6 +1160,10 @@ module tb_ctx;
       if (dut.u_engine.snap_mode != exp_eng_mode)
         fail($sformatf(
              "engine routine %s, expected %s", dut.u_engine.snap_mode.name(), exp_eng_mode.name()));
+      if (dut.u_engine.snap_curve != job_desc.curve)
+        fail($sformatf(
+             "engine curve %s, expected %s", dut.u_engine.snap_curve.name(), job_desc.curve.name()
+             ));
     end
 
     // Mask copies, mask faults and drops
@@ -1219,9 +1235,11 @@ module tb_ctx;
   task automatic random_job(input mode_e mode);
     int scalars;
     int bits;
+    int curves;
+    curves         = (mode inside {MODE_REDUCE, MODE_VALIDATE}) ? 3 : 2;
     job_desc       = '0;
     job_desc.mode  = mode;
-    job_desc.curve = curve_e'($urandom_range(0, 1));
+    job_desc.curve = curve_e'($urandom_range(0, curves - 1));
     if (mode == MODE_COMMITN) job_desc.num_bases = BASES_W'($urandom_range(1, 8));
     else if (mode == MODE_BATCH) job_desc.num_bases = BASES_W'($urandom_range(1, BATCH_MAX));
     else job_desc.num_bases = BASES_W'(2);
@@ -1331,6 +1349,32 @@ module tb_ctx;
     run_job();
   endtask
 
+  // Pallas in a mode that it does not run ends at the start with FAULT,
+  // before the key and slot checks, and claims, reads and computes nothing
+  task automatic test_refused_curve();
+    mode_e modes[7] = '{
+        MODE_COMMIT2,
+        MODE_COMMITN,
+        MODE_VARMUL,
+        MODE_BUILD,
+        MODE_BATCH,
+        MODE_PEDHASH,
+        MODE_COMMIT2
+    };
+    load_keys();
+    foreach (modes[m]) begin
+      random_job(modes[m]);
+      job_desc.curve = CURVE_PALLAS;
+      if (m == 6) begin
+        keys_valid[4] = 1'b0;
+        job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd4, scalar: 3'd0};
+        claim_answer = CLAIM_SLOT;
+      end
+      run_job();
+    end
+    load_keys();
+  endtask
+
   task automatic test_key_override();
     random_job(MODE_COMMIT2);
     job_desc.key_sel[0] = '{en: 1'b1, slot: 3'd3, scalar: 3'd1};
@@ -1421,8 +1465,9 @@ module tb_ctx;
         MODE_REDUCE,
         MODE_VALIDATE
     };
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < 3; c++) begin
       foreach (modes[m]) begin
+        if (c == 2 && !(modes[m] inside {MODE_REDUCE, MODE_VALIDATE})) continue;
         for (int n = 1; n <= ((modes[m] == MODE_COMMITN) ? 8 : 1); n++) begin
           random_job(modes[m]);
           job_desc.curve = curve_e'(c);
@@ -1847,7 +1892,7 @@ module tb_ctx;
     int pick;
     job_desc           = '0;
     job_desc.mode      = MODE_HASH;
-    job_desc.curve     = curve_e'($urandom_range(0, 1));
+    job_desc.curve     = curve_e'($urandom_range(0, 2));
     job_desc.num_bases = BASES_W'(1);
     job_desc.tag       = 16'($urandom);
     dest               = $urandom_range(0, 1);
@@ -2003,6 +2048,7 @@ module tb_ctx;
       exp_opl[1] = hash_value[511:256];
       exp_z      = (entropy_log.size() > 0) ? FE_W'(entropy_log[0] | 32'd1) : '0;
       if (dut.u_engine.snap_mode != MODE_REDUCE) fail("HASH digest not reduced as REDUCE");
+      if (dut.u_engine.snap_curve != job_desc.curve) fail("HASH digest reduced on another curve");
       if (dut.u_engine.snap_opl != exp_opl) fail("HASH digest not in the operand buffer");
       if (dut.u_engine.snap_oph != '0 || dut.u_engine.snap_pt != '0) fail("HASH operands wrong");
       if (dut.u_engine.snap_z != exp_z) fail("HASH entropy word wrong");
@@ -2128,6 +2174,7 @@ module tb_ctx;
     test_modes();
     test_key_status();
     test_slot_status();
+    test_refused_curve();
     test_key_override();
     test_bus_error();
     test_alignment();
