@@ -1,36 +1,19 @@
 // ============================================================================
-// bdl_ref_pallas_pkg.sv : Pallas reference model
+// bdl_ref_pallas_pkg.sv : Pallas blinding, walks and self-check
 // ============================================================================
 
-// Every function and task is kept out of line in Verilator, as in bdl_ref_pkg.
+// The curve constants, field arithmetic, group law and encoding of Pallas
+// sit in bdl_ref_pkg, whose job model needs them. Every function and task is
+// kept out of line in Verilator, as there.
 package bdl_ref_pallas_pkg;
 
   import bdl_pkg::*;
   import bdl_ref_pkg::*;
 
   // --------------------------------------------------------------------------
-  // Curve constants
-  // --------------------------------------------------------------------------
-  // y^2 = x^3 + 5 over F_p, prime order q, generator (-1, 2), as the Pasta
-  // curves are published. The published decimal forms of p and q are
-  // 2^254 plus the low parts below, which the self-check compares.
-  localparam fe_t PALLAS_P =
-      256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000001;
-  localparam fe_t PALLAS_Q =
-      256'h4000000000000000_0000000000000000_224698fc0994a8dd_8c46eb2100000001;
-  localparam fe_t PALLAS_B = 256'd5;
-  localparam fe_t PALLAS_GX =
-      256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000000;
-  localparam fe_t PALLAS_GY = 256'd2;
-
-  localparam string PALLAS_P_LOW = "45560315531419706090280762371685220353";
-  localparam string PALLAS_Q_LOW = "45560315531506369815346746415080538113";
-
-  // --------------------------------------------------------------------------
   // Geometry
   // --------------------------------------------------------------------------
   localparam int unsigned PALLAS_Q_BITS        = 255;
-  localparam int unsigned PALLAS_TWO_ADICITY   = 32;
   localparam int unsigned PALLAS_BLIND_W       = 160;
   localparam int unsigned PALLAS_BLINDED_BITS  = PALLAS_Q_BITS + PALLAS_BLIND_W;
   localparam int unsigned PALLAS_COMB_COLS     = 18;
@@ -50,25 +33,6 @@ package bdl_ref_pallas_pkg;
   typedef logic [PALLAS_BLIND_W-1:0] pallas_rho_t;
   typedef logic signed [PALLAS_SCALAR_W+1:0] pallas_sum_t;
 
-  // Affine point, the identity flagged with x = y = 0
-  typedef struct packed {
-    logic identity;
-    fe_t  x;
-    fe_t  y;
-  } pallas_pt_t;
-
-  typedef enum logic [1:0] {
-    PALLAS_DEC_OK         = 2'd0,
-    PALLAS_DEC_X_RANGE    = 2'd1,
-    PALLAS_DEC_NON_SQUARE = 2'd2,
-    PALLAS_DEC_IDENTITY   = 2'd3
-  } pallas_dec_e;
-
-  typedef struct packed {
-    pallas_dec_e verdict;
-    pallas_pt_t  pt;
-  } pallas_decoded_t;
-
   // Odd digit of one VARMUL window
   typedef struct packed {
     logic signed [PALLAS_VAR_DIGIT_W:0] digit;
@@ -80,16 +44,6 @@ package bdl_ref_pallas_pkg;
   typedef pallas_pt_t [COMB_TABLES-1:0][TABLE_ENTRIES-1:0] pallas_comb_table_t;
   typedef pallas_pt_t [PALLAS_VAR_ENTRIES-1:0] pallas_var_table_t;
   typedef pallas_pt_t pallas_points_t[BATCH_MAX];
-
-  // Montgomery constants of one modulus, R = 2^256
-  typedef struct packed {
-    fe_t         modulus;
-    fe_t         r1;
-    fe_t         r2;
-    fe_t         r3;
-    fe_t         nr2;
-    logic [63:0] ninv;
-  } pallas_mod_t;
 
   typedef struct packed {
     status_e code;
@@ -103,266 +57,6 @@ package bdl_ref_pallas_pkg;
     fe_t        result;
     logic [7:0] index;
   } pallas_batch_expect_t;
-
-  // --------------------------------------------------------------------------
-  // Field and scalar arithmetic
-  // --------------------------------------------------------------------------
-  function automatic fe_t pallas_f_add(input fe_t a, input fe_t b);
-    /*verilator no_inline_task*/
-    return mod_add(a, b, PALLAS_P);
-  endfunction
-
-  function automatic fe_t pallas_f_sub(input fe_t a, input fe_t b);
-    /*verilator no_inline_task*/
-    return mod_sub(a, b, PALLAS_P);
-  endfunction
-
-  function automatic fe_t pallas_f_mul(input fe_t a, input fe_t b);
-    /*verilator no_inline_task*/
-    return mod_mul(a, b, PALLAS_P);
-  endfunction
-
-  function automatic fe_t pallas_f_neg(input fe_t a);
-    /*verilator no_inline_task*/
-    return mod_sub('0, a, PALLAS_P);
-  endfunction
-
-  function automatic fe_t pallas_f_inv(input fe_t a);
-    /*verilator no_inline_task*/
-    return mod_inv(a, PALLAS_P);
-  endfunction
-
-  function automatic fe_t pallas_f_pow(input fe_t a, input fe_t e);
-    /*verilator no_inline_task*/
-    return mod_pow(a, e, PALLAS_P);
-  endfunction
-
-  function automatic logic pallas_is_square(input fe_t a);
-    /*verilator no_inline_task*/
-    return mod_is_square(a, PALLAS_P);
-  endfunction
-
-  // Odd part t of p - 1
-  function automatic fe_t pallas_odd_part();
-    /*verilator no_inline_task*/
-    return (PALLAS_P - fe_t'(1)) >> PALLAS_TWO_ADICITY;
-  endfunction
-
-  // Primitive 2^32-th root of unity 5^t, 5 being a non-residue
-  function automatic fe_t pallas_root_of_unity();
-    /*verilator no_inline_task*/
-    return pallas_f_pow(PALLAS_B, pallas_odd_part());
-  endfunction
-
-  function automatic root_t pallas_sqrt(input fe_t a);
-    /*verilator no_inline_task*/
-    return mod_sqrt(a, PALLAS_P);
-  endfunction
-
-  function automatic fe_t pallas_s_reduce(input fe_t k);
-    /*verilator no_inline_task*/
-    return mod_reduce(wide_t'(k), PALLAS_Q);
-  endfunction
-
-  // Wide reduction of REDUCE, HASH and PEDHASH
-  function automatic fe_t pallas_reduce_wide(input wide_t x);
-    /*verilator no_inline_task*/
-    return mod_reduce(x, PALLAS_Q);
-  endfunction
-
-  function automatic fe_t pallas_s_add(input fe_t a, input fe_t b);
-    /*verilator no_inline_task*/
-    return mod_add(pallas_s_reduce(a), pallas_s_reduce(b), PALLAS_Q);
-  endfunction
-
-  function automatic fe_t pallas_s_mul(input fe_t a, input fe_t b);
-    /*verilator no_inline_task*/
-    return mod_mul(a, b, PALLAS_Q);
-  endfunction
-
-  // R, R^2, R^3 and -R^2 mod M, and -M^-1 mod 2^64
-  function automatic pallas_mod_t pallas_mont_constants(input fe_t m);
-    /*verilator no_inline_task*/
-    pallas_mod_t res;
-    logic [63:0] inverse = 64'd1;
-    res.modulus = m;
-    res.r1  = mod_reduce({255'b0, 1'b1, 256'b0}, m);
-    res.r2  = mod_mul(res.r1, res.r1, m);
-    res.r3  = mod_mul(res.r2, res.r1, m);
-    res.nr2 = mod_sub('0, res.r2, m);
-    for (int i = 0; i < 6; i++) inverse = inverse * (64'd2 - m[63:0] * inverse);
-    res.ninv = -inverse;
-    return res;
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Group law, affine
-  // --------------------------------------------------------------------------
-  function automatic pallas_pt_t pallas_identity();
-    /*verilator no_inline_task*/
-    return '{identity: 1'b1, x: '0, y: '0};
-  endfunction
-
-  function automatic pallas_pt_t pallas_point(input fe_t x, input fe_t y);
-    /*verilator no_inline_task*/
-    return '{identity: 1'b0, x: x, y: y};
-  endfunction
-
-  function automatic pallas_pt_t pallas_generator();
-    /*verilator no_inline_task*/
-    return pallas_point(PALLAS_GX, PALLAS_GY);
-  endfunction
-
-  function automatic fe_t pallas_curve_rhs(input fe_t x);
-    /*verilator no_inline_task*/
-    return pallas_f_add(pallas_f_mul(pallas_f_mul(x, x), x), PALLAS_B);
-  endfunction
-
-  function automatic logic pallas_on_curve(input pallas_pt_t pt);
-    /*verilator no_inline_task*/
-    if (pt.identity) return pt.x == '0 && pt.y == '0;
-    if (pt.x >= PALLAS_P || pt.y >= PALLAS_P) return 1'b0;
-    return pallas_f_mul(pt.y, pt.y) == pallas_curve_rhs(pt.x);
-  endfunction
-
-  function automatic logic pallas_equal(input pallas_pt_t a, input pallas_pt_t b);
-    /*verilator no_inline_task*/
-    if (a.identity || b.identity) return a.identity && b.identity;
-    return a.x == b.x && a.y == b.y;
-  endfunction
-
-  function automatic pallas_pt_t pallas_neg(input pallas_pt_t a);
-    /*verilator no_inline_task*/
-    if (a.identity) return a;
-    return pallas_point(a.x, pallas_f_neg(a.y));
-  endfunction
-
-  // No point has y = 0, since the group order is odd
-  function automatic pallas_pt_t pallas_dbl(input pallas_pt_t a);
-    /*verilator no_inline_task*/
-    fe_t slope, x3, y3;
-    if (a.identity || a.y == '0) return pallas_identity();
-    slope = pallas_f_mul(pallas_f_mul(fe_t'(3), pallas_f_mul(a.x, a.x)),
-                         pallas_f_inv(pallas_f_add(a.y, a.y)));
-    x3 = pallas_f_sub(pallas_f_mul(slope, slope), pallas_f_add(a.x, a.x));
-    y3 = pallas_f_sub(pallas_f_mul(slope, pallas_f_sub(a.x, x3)), a.y);
-    return pallas_point(x3, y3);
-  endfunction
-
-  function automatic pallas_pt_t pallas_add(input pallas_pt_t a, input pallas_pt_t b);
-    /*verilator no_inline_task*/
-    fe_t slope, x3, y3;
-    if (a.identity) return b;
-    if (b.identity) return a;
-    if (a.x == b.x) return (a.y == b.y) ? pallas_dbl(a) : pallas_identity();
-    slope = pallas_f_mul(pallas_f_sub(b.y, a.y), pallas_f_inv(pallas_f_sub(b.x, a.x)));
-    x3 = pallas_f_sub(pallas_f_sub(pallas_f_mul(slope, slope), a.x), b.x);
-    y3 = pallas_f_sub(pallas_f_mul(slope, pallas_f_sub(a.x, x3)), a.y);
-    return pallas_point(x3, y3);
-  endfunction
-
-  function automatic pallas_pt_t pallas_sub(input pallas_pt_t a, input pallas_pt_t b);
-    /*verilator no_inline_task*/
-    return pallas_add(a, pallas_neg(b));
-  endfunction
-
-  // Binary ladder over a 512-bit multiplier, no reduction
-  function automatic pallas_pt_t pallas_mul_wide(input wide_t k, input pallas_pt_t pt);
-    /*verilator no_inline_task*/
-    pallas_pt_t acc = pallas_identity();
-    int top = -1;
-    for (int i = 511; i >= 0; i--) begin
-      if (k[i]) begin
-        top = i;
-        break;
-      end
-    end
-    for (int i = top; i >= 0; i--) begin
-      acc = pallas_dbl(acc);
-      if (k[i]) acc = pallas_add(acc, pt);
-    end
-    return acc;
-  endfunction
-
-  function automatic pallas_pt_t pallas_mul(input fe_t k, input pallas_pt_t pt);
-    /*verilator no_inline_task*/
-    return pallas_mul_wide(wide_t'(k), pt);
-  endfunction
-
-  // (k mod q) P
-  function automatic pallas_pt_t pallas_mul_mod(input fe_t k, input pallas_pt_t pt);
-    /*verilator no_inline_task*/
-    return pallas_mul(pallas_s_reduce(k), pt);
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Encoding
-  // --------------------------------------------------------------------------
-  // x little-endian with y mod 2 in bit 255, the identity as zero bytes
-  function automatic fe_t pallas_encode(input pallas_pt_t pt);
-    /*verilator no_inline_task*/
-    if (pt.identity) return '0;
-    return {pt.y[0], pt.x[254:0]};
-  endfunction
-
-  // The identity encoding decodes to the identity with its own verdict,
-  // which a job base rejects and an operand of the group law accepts
-  function automatic pallas_decoded_t pallas_decode(input fe_t enc);
-    /*verilator no_inline_task*/
-    fe_t x = {1'b0, enc[254:0]};
-    logic sign = enc[255];
-    root_t root;
-    pallas_decoded_t res;
-
-    res.pt = pallas_identity();
-    if (x >= PALLAS_P) begin
-      res.verdict = PALLAS_DEC_X_RANGE;
-      return res;
-    end
-    if (enc == '0) begin
-      res.verdict = PALLAS_DEC_IDENTITY;
-      return res;
-    end
-    root = pallas_sqrt(pallas_curve_rhs(x));
-    if (!root.ok) begin
-      res.verdict = PALLAS_DEC_NON_SQUARE;
-      return res;
-    end
-    res.verdict = PALLAS_DEC_OK;
-    res.pt = pallas_point(x, (root.value[0] == sign) ? root.value : pallas_f_neg(root.value));
-    return res;
-  endfunction
-
-  // A point of the group law, the identity included
-  function automatic logic pallas_decodes(input pallas_dec_e verdict);
-    /*verilator no_inline_task*/
-    return verdict inside {PALLAS_DEC_OK, PALLAS_DEC_IDENTITY};
-  endfunction
-
-  // --------------------------------------------------------------------------
-  // Random points
-  // --------------------------------------------------------------------------
-  function automatic fe_t pallas_rand_scalar();
-    /*verilator no_inline_task*/
-    return pallas_reduce_wide(rand_wide());
-  endfunction
-
-  function automatic pallas_pt_t pallas_rand_point();
-    /*verilator no_inline_task*/
-    fe_t k;
-    do k = pallas_rand_scalar(); while (k == '0);
-    return pallas_mul(k, pallas_generator());
-  endfunction
-
-  // x < p whose x^3 + 5 is a non-square, with a random sign
-  function automatic fe_t pallas_non_square_enc();
-    /*verilator no_inline_task*/
-    fe_t x;
-    forever begin
-      x = rand_fe() % PALLAS_P;
-      if (!pallas_is_square(pallas_curve_rhs(x))) return {1'($urandom()), x[254:0]};
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Jobs
@@ -408,11 +102,6 @@ package bdl_ref_pallas_pkg;
     res.has_result = 1'b1;
     res.result = pallas_encode(pallas_mul_mod(k, dec.pt));
     return res;
-  endfunction
-
-  function automatic status_e pallas_validate(input fe_t enc);
-    /*verilator no_inline_task*/
-    return (pallas_decode(enc).verdict == PALLAS_DEC_OK) ? ST_OK : ST_INVALID;
   endfunction
 
   // S = sum (c_i mod q) P_i over the bases, first rejected base by index
@@ -737,6 +426,11 @@ package bdl_ref_pallas_pkg;
     end
     if (PALLAS_Q <= PALLAS_P || PALLAS_Q - PALLAS_P - fe_t'(1) >= (fe_t'(1) << 128)) begin
       $display("MODEL Pallas: q is outside the Hasse interval of p");
+      errors++;
+    end
+    if (int'(CFG.curve[CURVE_PALLAS].blind_w) != PALLAS_BLIND_W) begin
+      $display("MODEL Pallas: the configuration blinds with %0d bits, not %0d",
+               CFG.curve[CURVE_PALLAS].blind_w, PALLAS_BLIND_W);
       errors++;
     end
     for (int m = 0; m < 2; m++) begin
@@ -1105,6 +799,110 @@ package bdl_ref_pallas_pkg;
     if (batch.code != ST_INVALID || batch.index != 8'd2 || batch.has_result ||
         pallas_batch(3, c, enc).index != 8'd1) begin
       $display("MODEL Pallas: BATCH rejects base %0d with code %h", batch.index, batch.code);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // The job model on Pallas: REDUCE and HASH mod q, VALIDATE by the
+  // decompression rules, BAD_DESC in every other mode and for a curve past
+  // Pallas, and the Edwards curves as before
+  function automatic int unsigned pallas_check_job_model();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    mode_e refused[6] = '{MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD, MODE_BATCH,
+                          MODE_PEDHASH};
+    fe_t invalid[4] = '{'0, PALLAS_P, fe_t'(1) << 255, pallas_non_square_enc()};
+    bdl_desc_t desc = '0;
+    opnd_t opnd = '0;
+    key_t [7:0] keys = '0;
+    slot_model_t [7:0] slots = '0;
+    batch_records_t recs = '{default: '0};
+    job_expect_t res;
+    batch_expect_t batch;
+    hash_expect_t hash[2];
+    wide_t x = rand_wide();
+    byte_q_t msg = hash_message($urandom(), 300);
+    logic [127:0] person = {$urandom(), $urandom(), $urandom(), $urandom()};
+
+    desc.mode = MODE_REDUCE;
+    desc.curve = CURVE_PALLAS;
+    opnd[511:0] = x;
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    if (res.code != ST_OK || !res.has_result || res.result != pallas_reduce_wide(x) ||
+        res.result >= PALLAS_Q) begin
+      $display("MODEL Pallas: REDUCE gives code %h and %h", res.code, res.result);
+      errors++;
+    end
+    desc.curve = CURVE_JUBJUB;
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    if (res.code != ST_OK || res.result != mod_reduce(x, CFG.curve[CURVE_JUBJUB].l.modulus)) begin
+      $display("MODEL Pallas: REDUCE on Jubjub no longer reduces mod l");
+      errors++;
+    end
+
+    desc.mode = MODE_VALIDATE;
+    desc.curve = CURVE_PALLAS;
+    opnd = '0;
+    opnd[255:0] = pallas_encode(pallas_rand_point());
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    if (res.code != ST_OK || res.has_result) begin
+      $display("MODEL Pallas: VALIDATE of a valid point gives code %h", res.code);
+      errors++;
+    end
+    foreach (invalid[i]) begin
+      opnd[255:0] = invalid[i];
+      res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+      if (res.code != ST_INVALID || res.has_result) begin
+        $display("MODEL Pallas: VALIDATE of %h gives code %h", invalid[i], res.code);
+        errors++;
+      end
+    end
+
+    foreach (refused[i]) begin
+      desc = '0;
+      desc.mode = refused[i];
+      desc.curve = CURVE_PALLAS;
+      desc.num_bases = (refused[i] == MODE_COMMIT2) ? base_idx_t'(2) : base_idx_t'(1);
+      desc.msg_len = 16'd1;
+      res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+      batch = expect_batch(desc, recs);
+      if ((refused[i] == MODE_BATCH) ? batch.code != ST_BAD_DESC : res.code != ST_BAD_DESC) begin
+        $display("MODEL Pallas: mode %0d is not refused", refused[i]);
+        errors++;
+      end
+      desc.curve = CURVE_ED25519;
+      res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+      batch = expect_batch(desc, recs);
+      if (((refused[i] == MODE_BATCH) ? batch.code : res.code) == ST_BAD_DESC) begin
+        $display("MODEL Pallas: mode %0d on Ed25519 is refused", refused[i]);
+        errors++;
+      end
+    end
+    desc = '0;
+    desc.curve = curve_e'(3);
+    foreach (refused[i]) begin
+      if (!curve_refused(8'd3, refused[i]) || !curve_refused(8'hff, refused[i]) ||
+          !curve_refused(8'd2, refused[i]) || curve_refused(8'd1, refused[i])) begin
+        $display("MODEL Pallas: the curve rule of mode %0d is wrong", refused[i]);
+        errors++;
+      end
+    end
+    for (int m = 0; m < 3; m++) begin
+      desc.mode = (m == 0) ? MODE_REDUCE : (m == 1) ? MODE_VALIDATE : MODE_HASH;
+      res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+      if (res.code != ST_BAD_DESC || !curve_refused(8'd3, desc.mode) ||
+          curve_refused(8'd2, desc.mode) || curve_refused(8'd0, desc.mode)) begin
+        $display("MODEL Pallas: curve 3 or 2 in mode %0d is judged wrong", desc.mode);
+        errors++;
+      end
+    end
+
+    hash[0] = expect_hash(CURVE_PALLAS, PREFIX_NONE, '0, msg, person);
+    hash[1] = expect_hash(CURVE_ED25519, PREFIX_NONE, '0, msg, person);
+    if (hash[0].digest != hash[1].digest || hash[0].scalar != pallas_reduce_wide(hash[0].digest))
+    begin
+      $display("MODEL Pallas: HASH does not reduce the digest mod q");
       errors++;
     end
     return errors;
@@ -1492,7 +1290,7 @@ package bdl_ref_pallas_pkg;
     errors = pallas_check_recoding();
     if (errors != 0) $fatal(1, "MODEL Pallas recoding check failed with %0d errors", errors);
     $display("MODEL Pallas recodings checked");
-    errors = pallas_check_encoding() + pallas_check_jobs();
+    errors = pallas_check_encoding() + pallas_check_jobs() + pallas_check_job_model();
     if (errors != 0) begin
       $fatal(1, "MODEL Pallas encoding and job check failed with %0d errors", errors);
     end

@@ -107,14 +107,32 @@ package bdl_ref_pkg;
   // --------------------------------------------------------------------------
   // Curve constants
   // --------------------------------------------------------------------------
+  // Pallas, y^2 = x^3 + 5 over F_p of prime order q with generator (-1, 2),
+  // as the Pasta curves are published. The model takes p and q from here,
+  // and the configuration's Pallas entry must match them. The published
+  // decimal forms of p and q are 2^254 plus the low parts below, which the
+  // self-check compares.
+  localparam fe_t PALLAS_P =
+      256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000001;
+  localparam fe_t PALLAS_Q =
+      256'h4000000000000000_0000000000000000_224698fc0994a8dd_8c46eb2100000001;
+  localparam fe_t PALLAS_B = 256'd5;
+  localparam fe_t PALLAS_GX =
+      256'h4000000000000000_0000000000000000_224698fc094cf91b_992d30ed00000000;
+  localparam fe_t PALLAS_GY = 256'd2;
+  localparam int unsigned PALLAS_TWO_ADICITY = 32;
+
+  localparam string PALLAS_P_LOW = "45560315531419706090280762371685220353";
+  localparam string PALLAS_Q_LOW = "45560315531506369815346746415080538113";
+
   function automatic fe_t field_p(input curve_e c);
     /*verilator no_inline_task*/
-    return CFG.curve[c].p.modulus;
+    return (c == CURVE_PALLAS) ? PALLAS_P : CFG.curve[c].p.modulus;
   endfunction
 
   function automatic fe_t order_l(input curve_e c);
     /*verilator no_inline_task*/
-    return CFG.curve[c].l.modulus;
+    return (c == CURVE_PALLAS) ? PALLAS_Q : CFG.curve[c].l.modulus;
   endfunction
 
   function automatic fe_t curve_d(input curve_e c);
@@ -130,6 +148,14 @@ package bdl_ref_pkg;
   function automatic point_t identity();
     /*verilator no_inline_task*/
     return '{x: '0, y: fe_t'(1)};
+  endfunction
+
+  // Curve byte of a descriptor that the ring refuses in its mode: a value
+  // past Pallas, or Pallas outside REDUCE, HASH and VALIDATE
+  function automatic logic curve_refused(input logic [7:0] curve, input mode_e mode);
+    /*verilator no_inline_task*/
+    if (curve > 8'(CURVE_PALLAS)) return 1'b1;
+    return curve == 8'(CURVE_PALLAS) && !(mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE});
   endfunction
 
   // --------------------------------------------------------------------------
@@ -722,6 +748,7 @@ package bdl_ref_pkg;
     /*verilator no_inline_task*/
     int unsigned n = int'(d.num_bases);
     int unsigned bit_len = int'(d.msg_len);
+    if (curve_refused(8'(d.curve), MODE_PEDHASH)) return 1'b1;
     if (bit_len == 0 || bit_len > PED_BITS_MAX || n == 0 || n > MAX_BASES) return 1'b1;
     if (n != ped_segment_count(bit_len) + int'(d.ped_commit)) return 1'b1;
     if (d.key_sel[0].en && !d.ped_commit) return 1'b1;
@@ -805,6 +832,304 @@ package bdl_ref_pkg;
           )) begin
         return y;
       end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pallas types
+  // --------------------------------------------------------------------------
+  // Affine point, the identity flagged with x = y = 0
+  typedef struct packed {
+    logic identity;
+    fe_t  x;
+    fe_t  y;
+  } pallas_pt_t;
+
+  typedef enum logic [1:0] {
+    PALLAS_DEC_OK         = 2'd0,
+    PALLAS_DEC_X_RANGE    = 2'd1,
+    PALLAS_DEC_NON_SQUARE = 2'd2,
+    PALLAS_DEC_IDENTITY   = 2'd3
+  } pallas_dec_e;
+
+  typedef struct packed {
+    pallas_dec_e verdict;
+    pallas_pt_t  pt;
+  } pallas_decoded_t;
+
+  // Montgomery constants of one modulus, R = 2^256
+  typedef struct packed {
+    fe_t         modulus;
+    fe_t         r1;
+    fe_t         r2;
+    fe_t         r3;
+    fe_t         nr2;
+    logic [63:0] ninv;
+  } pallas_mod_t;
+
+  // --------------------------------------------------------------------------
+  // Pallas field and scalar arithmetic
+  // --------------------------------------------------------------------------
+  function automatic fe_t pallas_f_add(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_add(a, b, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_sub(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_sub(a, b, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_mul(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_mul(a, b, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_neg(input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_sub('0, a, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_inv(input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_inv(a, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_f_pow(input fe_t a, input fe_t e);
+    /*verilator no_inline_task*/
+    return mod_pow(a, e, PALLAS_P);
+  endfunction
+
+  function automatic logic pallas_is_square(input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_is_square(a, PALLAS_P);
+  endfunction
+
+  // Odd part t of p - 1
+  function automatic fe_t pallas_odd_part();
+    /*verilator no_inline_task*/
+    return (PALLAS_P - fe_t'(1)) >> PALLAS_TWO_ADICITY;
+  endfunction
+
+  // Primitive 2^32-th root of unity 5^t, 5 being a non-residue
+  function automatic fe_t pallas_root_of_unity();
+    /*verilator no_inline_task*/
+    return pallas_f_pow(PALLAS_B, pallas_odd_part());
+  endfunction
+
+  function automatic root_t pallas_sqrt(input fe_t a);
+    /*verilator no_inline_task*/
+    return mod_sqrt(a, PALLAS_P);
+  endfunction
+
+  function automatic fe_t pallas_s_reduce(input fe_t k);
+    /*verilator no_inline_task*/
+    return mod_reduce(wide_t'(k), PALLAS_Q);
+  endfunction
+
+  // Wide reduction of REDUCE, HASH and PEDHASH
+  function automatic fe_t pallas_reduce_wide(input wide_t x);
+    /*verilator no_inline_task*/
+    return mod_reduce(x, PALLAS_Q);
+  endfunction
+
+  function automatic fe_t pallas_s_add(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_add(pallas_s_reduce(a), pallas_s_reduce(b), PALLAS_Q);
+  endfunction
+
+  function automatic fe_t pallas_s_mul(input fe_t a, input fe_t b);
+    /*verilator no_inline_task*/
+    return mod_mul(a, b, PALLAS_Q);
+  endfunction
+
+  // R, R^2, R^3 and -R^2 mod M, and -M^-1 mod 2^64
+  function automatic pallas_mod_t pallas_mont_constants(input fe_t m);
+    /*verilator no_inline_task*/
+    pallas_mod_t res;
+    logic [63:0] inverse = 64'd1;
+    res.modulus = m;
+    res.r1  = mod_reduce({255'b0, 1'b1, 256'b0}, m);
+    res.r2  = mod_mul(res.r1, res.r1, m);
+    res.r3  = mod_mul(res.r2, res.r1, m);
+    res.nr2 = mod_sub('0, res.r2, m);
+    for (int i = 0; i < 6; i++) inverse = inverse * (64'd2 - m[63:0] * inverse);
+    res.ninv = -inverse;
+    return res;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pallas group law, affine
+  // --------------------------------------------------------------------------
+  function automatic pallas_pt_t pallas_identity();
+    /*verilator no_inline_task*/
+    return '{identity: 1'b1, x: '0, y: '0};
+  endfunction
+
+  function automatic pallas_pt_t pallas_point(input fe_t x, input fe_t y);
+    /*verilator no_inline_task*/
+    return '{identity: 1'b0, x: x, y: y};
+  endfunction
+
+  function automatic pallas_pt_t pallas_generator();
+    /*verilator no_inline_task*/
+    return pallas_point(PALLAS_GX, PALLAS_GY);
+  endfunction
+
+  function automatic fe_t pallas_curve_rhs(input fe_t x);
+    /*verilator no_inline_task*/
+    return pallas_f_add(pallas_f_mul(pallas_f_mul(x, x), x), PALLAS_B);
+  endfunction
+
+  function automatic logic pallas_on_curve(input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    if (pt.identity) return pt.x == '0 && pt.y == '0;
+    if (pt.x >= PALLAS_P || pt.y >= PALLAS_P) return 1'b0;
+    return pallas_f_mul(pt.y, pt.y) == pallas_curve_rhs(pt.x);
+  endfunction
+
+  function automatic logic pallas_equal(input pallas_pt_t a, input pallas_pt_t b);
+    /*verilator no_inline_task*/
+    if (a.identity || b.identity) return a.identity && b.identity;
+    return a.x == b.x && a.y == b.y;
+  endfunction
+
+  function automatic pallas_pt_t pallas_neg(input pallas_pt_t a);
+    /*verilator no_inline_task*/
+    if (a.identity) return a;
+    return pallas_point(a.x, pallas_f_neg(a.y));
+  endfunction
+
+  // No point has y = 0, since the group order is odd
+  function automatic pallas_pt_t pallas_dbl(input pallas_pt_t a);
+    /*verilator no_inline_task*/
+    fe_t slope, x3, y3;
+    if (a.identity || a.y == '0) return pallas_identity();
+    slope = pallas_f_mul(pallas_f_mul(fe_t'(3), pallas_f_mul(a.x, a.x)),
+                         pallas_f_inv(pallas_f_add(a.y, a.y)));
+    x3 = pallas_f_sub(pallas_f_mul(slope, slope), pallas_f_add(a.x, a.x));
+    y3 = pallas_f_sub(pallas_f_mul(slope, pallas_f_sub(a.x, x3)), a.y);
+    return pallas_point(x3, y3);
+  endfunction
+
+  function automatic pallas_pt_t pallas_add(input pallas_pt_t a, input pallas_pt_t b);
+    /*verilator no_inline_task*/
+    fe_t slope, x3, y3;
+    if (a.identity) return b;
+    if (b.identity) return a;
+    if (a.x == b.x) return (a.y == b.y) ? pallas_dbl(a) : pallas_identity();
+    slope = pallas_f_mul(pallas_f_sub(b.y, a.y), pallas_f_inv(pallas_f_sub(b.x, a.x)));
+    x3 = pallas_f_sub(pallas_f_sub(pallas_f_mul(slope, slope), a.x), b.x);
+    y3 = pallas_f_sub(pallas_f_mul(slope, pallas_f_sub(a.x, x3)), a.y);
+    return pallas_point(x3, y3);
+  endfunction
+
+  function automatic pallas_pt_t pallas_sub(input pallas_pt_t a, input pallas_pt_t b);
+    /*verilator no_inline_task*/
+    return pallas_add(a, pallas_neg(b));
+  endfunction
+
+  // Binary ladder over a 512-bit multiplier, no reduction
+  function automatic pallas_pt_t pallas_mul_wide(input wide_t k, input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    pallas_pt_t acc = pallas_identity();
+    int top = -1;
+    for (int i = 511; i >= 0; i--) begin
+      if (k[i]) begin
+        top = i;
+        break;
+      end
+    end
+    for (int i = top; i >= 0; i--) begin
+      acc = pallas_dbl(acc);
+      if (k[i]) acc = pallas_add(acc, pt);
+    end
+    return acc;
+  endfunction
+
+  function automatic pallas_pt_t pallas_mul(input fe_t k, input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    return pallas_mul_wide(wide_t'(k), pt);
+  endfunction
+
+  // (k mod q) P
+  function automatic pallas_pt_t pallas_mul_mod(input fe_t k, input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    return pallas_mul(pallas_s_reduce(k), pt);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pallas encoding
+  // --------------------------------------------------------------------------
+  // x little-endian with y mod 2 in bit 255, the identity as zero bytes
+  function automatic fe_t pallas_encode(input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    if (pt.identity) return '0;
+    return {pt.y[0], pt.x[254:0]};
+  endfunction
+
+  // The identity encoding decodes to the identity with its own verdict,
+  // which a job base rejects and an operand of the group law accepts
+  function automatic pallas_decoded_t pallas_decode(input fe_t enc);
+    /*verilator no_inline_task*/
+    fe_t x = {1'b0, enc[254:0]};
+    logic sign = enc[255];
+    root_t root;
+    pallas_decoded_t res;
+
+    res.pt = pallas_identity();
+    if (x >= PALLAS_P) begin
+      res.verdict = PALLAS_DEC_X_RANGE;
+      return res;
+    end
+    if (enc == '0) begin
+      res.verdict = PALLAS_DEC_IDENTITY;
+      return res;
+    end
+    root = pallas_sqrt(pallas_curve_rhs(x));
+    if (!root.ok) begin
+      res.verdict = PALLAS_DEC_NON_SQUARE;
+      return res;
+    end
+    res.verdict = PALLAS_DEC_OK;
+    res.pt = pallas_point(x, (root.value[0] == sign) ? root.value : pallas_f_neg(root.value));
+    return res;
+  endfunction
+
+  // A point of the group law, the identity included
+  function automatic logic pallas_decodes(input pallas_dec_e verdict);
+    /*verilator no_inline_task*/
+    return verdict inside {PALLAS_DEC_OK, PALLAS_DEC_IDENTITY};
+  endfunction
+
+  // Outcome of VALIDATE, which rejects the identity encoding as every job base
+  function automatic status_e pallas_validate(input fe_t enc);
+    /*verilator no_inline_task*/
+    return (pallas_decode(enc).verdict == PALLAS_DEC_OK) ? ST_OK : ST_INVALID;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pallas random points
+  // --------------------------------------------------------------------------
+  function automatic fe_t pallas_rand_scalar();
+    /*verilator no_inline_task*/
+    return pallas_reduce_wide(rand_wide());
+  endfunction
+
+  function automatic pallas_pt_t pallas_rand_point();
+    /*verilator no_inline_task*/
+    fe_t k;
+    do k = pallas_rand_scalar(); while (k == '0);
+    return pallas_mul(k, pallas_generator());
+  endfunction
+
+  // x < p whose x^3 + 5 is a non-square, with a random sign
+  function automatic fe_t pallas_non_square_enc();
+    /*verilator no_inline_task*/
+    fe_t x;
+    forever begin
+      x = rand_fe() % PALLAS_P;
+      if (!pallas_is_square(pallas_curve_rhs(x))) return {1'($urandom()), x[254:0]};
     end
   endfunction
 
@@ -893,7 +1218,7 @@ package bdl_ref_pkg;
 
     // Descriptor checks
     if (!(desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD, MODE_REDUCE,
-                            MODE_VALIDATE})) begin
+                            MODE_VALIDATE}) || curve_refused(8'(c), desc.mode)) begin
       res.code = ST_BAD_DESC;
       return res;
     end
@@ -977,8 +1302,12 @@ package bdl_ref_pkg;
         res.result = compress(pt_mul(c, k, dec.pt));
       end
       MODE_BUILD, MODE_VALIDATE: begin
-        dec = decompress(c, opnd_fe(opnd, 0));
-        if (dec.verdict != DEC_OK) res.code = ST_INVALID;
+        if (c == CURVE_PALLAS) begin
+          res.code = pallas_validate(opnd_fe(opnd, 0));
+        end else begin
+          dec = decompress(c, opnd_fe(opnd, 0));
+          if (dec.verdict != DEC_OK) res.code = ST_INVALID;
+        end
       end
       MODE_REDUCE: begin
         res.has_result = 1'b1;
@@ -1796,9 +2125,9 @@ package bdl_ref_pkg;
     res.index = '0;
 
     // Descriptor checks
-    if (desc.mode != MODE_BATCH || n == 0 || n > BATCH_MAX || desc.key_sel[0].en ||
-        desc.key_sel[1].en || desc.opnd_addr[2:0] != '0 || desc.status_addr[2:0] != '0 ||
-        desc.result_addr[4:0] != '0) begin
+    if (desc.mode != MODE_BATCH || curve_refused(8'(c), desc.mode) || n == 0 || n > BATCH_MAX ||
+        desc.key_sel[0].en || desc.key_sel[1].en || desc.opnd_addr[2:0] != '0 ||
+        desc.status_addr[2:0] != '0 || desc.result_addr[4:0] != '0) begin
       res.code = ST_BAD_DESC;
       return res;
     end
@@ -2004,6 +2333,33 @@ package bdl_ref_pkg;
     ped_rest = mod_reduce({cv.ped_high, FE_W'(0)} + wide_t'(ped_fill()), cv.l.modulus);
     if (cv.ped_high >= cv.l.modulus || ped_rest != '0) begin
       $display("MODEL %s: high half of the PEDHASH segments is wrong", name);
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // The configuration's Pallas entry against the model's curve
+  function automatic int unsigned check_pallas_config();
+    /*verilator no_inline_task*/
+    bdl_curve_t cv = CFG.curve[CURVE_PALLAS];
+    int unsigned errors = 0;
+    fe_t ped_rest;
+
+    errors += check_modulus("Pallas p", cv.p);
+    errors += check_modulus("Pallas q", cv.l);
+    if (cv.form != FORM_WEIERSTRASS || cv.p.modulus != PALLAS_P || cv.l.modulus != PALLAS_Q ||
+        cv.b != PALLAS_B || cv.d != '0 || cv.cofactor != 4'd1) begin
+      $display("MODEL Pallas: form, p, q, b, d or cofactor of the configuration is wrong");
+      errors++;
+    end
+    if (cv.gx != PALLAS_GX || cv.gy != PALLAS_GY || cv.gx_m != to_mont(PALLAS_GX, PALLAS_P) ||
+        cv.gy_m != to_mont(PALLAS_GY, PALLAS_P)) begin
+      $display("MODEL Pallas: generator of the configuration is wrong");
+      errors++;
+    end
+    ped_rest = mod_reduce({cv.ped_high, FE_W'(0)} + wide_t'(ped_fill()), PALLAS_Q);
+    if (cv.ped_high >= PALLAS_Q || ped_rest != '0) begin
+      $display("MODEL Pallas: high half of the PEDHASH segments is wrong");
       errors++;
     end
     return errors;
@@ -2478,7 +2834,8 @@ package bdl_ref_pkg;
   task automatic check_constants();
     /*verilator no_inline_task*/
     int unsigned errors;
-    errors = check_curve("Ed25519", CURVE_ED25519) + check_curve("Jubjub", CURVE_JUBJUB);
+    errors = check_curve("Ed25519", CURVE_ED25519) + check_curve("Jubjub", CURVE_JUBJUB) +
+        check_pallas_config();
     if (BDL_CFG_PNR.curve != BDL_CFG_DEFAULT.curve) begin
       $display("MODEL configurations disagree on the curve constants");
       errors++;

@@ -62,6 +62,15 @@ module bdl_cover
     CANCEL_ALARM
   } cancel_e;
 
+  typedef enum logic [2:0] {
+    PALLAS_REDUCE,
+    PALLAS_HASH,
+    PALLAS_VALID,
+    PALLAS_INVALID,
+    PALLAS_REFUSED,
+    PALLAS_OTHER
+  } pallas_job_e;
+
   // ==========================================================================
   // Register snooping
   // ==========================================================================
@@ -185,6 +194,7 @@ module bdl_cover
   logic       cov_u;
   int unsigned cov_len_mod3;
   int unsigned cov_len_mod8;
+  pallas_job_e cov_pallas;
 
   // ==========================================================================
   // Covergroups
@@ -436,6 +446,23 @@ module bdl_cover
     }
   endgroup
 
+  // Pallas jobs in each context: REDUCE and HASH that end with OK, both
+  // VALIDATE verdicts, and a mode that Pallas does not run
+  covergroup cg_pallas;
+    cp_job: coverpoint cov_pallas {
+      bins reduce = {PALLAS_REDUCE};
+      bins hash = {PALLAS_HASH};
+      bins validate_ok = {PALLAS_VALID};
+      bins validate_invalid = {PALLAS_INVALID};
+      bins refused = {PALLAS_REFUSED};
+    }
+    cp_ctx: coverpoint cov_ctx {
+      bins ctx0 = {1'b0};
+      bins ctx1 = {1'b1};
+    }
+    x_ctx_job: cross cp_ctx, cp_job;
+  endgroup
+
   cg_mode_curve  mode_curve_cov = new;
   cg_status_code status_code_cov = new;
   cg_abort_state abort_state_cov = new;
@@ -452,10 +479,22 @@ module bdl_cover
   cg_hash_cancel hash_cancel_cov = new;
   cg_hash_busy   hash_busy_cov = new;
   cg_pedhash     pedhash_cov = new;
+  cg_pallas      pallas_cov = new;
 
   // ==========================================================================
   // Sampling
   // ==========================================================================
+  function automatic pallas_job_e pallas_job(input mode_e mode, input status_e code);
+    if (code == ST_BAD_DESC) begin
+      return (mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE}) ? PALLAS_OTHER : PALLAS_REFUSED;
+    end
+    if (code == ST_OK && mode == MODE_REDUCE) return PALLAS_REDUCE;
+    if (code == ST_OK && mode == MODE_HASH) return PALLAS_HASH;
+    if (code == ST_OK && mode == MODE_VALIDATE) return PALLAS_VALID;
+    if (code == ST_INVALID && mode == MODE_VALIDATE) return PALLAS_INVALID;
+    return PALLAS_OTHER;
+  endfunction
+
   task automatic job_done(input int k, input status_e code);
     desc_raw_t raw = desc_raw[k];
     mode_e mode = mode_e'(raw[7:0]);
@@ -464,6 +503,11 @@ module bdl_cover
     cov_ctx  = 1'(k);
     cov_code = code;
     status_code_cov.sample();
+    if (raw[15:8] == 8'(CURVE_PALLAS)) begin
+      cov_pallas = pallas_job(mode, code);
+      if (cov_pallas != PALLAS_OTHER) pallas_cov.sample();
+      if (mode == MODE_HASH) hash_cancels[k] = '0;
+    end
     if (code == ST_BAD_DESC || raw[15:8] > 8'd1) return;
 
     cov_mode  = mode;

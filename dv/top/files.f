@@ -2,6 +2,7 @@
 +incdir+dv/common
 -f rtl/bdl.f
 dv/model/bdl_ref_pkg.sv
+dv/model/bdl_ref_pallas_pkg.sv
 dv/common/bdl_axil_host.sv
 dv/common/bdl_axi_mem.sv
 dv/common/bdl_entropy_src.sv

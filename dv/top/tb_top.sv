@@ -8,6 +8,7 @@ module tb_top;
 
   import bdl_pkg::*;
   import bdl_ref_pkg::*;
+  import bdl_ref_pallas_pkg::*;
 
   // ==========================================================================
   // Configuration
@@ -880,7 +881,7 @@ module tb_top;
     desc_raw_t raw = job_desc_raw(j);
     logic [7:0] prefix_sel = raw[128+:8];
     logic [7:0] dest_sel = raw[144+:8];
-    if (raw[7:0] != MODE_HASH || raw[15:8] > 8'd1) return 1'b1;
+    if (raw[7:0] != MODE_HASH || curve_refused(raw[15:8], MODE_HASH)) return 1'b1;
     if (raw[16+:16] != '0 || raw[48+:16] != '0 || raw[64+:64] != '0) return 1'b1;
     if (prefix_sel[6:3] != '0 || dest_sel[6:3] != '0) return 1'b1;
     if (raw[136+:8] > 8'd1 || (!prefix_sel[7] && raw[136+:8] != '0)) return 1'b1;
@@ -1161,6 +1162,22 @@ module tb_top;
     reg_read(REG_SLOT_STATE, value);
     if (value[4*slot+:2] != state) begin
       fail($sformatf("slot %0d state %0d, expected %0d", slot, value[4*slot+:2], state));
+    end
+  endtask
+
+  // SLOT_CURVE and the curve bit of SLOT_STATE against the slot model: the
+  // curve of a READY slot, 0 for an EMPTY one
+  static task automatic check_slot_curves();
+    logic [31:0] expected = '0;
+    logic [31:0] value;
+    for (int i = 0; i < MAX_SLOTS; i++) if (slots[i].ready) expected[2*i+:2] = slots[i].curve;
+    reg_expect(REG_SLOT_CURVE, expected);
+    reg_read(REG_SLOT_STATE, value);
+    for (int i = 0; i < MAX_SLOTS; i++) begin
+      if (slots[i].ready && value[4*i+2] != expected[2*i]) begin
+        fail($sformatf("SLOT_STATE gives slot %0d curve bit %b, expected %b", i, value[4*i+2],
+                       expected[2*i]));
+      end
     end
   endtask
 
@@ -2046,6 +2063,7 @@ module tb_top;
     reg_expect(REG_IRQ_ENABLE, 32'd0);
     reg_expect(REG_ALARM, 32'd0);
     reg_expect(REG_SLOT_STATE, 32'd0);
+    reg_expect(REG_SLOT_CURVE, 32'd0);
     reg_expect(REG_KEY_VALID, 32'd0);
     for (int k = 0; k < 2; k++) begin
       for (int r = 0; r < 8; r++) reg_expect(ctx_reg(k, 12'(4 * r)), 32'd0);
@@ -2106,19 +2124,22 @@ module tb_top;
   static task automatic test_regs();
     logic [31:0] value;
     logic [1:0] resp;
-    logic [11:0] unmapped[6] = '{12'h00c, 12'h028, 12'h0fc, 12'h120, 12'h180, 12'hffc};
+    logic [11:0] unmapped[6] = '{12'h00c, 12'h02c, 12'h0fc, 12'h120, 12'h180, 12'hffc};
+    curve_e build_curves[$];
+    int build_numbers[$];
     job_t j;
 
     // Reset values, after the ring setup of the main sequence
     reg_write(ctx_reg(0, CTX_CTRL), 32'd0);
     reg_write(ctx_reg(1, CTX_CTRL), 32'd0);
     reg_expect(REG_ID, BDL_ID_VALUE);
-    reg_expect(REG_VERSION, 32'h0001_0401);
+    reg_expect(REG_VERSION, 32'h0001_0402);
     reg_expect(REG_CONFIG, {16'd0, 8'd8, 4'd2, 4'(NumSlots)});
     reg_expect(REG_IRQ_STATUS, 32'd0);
     reg_expect(REG_IRQ_ENABLE, 32'd0);
     reg_expect(REG_ALARM, 32'd0);
     reg_expect(REG_SLOT_STATE, 32'd0);
+    reg_expect(REG_SLOT_CURVE, 32'd0);
     reg_expect(REG_KEY_VALID, 32'd0);
     reg_expect(REG_KEY_CLEAR, 32'd0);
 
@@ -2126,11 +2147,13 @@ module tb_top;
     reg_write(REG_ID, 32'h1234_5678);
     reg_expect(REG_ID, BDL_ID_VALUE);
     reg_write(REG_VERSION, '1);
-    reg_expect(REG_VERSION, 32'h0001_0401);
+    reg_expect(REG_VERSION, 32'h0001_0402);
     reg_write(REG_CONFIG, '1);
     reg_expect(REG_CONFIG, {16'd0, 8'd8, 4'd2, 4'(NumSlots)});
     reg_write(REG_SLOT_STATE, '1);
     reg_expect(REG_SLOT_STATE, 32'd0);
+    reg_write(REG_SLOT_CURVE, '1);
+    reg_expect(REG_SLOT_CURVE, 32'd0);
     reg_write(REG_KEY_VALID, '1);
     reg_expect(REG_KEY_VALID, 32'd0);
     reg_write(ctx_reg(1, CTX_STATUS), '1);
@@ -2230,6 +2253,20 @@ module tb_top;
     repeat (2) @(posedge clk);
     if (irq_done !== 1'b0) fail("irq_done_o raised while disabled");
     reg_write(REG_IRQ_STATUS, 32'h02);
+
+    // Curves of built slots, and a refused Pallas BUILD that leaves its slot
+    build_curves.push_back(CURVE_JUBJUB);
+    build_curves.push_back(CURVE_ED25519);
+    build_numbers.push_back(2);
+    build_numbers.push_back(3);
+    build_slots(build_curves, build_numbers);
+    check_slot_curves();
+    reg_expect(REG_SLOT_CURVE, 32'h0000_0010);
+    j = job_build(0, CURVE_PALLAS, 4, pallas_encode(pallas_generator()));
+    run_job(j);
+    if (j.sw.code != ST_BAD_DESC) fail("BUILD on Pallas not refused");
+    check_slot_state(4, SLOT_EMPTY);
+    check_slot_curves();
   endtask
 
   `include "test_illegal_state.svh"
@@ -2279,6 +2316,9 @@ module tb_top;
   `include "test_ped_sapling.svh"
   `include "test_ped_errors.svh"
   `include "test_ped_span.svh"
+  `include "test_pallas_common.svh"
+  `include "test_pallas_scalar.svh"
+  `include "test_pallas_validate.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2349,6 +2389,8 @@ module tb_top;
       "ped_sapling":      test_ped_sapling();
       "ped_errors":       test_ped_errors();
       "ped_span":         test_ped_span();
+      "pallas_scalar":    test_pallas_scalar();
+      "pallas_validate":  test_pallas_validate();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -47,6 +47,7 @@
   static bit batch_measured[string];
 
   static function automatic string curve_label(input curve_e curve);
+    if (curve == CURVE_PALLAS) return "pallas";
     return (curve == CURVE_JUBJUB) ? "jubjub" : "ed25519";
   endfunction
 
