@@ -905,7 +905,7 @@ module bdl_ctx
   a_ped_high :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pedhash && eng_start |-> !job_key_sel[PED_HIGH_SEL].en &&
-                             (key_hi_q[PED_HIGH_SEL] == Cfg.curve[job_curve].ped_high));
+                             (key_hi_q[PED_HIGH_SEL] == curve_cfg(Cfg, job_curve).ped_high));
 
   a_engine_done_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

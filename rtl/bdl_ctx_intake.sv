@@ -205,7 +205,7 @@ module bdl_ctx_intake
       end
       // The segment bases of a PEDHASH read their high half from this copy
       if (mode_i == MODE_PEDHASH) begin
-        key_hi_q[PED_HIGH_SEL] <= Cfg.curve[curve_i].ped_high;
+        key_hi_q[PED_HIGH_SEL] <= curve_cfg(Cfg, curve_i).ped_high;
       end
     end
   end
@@ -227,7 +227,6 @@ module bdl_ctx_intake
   assign words           = entropy_words(Cfg, mode_i, curve_i, num_bases_i);
   assign has_mask_word   = (mode_i == MODE_BUILD) || (mode_i == MODE_VARMUL);
   assign rho_end         = has_mask_word ? words - word_count_t'(1) : words;
-  assign rho_last_word   = RhoWordW'((Cfg.curve[curve_i].blind_w >> 5) - 8'd1);
 
   assign entropy_ready_o = fetch_i & (taken_q != words);
   assign entropy_in_o    = (taken_q == words);
@@ -235,6 +234,17 @@ module bdl_ctx_intake
   assign z_take          = entropy_take & (taken_q == '0);
   assign rho_take        = entropy_take & (taken_q != '0) & (taken_q < rho_end);
   assign mask_take       = entropy_take & has_mask_word & (taken_q == rho_end);
+
+  // Last rho word of the job's curve, selected by constant indices so that
+  // the code that names no curve reads no entry past the last curve
+  always_comb begin
+    rho_last_word = '0;
+    for (int c = 0; c < NUM_CURVES; c++) begin
+      if (curve_i == curve_e'(c)) begin
+        rho_last_word = RhoWordW'((Cfg.curve[c].blind_w >> 5) - 8'd1);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -336,7 +346,7 @@ module bdl_ctx_intake
   assign pad_write   = fetch_i & batch & own_cycle & ~row_valid_q & pad_left;
 
   // Padding encoding: the compressed generator, sign of x in bit 255
-  assign pad_enc     = {Cfg.curve[curve_i].gx[0], Cfg.curve[curve_i].gy[FE_W-2:0]};
+  assign pad_enc     = {curve_cfg(Cfg, curve_i).gx[0], curve_cfg(Cfg, curve_i).gy[FE_W-2:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

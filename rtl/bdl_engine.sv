@@ -75,14 +75,17 @@ module bdl_engine
   localparam int unsigned WindowW = 6;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
 
-  // k and l windows per group of the spread, per curve. Pallas spreads no
-  // windows over groups and has no l chain, so both of its entries are 0.
-  localparam logic [NUM_CURVES-1:0][GroupLenW-1:0] KGroup = '{
+  // k and l windows per group of the spread, per curve code. Pallas spreads
+  // no windows over groups and has no l chain, so both of its entries are 0,
+  // as are those of code 3, which names no curve.
+  localparam logic [3:0][GroupLenW-1:0] KGroup = '{
+      GroupLenW'(0),
       GroupLenW'(0),
       GroupLenW'(var_windows(Cfg, CURVE_JUBJUB) / SPREAD_GROUPS),
       GroupLenW'(var_windows(Cfg, CURVE_ED25519) / SPREAD_GROUPS)
   };
-  localparam logic [NUM_CURVES-1:0][GroupLenW-1:0] LGroup = '{
+  localparam logic [3:0][GroupLenW-1:0] LGroup = '{
+      GroupLenW'(0),
       GroupLenW'(0),
       GroupLenW'(bdl_ucode_pkg::L_GROUP_JUBJUB),
       GroupLenW'(bdl_ucode_pkg::L_GROUP_ED25519)

@@ -212,6 +212,12 @@ package bdl_pkg;
     curve:     '{CURVE_PALLAS_CFG, CURVE_JUBJUB_CFG, CURVE_ED25519_CFG}
   };
 
+  // Curve entry of a job. Code 3 names no curve and reads zeros, so no
+  // select ever indexes past the array.
+  function automatic bdl_curve_t curve_cfg(input bdl_cfg_t cfg, input curve_e curve);
+    return (int'(curve) < NUM_CURVES) ? cfg.curve[curve] : '0;
+  endfunction
+
   function automatic bdl_mod_t cfg_mod(input bdl_cfg_t cfg, input mod_sel_t sel);
     return sel[2] ? cfg.curve[sel[1:0]].l : cfg.curve[sel[1:0]].p;
   endfunction
@@ -259,7 +265,7 @@ package bdl_pkg;
   localparam int unsigned TABLE_ENTRIES = 32;
   localparam int unsigned MASK_W        = 5;
   localparam int unsigned MAX_COLS      = 18;
-  localparam int unsigned COL_W         = 4;
+  localparam int unsigned COL_W         = 5;
   localparam int unsigned VAR_ENTRIES   = 8;
   localparam int unsigned VAR_MASK_W    = 3;
   localparam int unsigned SW_WINDOW_BITS = 5;
@@ -574,7 +580,7 @@ package bdl_pkg;
   function automatic logic [5:0] entropy_words(input bdl_cfg_t cfg, input mode_e mode,
                                                input curve_e curve, input base_idx_t num_bases);
     logic [5:0] words;
-    words = 6'd1 + 6'(blinded_scalars(mode, num_bases)) * 6'(cfg.curve[curve].blind_w >> 5);
+    words = 6'd1 + 6'(blinded_scalars(mode, num_bases)) * 6'(curve_cfg(cfg, curve).blind_w >> 5);
     if (mode == MODE_BUILD || mode == MODE_VARMUL) begin
       words = words + 6'd1;
     end

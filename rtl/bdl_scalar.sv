@@ -44,27 +44,30 @@ module bdl_scalar
   // --------------------------------------------------------------------------
   // Widths and blinding schedule
   // --------------------------------------------------------------------------
-  localparam int unsigned NumCurves = 2;
-  localparam int unsigned ScalarWords = SCALAR_W / WORD_W;
+  localparam int unsigned ScalarWords = (SCALAR_W + WORD_W - 1) / WORD_W;
   localparam int unsigned KeyWords = FE_W / WORD_W;
   localparam int unsigned WordIdxW = $clog2(ScalarWords);
-  localparam int unsigned RhoDigitW = 4;
+  localparam int unsigned RhoDigitW = 5;
   localparam int unsigned RhoRadix = 2 ** RhoDigitW;
   localparam int unsigned RhoDigits = BLIND_MAX / RhoDigitW;
   localparam int unsigned MultipleW = FE_W + RhoDigitW;
+  localparam int unsigned ColumnW = $clog2(MAX_COLS);
+  localparam int unsigned ColumnCodes = 2 ** ColumnW;
+  localparam int unsigned CurveCodes = 2 ** $bits(curve_e);
   localparam int unsigned NibbleW = 4;
   localparam int unsigned OddW = NibbleW - 1;
   localparam int unsigned NumNibbles = 2 ** WINDOW_W;
+  localparam int unsigned WindowBits = NibbleW * MAX_WINDOWS;
   localparam int unsigned OrderWindows = 64;
   localparam int unsigned OrderWindowW = $clog2(OrderWindows);
 
-  // Step 0 is idle. The pulse registers the index and step 1 selects rho, so
-  // that the wide rho select stays off the micro-op decode path. Then come
-  // one rho digit per step and one word of the carry resolve per step.
+  // Step 0 is idle. The pulse registers the index, and step 1 selects rho
+  // and adds its top digit, so that the wide rho select stays off the
+  // micro-op decode path. Then come the other rho digits, one per step, and
+  // one word of the carry resolve per step.
   localparam int unsigned StepW = $clog2(BLIND_LAT);
   localparam int unsigned StepRho = 1;
-  localparam int unsigned StepDigit = StepRho + 1;
-  localparam int unsigned StepResolve = StepDigit + RhoDigits;
+  localparam int unsigned StepResolve = StepRho + RhoDigits;
   localparam int unsigned StepLast = StepResolve + ScalarWords - 1;
 
   // --------------------------------------------------------------------------
@@ -79,6 +82,22 @@ module bdl_scalar
   } digit_t;
 
   typedef digit_t [OrderWindows-1:0] digits_t;
+
+  // Widest k' of all curves
+  function automatic int unsigned widest_blinded(input bdl_cfg_t cfg);
+    int unsigned bits;
+    bits = 0;
+    for (int unsigned c = 0; c < NUM_CURVES; c++) begin
+      if (blinded_bits(cfg, curve_e'(c)) > bits) begin
+        bits = blinded_bits(cfg, curve_e'(c));
+      end
+    end
+    return bits;
+  endfunction
+
+  localparam int unsigned AccW = widest_blinded(Cfg);
+
+  typedef logic [AccW-1:0] acc_t;
 
   function automatic rho_t rho_mask(input int unsigned width);
     rho_t mask;
@@ -126,22 +145,37 @@ module bdl_scalar
     return digits;
   endfunction
 
-  localparam rho_t [NumCurves-1:0] RhoMask = '{
+  // Every table has an entry for each curve code, so that no select passes
+  // its end. The code that names no curve reads the entries of a zero order
+  // and a zero rho width.
+  localparam rho_t [CurveCodes-1:0] RhoMask = '{
+      rho_mask(0),
+      rho_mask(int'(Cfg.curve[CURVE_PALLAS].blind_w)),
       rho_mask(int'(Cfg.curve[CURVE_JUBJUB].blind_w)),
       rho_mask(int'(Cfg.curve[CURVE_ED25519].blind_w))
   };
 
-  localparam multiples_t [NumCurves-1:0] OrderMultiples = '{
+  localparam multiples_t [CurveCodes-1:0] OrderMultiples = '{
+      order_multiples('0),
+      order_multiples(Cfg.curve[CURVE_PALLAS].l.modulus),
       order_multiples(Cfg.curve[CURVE_JUBJUB].l.modulus),
       order_multiples(Cfg.curve[CURVE_ED25519].l.modulus)
   };
 
-  localparam digits_t [NumCurves-1:0] OrderDigits = '{
+  // Pallas has no l chain and never reads its row, which holds the digits of
+  // q like the other rows hold those of l.
+  localparam digits_t [CurveCodes-1:0] OrderDigits = '{
+      recode('0),
+      recode(Cfg.curve[CURVE_PALLAS].l.modulus),
       recode(Cfg.curve[CURVE_JUBJUB].l.modulus),
       recode(Cfg.curve[CURVE_ED25519].l.modulus)
   };
 
-  localparam logic [NumCurves-1:0][WINDOW_W-1:0] TopWindow = '{
+  // Pallas's entry ends its 5-bit windows, which the 4-bit window digits
+  // below do not serve.
+  localparam logic [CurveCodes-1:0][WINDOW_W-1:0] TopWindow = '{
+      '0,
+      WINDOW_W'(var_windows(Cfg, CURVE_PALLAS) - 1),
       WINDOW_W'(var_windows(Cfg, CURVE_JUBJUB) - 1),
       WINDOW_W'(var_windows(Cfg, CURVE_ED25519) - 1)
   };
@@ -150,8 +184,11 @@ module bdl_scalar
   if (StepLast != BLIND_LAT - 1) begin : g_bad_schedule
     $error("blinding schedule does not end at BLIND_LAT");
   end
+  if (RhoDigits * RhoDigitW != BLIND_MAX) begin : g_bad_digits
+    $error("rho digits do not cover BLIND_MAX");
+  end
 
-  for (genvar c = 0; c < NumCurves; c++) begin : g_check
+  for (genvar c = 0; c < NUM_CURVES; c++) begin : g_check
     localparam int unsigned Bits = blinded_bits(Cfg, curve_e'(c));
 
     if (int'(Cfg.curve[c].blind_w) > BLIND_MAX || Bits > SCALAR_W) begin : g_bad_blind
@@ -178,7 +215,7 @@ module bdl_scalar
   logic [WordIdxW-1:0] resolve_word;
 
   assign rho_step     = (step_q == StepW'(StepRho));
-  assign digit_step   = (step_q >= StepW'(StepDigit)) && (step_q < StepW'(StepResolve));
+  assign digit_step   = (step_q >= StepW'(StepRho)) && (step_q < StepW'(StepResolve));
   assign resolve_step = (step_q >= StepW'(StepResolve));
   assign last_step    = (step_q == StepW'(StepLast));
   assign resolve_word = WordIdxW'(step_q - StepW'(StepResolve));
@@ -207,9 +244,10 @@ module bdl_scalar
   // --------------------------------------------------------------------------
   // Scalar registers
   // --------------------------------------------------------------------------
-  word_t [MAX_BASES-1:0][ScalarWords-1:0] scalar_q;
+  scalar_t [MAX_BASES-1:0] scalar_q;
   word_t resolve_data;
 
+  // The top word is narrower than WORD_W, so the resolve writes bit by bit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scalar_q <= '0;
@@ -220,7 +258,11 @@ module bdl_scalar
         scalar_q[wr_idx_i] <= SCALAR_W'(wr_data_i);
       end
       if (resolve_step) begin
-        scalar_q[blind_idx_q][resolve_word] <= resolve_data;
+        for (int unsigned i = 0; i < SCALAR_W; i++) begin
+          if (resolve_word == WordIdxW'(i / WORD_W)) begin
+            scalar_q[blind_idx_q][i] <= resolve_data[i%WORD_W];
+          end
+        end
       end
     end
   end
@@ -229,11 +271,11 @@ module bdl_scalar
   // Blinding datapath
   // --------------------------------------------------------------------------
   // Horner over the rho digits, most significant first, into a carry-save
-  // pair. Rho bits at and above the curve's width are zero, so both curves run
-  // all digits and take the same steps.
+  // pair. Rho bits at and above the curve's width are zero, so every curve
+  // runs all digits and takes the same steps.
   rho_t rho_q;
-  scalar_t sum_q;
-  scalar_t carry_q;
+  acc_t sum_q;
+  acc_t carry_q;
   logic [1:0] word_carry_q;
 
   // Bit 0 of rho is set to the complement of bit 0 of k rather than to one.
@@ -241,22 +283,25 @@ module bdl_scalar
   rho_t rho_start;
   logic key_odd;
 
-  assign key_odd = scalar_q[blind_idx_q][0][0];
+  assign key_odd = scalar_q[blind_idx_q][0];
   assign rho_start = {
     rho_i[blind_idx_q][BLIND_MAX-1:1] & RhoMask[blind_curve_q][BLIND_MAX-1:1], !key_odd
   };
 
-  // Digit step
+  // Digit steps. The pair is zero at the rho step, which adds the top digit
+  // of rho straight from the select.
+  rho_t rho_bits;
   logic [RhoDigitW-1:0] rho_digit;
-  scalar_t addend;
-  scalar_t shifted_sum;
-  scalar_t shifted_carry;
-  scalar_t step_sum;
-  scalar_t step_majority;
-  scalar_t step_carry;
+  acc_t addend;
+  acc_t shifted_sum;
+  acc_t shifted_carry;
+  acc_t step_sum;
+  acc_t step_majority;
+  acc_t step_carry;
 
-  assign rho_digit = rho_q[BLIND_MAX-1-:RhoDigitW];
-  assign addend = SCALAR_W'(OrderMultiples[blind_curve_q][rho_digit]);
+  assign rho_bits = rho_step ? rho_start : rho_q;
+  assign rho_digit = rho_bits[BLIND_MAX-1-:RhoDigitW];
+  assign addend = AccW'(OrderMultiples[blind_curve_q][rho_digit]);
   assign shifted_sum = sum_q << RhoDigitW;
   assign shifted_carry = carry_q << RhoDigitW;
   assign step_sum = shifted_sum ^ shifted_carry ^ addend;
@@ -295,11 +340,11 @@ module bdl_scalar
       sum_q        <= '0;
       carry_q      <= '0;
       word_carry_q <= '0;
-    end else if (rho_step) begin
-      rho_q <= rho_start;
-      key_q <= scalar_q[blind_idx_q][KeyWords-1:0];
     end else if (digit_step) begin
-      rho_q   <= rho_q << RhoDigitW;
+      if (rho_step) begin
+        key_q <= scalar_q[blind_idx_q][FE_W-1:0];
+      end
+      rho_q   <= rho_bits << RhoDigitW;
       sum_q   <= step_sum;
       carry_q <= step_carry;
     end else if (resolve_step) begin
@@ -372,14 +417,16 @@ module bdl_scalar
   /* verilator lint_off UNUSEDSIGNAL */  // bit 0 of an odd scalar is never read
   scalar_t comb_scalar;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NumCurves-1:0][COMB_TEETH-1:0] curve_teeth;
+  logic [ColumnW-1:0] column;
+  logic [CurveCodes-1:0][COMB_TEETH-1:0] curve_teeth;
   logic [COMB_TEETH-1:0] teeth;
   logic comb_sign;
   logic [MASK_W-1:0] comb_entry;
 
   assign comb_scalar = scalar_q[comb_base_i];
+  assign column      = ColumnW'(comb_column_i);
 
-  for (genvar c = 0; c < NumCurves; c++) begin : g_comb
+  for (genvar c = 0; c < NUM_CURVES; c++) begin : g_comb
     localparam int unsigned Cols = comb_cols(Cfg, curve_e'(c));
     localparam int unsigned CombBits = COMB_TEETH * COMB_TABLES * Cols;
 
@@ -389,12 +436,16 @@ module bdl_scalar
 
     for (genvar i = 0; i < COMB_TEETH; i++) begin : g_tooth
       logic [COMB_TABLES-1:0][Cols-1:0] blocks;
-      logic [MAX_COLS-1:0] block;
+      logic [ColumnCodes-1:0] block;
 
       assign blocks = bits[i*COMB_TABLES*Cols+:COMB_TABLES*Cols];
-      assign block = MAX_COLS'(blocks[comb_table_i]);
-      assign curve_teeth[c][i] = block[comb_column_i];
+      assign block = ColumnCodes'(blocks[comb_table_i]);
+      assign curve_teeth[c][i] = block[column];
     end
+  end
+
+  for (genvar c = NUM_CURVES; c < CurveCodes; c++) begin : g_no_curve
+    assign curve_teeth[c] = '0;
   end
 
   assign teeth      = curve_teeth[curve_i];
@@ -406,16 +457,16 @@ module bdl_scalar
   // --------------------------------------------------------------------------
   // Window digits
   // --------------------------------------------------------------------------
-  // Nibble j of b is s[4j+4:4j+1] on both curves except in the top window,
-  // whose top bit is the constant one of b.
-  logic [SCALAR_W:0] key;
+  // Nibble j of b is s[4j+4:4j+1] on both Edwards curves except in the top
+  // window, whose top bit is the constant one of b.
+  logic [WindowBits:0] key;
   logic [NumNibbles-1:0][NibbleW-1:0] nibbles;
   logic [NibbleW-1:0] nibble;
   logic [OddW-1:0] odd_entry;
   digit_t key_digit;
   digit_t order_digit;
 
-  assign key = {1'b0, scalar_q[0]};
+  assign key = {1'b0, scalar_q[0][WindowBits-1:0]};
 
   always_comb begin
     nibbles = '0;
@@ -461,6 +512,11 @@ module bdl_scalar
   assert property (@(posedge clk_i) disable iff (!rst_ni) blind_i |-> !blind_busy_o)
   else $error("blinding started while busy");
 
+  a_rho_step_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rho_step |-> (sum_q == '0) && (carry_q == '0))
+  else $error("carry-save pair not zero at the rho step");
+
   a_blind_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       blind_busy_o && we_i |-> wr_idx_i != blind_idx_q)
@@ -468,12 +524,12 @@ module bdl_scalar
 
   a_blind_operand :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rho_step |-> scalar_q[blind_idx_q] < SCALAR_W'(Cfg.curve[blind_curve_q].l.modulus))
+      rho_step |-> scalar_q[blind_idx_q] < SCALAR_W'(curve_cfg(Cfg, blind_curve_q).l.modulus))
   else $error("blinded scalar is not below l");
 
   a_blind_odd :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      last_step && !clear_i |=> scalar_q[blind_idx_q][0][0])
+      last_step && !clear_i |=> scalar_q[blind_idx_q][0])
   else $error("blinded scalar is even");
 
   // One property a base, with the default action: an action block inside a

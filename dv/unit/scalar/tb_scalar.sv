@@ -9,12 +9,13 @@ module tb_scalar;
   // Parameters
   // --------------------------------------------------------------------------
   localparam int unsigned RandomBlinds = 120;
-  localparam int unsigned BackToBack = 24;
-  localparam int unsigned ClearCases = 16;
+  localparam int unsigned BackToBack = 12;
+  localparam int unsigned ClearCases = 8;
   localparam int unsigned FaultCases = 12;
   localparam int unsigned Watchdog = 2000000;
   localparam int unsigned OrderWindows = 64;
   localparam int unsigned WideW = 2 * SCALAR_W;
+  localparam int unsigned LastWordLow = WORD_W * ((SCALAR_W - 1) / WORD_W);
 
   typedef logic [WideW-1:0] wide_t;
   typedef logic signed [WideW-1:0] signed_wide_t;
@@ -22,23 +23,48 @@ module tb_scalar;
   // Curve figures of the hardening contract, written out here rather than
   // taken from the package functions, which are checked against them
   typedef struct {
+    fe_t         order;
     int unsigned blind_w;
+    int unsigned order_bits;
     int unsigned cols;
     int unsigned windows;
+    int unsigned window_w;
   } geometry_t;
 
   function automatic geometry_t geometry(input curve_e curve);
     geometry_t g;
-    if (curve == CURVE_ED25519) begin
-      g.blind_w = 128;
-      g.cols    = 16;
-      g.windows = 96;
-    end else begin
-      g.blind_w = 64;
-      g.cols    = 14;
-      g.windows = 80;
-    end
+    unique case (curve)
+      CURVE_ED25519: begin
+        g.order      = 256'h1000000000000000_0000000000000000_14def9dea2f79cd6_5812631a5cf5d3ed;
+        g.blind_w    = 128;
+        g.order_bits = 253;
+        g.cols       = 16;
+        g.windows    = 96;
+        g.window_w   = 4;
+      end
+      CURVE_JUBJUB: begin
+        g.order      = 256'h0e7db4ea6533afa9_06673b0101343b00_a6682093ccc81082_d0970e5ed6f72cb7;
+        g.blind_w    = 64;
+        g.order_bits = 252;
+        g.cols       = 14;
+        g.windows    = 80;
+        g.window_w   = 4;
+      end
+      default: begin
+        g.order      = 256'h4000000000000000_0000000000000000_224698fc0994a8dd_8c46eb2100000001;
+        g.blind_w    = 160;
+        g.order_bits = 255;
+        g.cols       = 18;
+        g.windows    = 83;
+        g.window_w   = 5;
+      end
+    endcase
     return g;
+  endfunction
+
+  // The unit serves the 4-bit window digits of the Edwards curves only
+  function automatic bit has_windows(input curve_e curve);
+    return geometry(curve).window_w == 4;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -129,7 +155,7 @@ module tb_scalar;
   endfunction
 
   function automatic fe_t order(input curve_e curve);
-    return BDL_CFG_DEFAULT.curve[curve].l.modulus;
+    return geometry(curve).order;
   endfunction
 
   function automatic wide_t power2(input int unsigned exponent);
@@ -281,6 +307,9 @@ module tb_scalar;
     logic [5:0] teeth;
     g = geometry(curve);
     n = 24 * g.cols;
+    check(g.cols <= 2 ** COL_W, $sformatf(
+          "%s comb: a column index of %0d bits does not reach column %0d", what, COL_W,
+          g.cols - 1));
     s = model_reg[base];
     b = signed_bits(s, n);
     b_dut = '0;
@@ -395,8 +424,11 @@ module tb_scalar;
     fe_t value;
     expected = blinded(model_reg[idx], rho, curve);
     check(expected % 2 == 1, "model k' is even");
+    check(expected < power2(geometry(curve).order_bits + geometry(curve).blind_w),
+          "model k' exceeds the blinded bits");
     check(expected < power2(24 * geometry(curve).cols), "model k' exceeds the comb bits");
-    check(expected < power2(4 * geometry(curve).windows), "model k' exceeds the window bits");
+    check(expected < power2(geometry(curve).window_w * geometry(curve).windows),
+          "model k' exceeds the window bits");
     for (int unsigned b = 0; b < MAX_BASES; b++) begin
       rho_i[b] = (b == idx) ? rho : random_rho();
     end
@@ -409,7 +441,7 @@ module tb_scalar;
     for (int unsigned cycle = 1; cycle <= BLIND_LAT; cycle++) begin
       check(blind_busy_o === (cycle < BLIND_LAT), $sformatf(
             "busy = %b at cycle %0d of blinding", blind_busy_o, cycle));
-      if (cycle == BLIND_LAT - 1 && expected / power2(SCALAR_W - WORD_W) != 0) begin
+      if (cycle == BLIND_LAT - 1 && expected / power2(LastWordLow) != 0) begin
         got = dut.scalar_q[idx];
         check(wide_t'(got) != expected, "k' complete before BLIND_LAT");
       end
@@ -451,7 +483,7 @@ module tb_scalar;
     check_registers(what);
     check_mask_flags('0, 1'b0, what);
     check_comb(idx, curve, what);
-    if (idx == 0) begin
+    if (idx == 0 && has_windows(curve)) begin
       check_windows(curve, what);
     end
     @(negedge clk_i);
@@ -650,9 +682,12 @@ module tb_scalar;
     all_ones = '1;
 
     // Contract figures against the package
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < NUM_CURVES; c++) begin
       curve   = curve_e'(c);
       figures = geometry(curve);
+      check(figures.order == BDL_CFG_DEFAULT.curve[curve].l.modulus, $sformatf(
+            "group order of curve %0d in the package", c));
+      check(figures.order_bits == bit_length(figures.order), "bits of the group order");
       check(figures.blind_w == int'(BDL_CFG_DEFAULT.curve[curve].blind_w),
             "blind_w of the package");
       check(figures.cols == comb_cols(BDL_CFG_DEFAULT, curve), "comb columns of the package");
@@ -670,8 +705,8 @@ module tb_scalar;
     check_order_digits(CURVE_JUBJUB);
     @(negedge clk_i);
 
-    // Extremes of k and rho on both curves
-    for (int c = 0; c < 2; c++) begin
+    // Extremes of k and rho on every curve
+    for (int c = 0; c < NUM_CURVES; c++) begin
       curve = curve_e'(c);
       load_good_masks();
       load_var_mask(VAR_MASK_W'($urandom()));
@@ -680,16 +715,20 @@ module tb_scalar;
       blind_case(0, curve, order(curve) - 1, all_ones, "largest k'");
       blind_case(0, curve, '0, '0, "k zero, rho zero");
       blind_case(0, curve, '0, all_ones, "k zero, rho all ones");
+      blind_case(2, curve, '0, random_rho(), "k zero");
+      blind_case(6, curve, order(curve) - 1, random_rho(), "largest k");
       blind_case(5, curve, order(curve) - 2, all_ones, "odd k, rho all ones");
-      rho = rho_t'(1) << geometry(curve).blind_w;
-      blind_case(7, curve, order(curve) - 1, rho, "rho above its width");
+      if (geometry(curve).blind_w < BLIND_MAX) begin
+        rho = rho_t'(1) << geometry(curve).blind_w;
+        blind_case(7, curve, order(curve) - 1, rho, "rho above its width");
+      end
       rho = ~(rho_t'(1) << (geometry(curve).blind_w - 1));
       blind_case(3, curve, random_below(order(curve)), rho, "top rho bit clear");
     end
 
     // Random scalars and factors
-    for (int unsigned i = 0; i < 2 * RandomBlinds; i++) begin
-      curve = curve_e'(i % 2);
+    for (int unsigned i = 0; i < NUM_CURVES * RandomBlinds; i++) begin
+      curve = curve_e'(i % NUM_CURVES);
       if ($urandom_range(7) == 0) begin
         load_good_masks();
       end
@@ -701,8 +740,8 @@ module tb_scalar;
     end
 
     // Every register blinded back to back, the next pulse in the cycle k' is due
-    for (int unsigned round = 0; round < BackToBack; round++) begin
-      curve = curve_e'(round % 2);
+    for (int unsigned round = 0; round < NUM_CURVES * BackToBack; round++) begin
+      curve = curve_e'(round % NUM_CURVES);
       load_good_masks();
       load_var_mask(VAR_MASK_W'($urandom()));
       for (int unsigned b = 0; b < MAX_BASES; b++) begin
@@ -718,7 +757,9 @@ module tb_scalar;
       for (int unsigned b = 0; b < MAX_BASES; b++) begin
         check_comb(b, curve, "back to back");
       end
-      check_windows(curve, "back to back");
+      if (has_windows(curve)) begin
+        check_windows(curve, "back to back");
+      end
       @(negedge clk_i);
     end
 
@@ -730,8 +771,8 @@ module tb_scalar;
     end
 
     // Clear during blinding
-    for (int unsigned i = 0; i < ClearCases; i++) begin
-      clear_case(curve_e'(i % 2));
+    for (int unsigned i = 0; i < NUM_CURVES * ClearCases; i++) begin
+      clear_case(curve_e'(i % NUM_CURVES));
     end
 
     $display("%0d checks", checks);
