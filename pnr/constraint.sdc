@@ -42,6 +42,13 @@ set hold_valid       0.2
 set in_arrive        [expr {$out_valid + $wire_delay}]
 set early_arrive     [expr {$early_valid + $wire_delay}]
 
+# Multiplier response: the multiplier's clock tree is the deepest of the
+# block (1.03 ns to the response registers at the slow corner), so its
+# response is given 0.25 ns more than other early ports, out of the
+# scheduler's share of the forwarding path
+set mul_rsp_valid    [expr {$early_valid + 0.25}]
+set mul_rsp_arrive   [expr {$mul_rsp_valid + $wire_delay}]
+
 # One feed-through stage after an ordinary input: the hand-off check and
 # entropy arbiter, the ring's configuration gate
 set gate_allow       2.5
@@ -110,7 +117,7 @@ set_load 0.010 [all_outputs]
 set port_times [dict create \
   bdl_slot_sched [list \
     phase_o         $early_valid \
-    mul_rsp_i       $early_arrive \
+    mul_rsp_i       $mul_rsp_arrive \
     ctx_mul_i       $ctx_mul_arrive \
     mul_req_o       $mul_req_valid \
     sb_i            $issue_req_arrive \
@@ -118,7 +125,7 @@ set port_times [dict create \
     ram_busy_i      $issue_req_arrive \
     issue_o         $issue_valid] \
   bdl_mont_mul [list \
-    rsp_o           $early_valid \
+    rsp_o           $mul_rsp_valid \
     req_i           $mul_req_arrive] \
   bdl_ctx [list \
     phase_i         $early_arrive \
