@@ -599,12 +599,14 @@ package bdl_pkg;
     endcase
   endfunction
 
-  // Modes that a curve runs. Pallas has the scalar modes and decompression
-  // alone so far, and the ring refuses it in every other mode.
+  // Modes that a curve runs, by the engine's mode. Pallas runs every mode
+  // but VARMUL and BATCH so far, and the ring refuses it in those two.
   function automatic logic curve_mode_ok(input mode_e mode, input curve_e curve);
     unique case (curve)
       CURVE_ED25519, CURVE_JUBJUB: return 1'b1;
-      CURVE_PALLAS: return mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE};
+      CURVE_PALLAS:
+      return mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE, MODE_BUILD, MODE_COMMIT2,
+                          MODE_COMMITN, MODE_PEDHASH, MODE_PEDHASH_U};
       default: return 1'b0;
     endcase
   endfunction

@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 8240;
+  localparam int unsigned UCODE_DEPTH = 9234;
   localparam int unsigned UCODE_AW = 14;
 
   // l windows per group of the VARMUL spread
@@ -16,12 +16,15 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_NONE = 14'd0;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_ED25519 = 14'd1;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_JUBJUB = 14'd37;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMIT2_PALLAS = 14'd8240;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_ED25519 = 14'd6;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_JUBJUB = 14'd42;
+  localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_PALLAS = 14'd8245;
   localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 14'd11;
   localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 14'd47;
   localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 14'd20;
   localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 14'd56;
+  localparam logic [UCODE_AW-1:0] ENTRY_BUILD_PALLAS = 14'd8250;
   localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_ED25519 = 14'd29;
   localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_JUBJUB = 14'd65;
   localparam logic [UCODE_AW-1:0] ENTRY_REDUCE_PALLAS = 14'd7574;
@@ -32,8 +35,10 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 14'd5283;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_ED25519 = 14'd7542;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_JUBJUB = 14'd7552;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_PALLAS = 14'd8255;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_ED25519 = 14'd7547;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_JUBJUB = 14'd7557;
+  localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_U_PALLAS = 14'd8260;
 
   // A mode without a routine on the curve starts at ENTRY_NONE, which ends
   // at once
@@ -70,9 +75,14 @@ package bdl_ucode_pkg;
       end
       bdl_pkg::CURVE_PALLAS: begin
         unique case (mode)
-          bdl_pkg::MODE_REDUCE:   return ENTRY_REDUCE_PALLAS;
-          bdl_pkg::MODE_VALIDATE: return ENTRY_VALIDATE_PALLAS;
-          default:                return ENTRY_NONE;
+          bdl_pkg::MODE_COMMIT2:   return ENTRY_COMMIT2_PALLAS;
+          bdl_pkg::MODE_COMMITN:   return ENTRY_COMMITN_PALLAS;
+          bdl_pkg::MODE_BUILD:     return ENTRY_BUILD_PALLAS;
+          bdl_pkg::MODE_REDUCE:    return ENTRY_REDUCE_PALLAS;
+          bdl_pkg::MODE_VALIDATE:  return ENTRY_VALIDATE_PALLAS;
+          bdl_pkg::MODE_PEDHASH:   return ENTRY_PEDHASH_PALLAS;
+          bdl_pkg::MODE_PEDHASH_U: return ENTRY_PEDHASH_U_PALLAS;
+          default:                 return ENTRY_NONE;
         endcase
       end
       default: return ENTRY_NONE;

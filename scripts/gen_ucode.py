@@ -1114,6 +1114,310 @@ def sw_dbl(a, pt, temps):
     a.add(x, tc, tc)
 
 
+# Jobs of the short-Weierstrass curve. A comb entry is affine (x, y) in rows
+# 0 and 1 of its slot entry, with a copy of x in row 2, so that no stored row
+# is a constant. A negative digit negates y.
+SW_A = (0, 1, 2)
+SW_B = (8, 9, 10)
+SW_A_TEMPS = (3, 4, 5, 6, 7)
+SW_B_TEMPS = (11, 12, 13, 14, 15)
+
+
+def five(a, dst):
+    """dst = 5 R, the Montgomery form of b, by three ALU adds."""
+    a.add(dst, MONE, MONE)
+    a.add(dst, dst, dst)
+    a.add(dst, dst, MONE)
+
+
+def sw_identity(a, pt, zm):
+    a.mov(pt[0], ZERO)
+    a.mov(pt[1], zm)
+    a.mov(pt[2], ZERO)
+
+
+def sw_lookup(a, pt, flag, temps, x_copy=None):
+    """Mixed addition of the comb entry in the current half, y negated under flag.
+
+    The negated y takes the fourth temporary, which the formula first writes
+    after its last read of y. With x_copy, x leaves the entry buffer at once.
+    """
+    a.cneg(temps[3], EB(1), flag)
+    x = EB(0)
+    if x_copy is not None:
+        a.mov(x_copy, EB(0))
+        x = x_copy
+    sw_madd(a, pt, (x, temps[3]), temps)
+
+
+def sw_store(a, pt, mode=None, param=0, kind=None, index=0):
+    """Projective point to four scratch rows, Z again in the fourth."""
+    for coord, src in enumerate(tuple(pt) + (pt[2],)):
+        if kind:
+            a.mwr_tb(kind, coord, src, index=index)
+        else:
+            a.mwr(mode, param + coord, src)
+
+
+def sw_commit2(a, curve):
+    tag = CURVE_TAGS[curve.index]
+    a.label("commit2_" + tag)
+    a.fset(FONE, 1)
+    for base in range(2):
+        reduce_scalar(a, 10 + base, OPL(base), OPH(base), 12 + base)
+    for base in range(2):
+        a.scl(base, 10 + base)
+    for base in range(2):
+        a.blnd(base)
+    a.mul(SW_A[1], ENTROPY, K("K_R2"))
+    a.mov(SW_A[0], ZERO)
+    a.mov(SW_A[2], ZERO)
+    sw_identity(a, SW_B, SW_A[1])
+    a.wait_blind()
+
+    a.loop(0, curve.cols)
+    a.call("commit2_column_sw")
+    a.endl(0)
+
+    # join the two accumulators
+    sw_add(a, SW_A, SW_B, SW_A_TEMPS)
+    a.ret()
+
+
+def sw_commitn(a, curve):
+    """Scalars of every base, then the comb, for COMMITN and PEDHASH."""
+    tag = CURVE_TAGS[curve.index]
+    a.label("commitn_" + tag)
+    a.fset(FONE, 1)
+    a.loop(1, nbase=True)
+    a.assume_blind()
+    reduce_scalar(a, 10, OPLI, OPHI, 11)
+    a.scl(0, 10, by_counter=True)
+    a.blnd(0, by_counter=True)
+    a.endl(1)
+    a.mul(SW_A[1], ENTROPY, K("K_R2"))
+    a.mov(SW_A[0], ZERO)
+    a.mov(SW_A[2], ZERO)
+    a.wait_blind()
+
+    a.loop(0, curve.cols)
+    a.call("commitn_column_sw")
+    a.endl(0)
+    a.ret()
+
+
+SW_CN_TEMPS = (((3, 4, 5, 6, 7), 8), ((9, 10, 11, 12, 13), 14))
+
+
+def sw_comb_columns(a):
+    """One comb column on the Weierstrass curve, two accumulators or one.
+
+    An ALU field never waits for a multiply to share its word here, which
+    saves 14 cycles per COMMIT2 column for a few more words.
+    """
+    a.label("commit2_column_sw")
+    a.slack = 0
+    lookups = ((1, SW_B, 1, SW_B_TEMPS), (0, SW_A, 0, SW_A_TEMPS))
+    sw_dbl(a, SW_A, SW_A_TEMPS[:4])
+    sw_dbl(a, SW_B, SW_B_TEMPS[:4])
+    for table in range(4):
+        for base, pt, flag, temps in lookups:
+            a.dig_comb(flag, comb_select(table, base))
+            a.mrd("AM_COMB", comb_select(table, base))
+            a.swap()
+            sw_lookup(a, pt, flag, temps)
+    a.ret()
+
+    a.label("commitn_column_sw")
+    sw_dbl(a, SW_A, SW_CN_TEMPS[0][0][:4])
+    a.loop(1, nbase=True)
+    for table in range(4):
+        flag = table & 1
+        temps, x_copy = SW_CN_TEMPS[table & 1]
+        a.dig_comb(flag, comb_select(table))
+        a.mrd("AM_COMB", comb_select(table))
+        a.swap()
+        sw_lookup(a, SW_A, flag, temps, x_copy)
+    a.endl(1)
+    a.ret()
+    a.slack = SLACK
+
+
+def sw_release(a):
+    """Y^2 Z = X^3 + 5 Z^3 and Y nonzero on r0..r2, else a fault.
+
+    Flags 5 (Z = 0) and 6 (X = 0) are left for the affine check, which ties
+    the identity's exemption to Z.
+    """
+    a.label("release_sw")
+    a.fset(FONE, 1)
+    x, y, z = SW_A
+    a.mul(4, y, y)
+    a.mul(4, 4, z)
+    a.mul(10, x, x)
+    a.mul(10, 10, x)
+    a.mul(11, z, z)
+    a.mul(11, 11, z)
+    a.add(12, 11, 11)
+    a.add(12, 12, 12)
+    a.add(12, 12, 11)
+    a.add(10, 10, 12)
+    a.eq(0, 4, 10)
+    a.eq(1, y, ZERO)
+    a.flop(0, "FN_ANDN", 0, 1)
+    negate_flag(a, 0)
+    a.tb(2, 0)
+    a.eq(5, z, ZERO)
+    a.eq(6, x, ZERO)
+    a.ret()
+
+
+def sw_affine_check(a):
+    """Affine x and y in r0, r1 from the inverse in r4, a fault unless the point
+    is on the curve, or Z = 0 with X = x = y = 0."""
+    a.mul(0, 0, 4)
+    a.mul(1, 1, 4)
+    a.mul(2, 0, 0)
+    a.mul(2, 2, 0)
+    a.mul(3, 1, 1)
+    five(a, 5)
+    a.add(2, 2, 5)
+    a.eq(0, 3, 2)
+    a.eq(1, 0, ZERO)
+    a.eq(2, 1, ZERO)
+    a.flop(1, "FN_AND", 1, 2)
+    a.flop(1, "FN_AND", 1, 6)
+    a.flop(0, "FN_ANDN", 0, 5)
+    a.flop(1, "FN_AND", 1, 5)
+    a.flop(0, "FN_OR", 0, 1)
+    negate_flag(a, 0)
+    a.tb(2, 0)
+
+
+def sw_encode(a):
+    """x with the parity of y in bit 255, zero for the identity."""
+    a.label("encode_sw")
+    sw_affine_check(a)
+    a.mul(6, 0, ONE)
+    a.mul(7, 1, ONE)
+    a.bit(1, 7, 0)
+    a.res(6, 1)
+    a.ret()
+
+
+def sw_encode_u(a):
+    """Plain affine x, zero for the identity, after the checks of the encoding."""
+    a.label("encode_u_sw")
+    sw_affine_check(a)
+    a.mul(6, 0, ONE)
+    a.fset(1, 0)
+    a.res(6, 1)
+    a.ret()
+
+
+def sw_build(a, curve):
+    """Chain, masked Gray walk and forward pass of the slot from P = (r0, r1)."""
+    tag = CURVE_TAGS[curve.index]
+    a.label("build_walk_" + tag)
+    a.fset(FONE, 1)
+    x, y, z = SW_A
+    a.mul(3, ENTROPY, K("K_R2"))
+    a.mul(x, x, 3)
+    a.mul(y, y, 3)
+    a.mov(z, 3)
+
+    # bases 2^(C m) P, m = 0 to 23
+    sw_store(a, SW_A, "AM_SCR", 0)
+    a.loop(1, sim.CHAIN_BASES - 1)
+    a.loop(0, curve.cols)
+    sw_dbl(a, SW_A, SW_A_TEMPS[:4])
+    a.endl(0)
+    sw_store(a, SW_A, kind="CHAIN")
+    a.endl(1)
+    a.call("build_tables_sw")
+    a.ret()
+
+
+def sw_build_tables(a):
+    """Masked Gray walk of tables 3 to 0 in projective form and the forward pass."""
+    a.label("build_tables_sw")
+    a.loop(1, 4)
+
+    # doubled teeth in B, start entry m_t in A
+    negated = 15
+    a.mrd_tb("TOOTH", sim.COMB_TEETH - 1)
+    a.swap()
+    for coord in range(3):
+        a.mov(SW_A[coord], EB(coord))
+    for i in range(sim.COMB_TEETH - 1):
+        a.tb_flag(0, "TOOTH", i)
+        a.mrd_tb("TOOTH", i)
+        a.swap()
+        for coord in range(3):
+            a.mov(SW_B[coord], EB(coord))
+        a.cneg(negated, EB(1), 0)
+        sw_add(a, SW_A, (EB(0), negated, EB(2)), SW_A_TEMPS)
+        sw_dbl(a, SW_B, (11, 12, 13, 14))
+        sw_store(a, SW_B, kind="TWICE", index=i)
+    for coord in range(3):
+        a.mwr_tb("START", coord, SW_A[coord])
+
+    # Gray walk over the doubled teeth
+    a.loop(0, 31)
+    a.tb_flag(0, "GRAY")
+    a.mrd_tb("STEP")
+    a.swap()
+    a.cneg(negated, EB(1), 0)
+    sw_add(a, SW_A, (EB(0), negated, EB(2)), SW_A_TEMPS)
+    for coord in range(3):
+        a.mwr_tb("GRAY", coord, SW_A[coord])
+    a.endl(0)
+    a.endl(1)
+
+    # forward pass of Montgomery's trick
+    a.mov(4, MONE)
+    a.loop(1, 4)
+    a.loop(0, 32)
+    a.mrd_tb("FWD")
+    a.swap()
+    a.mul(0, EB(0), 4)
+    a.mul(1, EB(1), 4)
+    a.mul(4, 4, EB(2))
+    a.mwr_tb("FWD", 0, 0)
+    a.mwr_tb("FWD", 1, 1)
+    a.endl(0)
+    a.endl(1)
+    a.mov(2, 4)
+    a.ret()
+
+
+def sw_build_back(a):
+    """Backward pass: affine (x, y, x) written and y^2 = x^3 + 5 checked."""
+    a.label("build_back_sw")
+    a.fset(FONE, 1)
+    five(a, 9)
+    a.loop(1, 4)
+    a.loop(0, 32)
+    a.mrd_tb("BWD")
+    a.swap()
+    a.mul(0, EB(0), 4)
+    a.mul(1, EB(1), 4)
+    a.mul(4, 4, EB(2))
+    a.mwr_tb("BWD", 0, 0)
+    a.mwr_tb("BWD", 1, 1)
+    a.mwr_tb("BWD", 2, 0)
+    a.mul(5, 0, 0)
+    a.mul(5, 5, 0)
+    a.mul(6, 1, 1)
+    a.add(5, 5, 9)
+    a.eq(0, 6, 5)
+    negate_flag(a, 0)
+    a.tb(1, 0)
+    a.endl(0)
+    a.endl(1)
+    a.ret()
+
+
 def comb_select(table, base=None):
     """imm of AM_COMB and S_DIG comb: table, and base imm or [loop 1]."""
     return table | (0x20 if base is None else base << 2)
@@ -2215,6 +2519,7 @@ MODE_ORDER = ["MODE_COMMIT2", "MODE_COMMITN", "MODE_VARMUL", "MODE_BUILD", "MODE
 FIRST_MODES = MODE_ORDER[:6]
 LATE_MODES = MODE_ORDER[7:]
 SW_MODES = ["MODE_REDUCE", "MODE_VALIDATE"]
+SW_COMB_MODES = ["MODE_COMMIT2", "MODE_COMMITN", "MODE_BUILD", "MODE_PEDHASH", "MODE_PEDHASH_U"]
 
 # Operands of the formula checks: the first point, the second in the bank or
 # in the entry buffer, and the temporaries
@@ -2291,6 +2596,25 @@ class Program:
                 getattr(self, "_sw_" + mode.lower())(a, tag)
             decompress_sw(a, curve)
             inversion_sw(a, curve)
+
+        # its comb modes after its first routines, for the same reason
+        for curve in sim.CURVES:
+            if curve in sim.EDWARDS:
+                continue
+            tag = CURVE_TAGS[curve.index]
+            for mode in SW_COMB_MODES:
+                a.label("%s_%s" % (mode, tag))
+                self.entries[(sim.MODES[mode], curve.index)] = "%s_%s" % (mode, tag)
+                getattr(self, "_sw_" + mode.lower())(a, tag)
+            sw_commit2(a, curve)
+            sw_commitn(a, curve)
+            sw_build(a, curve)
+        sw_comb_columns(a)
+        sw_build_tables(a)
+        sw_build_back(a)
+        sw_release(a)
+        sw_encode(a)
+        sw_encode_u(a)
         a.resolve()
         self.words = a.words
         self.labels = a.labels
@@ -2370,6 +2694,37 @@ class Program:
         a.call("encode")
         a.end()
 
+    @staticmethod
+    def _sw_finish(a, tag, encoder="encode_sw"):
+        a.call("release_sw")
+        a.call("inv_" + tag)
+        a.call(encoder)
+        a.end()
+
+    def _sw_mode_commit2(self, a, tag):
+        a.call("commit2_" + tag)
+        self._sw_finish(a, tag)
+
+    def _sw_mode_commitn(self, a, tag):
+        a.call("commitn_" + tag)
+        self._sw_finish(a, tag)
+
+    def _sw_mode_pedhash(self, a, tag):
+        a.call("commitn_" + tag)
+        self._sw_finish(a, tag)
+
+    def _sw_mode_pedhash_u(self, a, tag):
+        a.call("commitn_" + tag)
+        self._sw_finish(a, tag, "encode_u_sw")
+
+    @staticmethod
+    def _sw_mode_build(a, tag):
+        a.call("decomp_" + tag)
+        a.call("build_walk_" + tag)
+        a.call("inv_" + tag)
+        a.call("build_back_sw")
+        a.end()
+
     def _sw_mode_reduce(self, a, tag):
         self._mode_reduce(a, tag)
 
@@ -2392,6 +2747,31 @@ class Program:
         stop = blank()
         stop["ctl"]["op"] = CTL["C_END"]
         return self.encoded() + [sim.encode(word), sim.encode(stop)], len(self.words)
+
+    def label_program(self, label):
+        """Encoded ROM with a call of subroutine label appended, and its entry."""
+        word = blank()
+        word["ctl"].update(op=CTL["C_CALL"], target=self.labels[label])
+        stop = blank()
+        stop["ctl"]["op"] = CTL["C_END"]
+        return self.encoded() + [sim.encode(word), sim.encode(stop)], len(self.words)
+
+    def release_program(self, curve, override):
+        """Encoded ROM with the release checks, the inversion and the encoding of
+        r0..r2 appended, and its entry. With override, r13 replaces the inverse."""
+        tag = CURVE_TAGS[curve]
+        words = []
+        for name in ("release_sw", "inv_" + tag, "encode_sw"):
+            if name == "encode_sw" and override:
+                word = blank()
+                word["alu"].update(op=ALU["A_MOV"], dst=4, a=13)
+                words.append(word)
+            word = blank()
+            word["ctl"].update(op=CTL["C_CALL"], target=self.labels[name])
+            words.append(word)
+        stop = blank()
+        stop["ctl"]["op"] = CTL["C_END"]
+        return self.encoded() + [sim.encode(word) for word in words + [stop]], len(self.words)
 
     # formulas of the short-Weierstrass curve, alone in a program
     @staticmethod

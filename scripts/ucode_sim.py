@@ -119,7 +119,7 @@ class Package:
         taken = {}
         for match in re.finditer(r"([\w, ]+):\s*return ([^;]+);", body):
             names = [name.strip() for name in match.group(1).split(",")]
-            rule = match.group(2).strip()
+            rule = " ".join(match.group(2).split())
             if rule == "1'b1":
                 modes = set(self.enums["mode_e"])
             else:
@@ -373,6 +373,11 @@ class Timing:
             self.ram_free = self._first_port(t)
 
 
+def comb_cols(cfg):
+    """Columns of the signed comb, as comb_cols of bdl_pkg."""
+    return (cfg["l"].bit_length() + cfg["blind_w"] + 4 * COMB_TEETH - 1) // (4 * COMB_TEETH)
+
+
 # =============================================================================
 # Curve arithmetic (affine, a = -1)
 # =============================================================================
@@ -388,7 +393,8 @@ class Curve:
         self.g = (cfg["gx"], cfg["gy"])
         self.blind_w = cfg["blind_w"]
         blinded = self.l.bit_length() + self.blind_w
-        self.cols = (blinded + 4 * COMB_TEETH - 1) // (4 * COMB_TEETH)
+        self.cols = comb_cols(cfg)
+        self.zero = (0, 1)
         self.windows = SPREAD_GROUPS * ((blinded + 4 * SPREAD_GROUPS - 1) // (4 * SPREAD_GROUPS))
         p = self.p
         assert (-self.g[0] ** 2 + self.g[1] ** 2 - 1 - self.d * self.g[0] ** 2 * self.g[1] ** 2) % p == 0
@@ -495,6 +501,11 @@ class Curve:
         p = self.p
         return [self.mont((y + x) % p), self.mont((y - x) % p), self.mont(2 * self.d * x * y % p)]
 
+    def neg(self, pt):
+        return ((-pt[0]) % self.p, pt[1])
+
+    comb_row = niels
+
 
 # =============================================================================
 # Curve arithmetic (affine, short Weierstrass, a = 0)
@@ -513,6 +524,8 @@ class Weierstrass:
         self.b = cfg["b"]
         self.g = (cfg["gx"], cfg["gy"])
         self.blind_w = cfg["blind_w"]
+        self.cols = comb_cols(cfg)
+        self.zero = None
         p = self.p
         assert (self.g[1] ** 2 - self.g[0] ** 3 - self.b) % p == 0
         for mod, pre in ((self.p, "p"), (self.l, "l")):
@@ -583,6 +596,14 @@ class Weierstrass:
             y = self.y_of(x)
             if y is not None:
                 return (x, y if rng.getrandbits(1) else (-y) % self.p)
+
+    def neg(self, pt):
+        return None if pt is None else (pt[0], (-pt[1]) % self.p)
+
+    def comb_row(self, pt):
+        """Slot rows of an affine comb entry: x, y and a copy of x."""
+        assert pt is not None, "comb entry is the identity"
+        return [self.mont(pt[0]), self.mont(pt[1]), self.mont(pt[0])]
 
     def affine(self, xyz):
         """Affine point of plain projective (X : Y : Z), None for Z = 0."""
@@ -660,11 +681,12 @@ def ts_package(path=TSQRT_PKG):
 
 
 def neg(curve, pt):
-    return ((-pt[0]) % curve.p, pt[1])
+    return curve.neg(pt)
 
 
 def comb_table(curve, pt, masks=(0, 0, 0, 0)):
-    """The 128 entries (y+x, y-x, 2dxy) of one slot by position, Montgomery form."""
+    """The 128 entries of one slot by position, Montgomery form: (y+x, y-x, 2dxy)
+    on an Edwards curve, (x, y, x) on a Weierstrass curve."""
     cols = curve.cols
     entries = [None] * (COMB_TABLES * TABLE_ENTRIES)
     for t in range(COMB_TABLES):
@@ -673,7 +695,7 @@ def comb_table(curve, pt, masks=(0, 0, 0, 0)):
             acc = teeth[COMB_TEETH - 1]
             for i in range(COMB_TEETH - 1):
                 acc = curve.add(acc, teeth[i] if e >> i & 1 else neg(curve, teeth[i]))
-            entries[TABLE_ENTRIES * t + (e ^ masks[t])] = curve.niels(acc)
+            entries[TABLE_ENTRIES * t + (e ^ masks[t])] = curve.comb_row(acc)
     return entries
 
 
@@ -1324,7 +1346,7 @@ class Checker:
         self.errors += 1
         print("FAIL %s: %s" % (what, detail))
 
-    def run(self, name, job, ram):
+    def run(self, name, job, ram, fault=0):
         job.ctx = self.ctx
         mode = {value: key for key, value in MODES.items()}[job.mode]
         entry = self.program.entry(MODES[engine_mode(mode)], job.curve)
@@ -1344,8 +1366,8 @@ class Checker:
             if label == "commitn":
                 label = "commitn_%d" % job.num_bases
             self.calls[(label, CURVES[job.curve].name, job.ctx)] = stop - start
-        if machine.fault:
-            self.fail(name, "release check raised a fault")
+        if machine.fault != fault:
+            self.fail(name, "release check fault %d, expected %d" % (machine.fault, fault))
         return machine
 
     def slot_ram(self, curve, bases, masks):
@@ -1364,17 +1386,26 @@ class Checker:
             rho[0] = (1 << curve.blind_w) - 1
         return rho
 
-    def check_commit(self, curve, count, mode):
+    def check_commit(self, curve, count, mode, scalars=None, poison=False, same=False):
+        """One COMMIT2 or COMMITN job against the Python sum. With poison, every
+        y of table 0 of base 0 is off by one, and the release check must fault.
+        With same, every base is one point, in slots of their own masks."""
         rng = self.rng
         bases = [curve.mul(rng.randrange(1, curve.l), curve.g) for _ in range(count)]
+        if same:
+            bases = [bases[0]] * count
         masks = [tuple(rng.getrandbits(5) for _ in range(4)) for _ in range(count)]
         ram = self.slot_ram(curve, bases, masks)
-        scalars = [random_scalar(rng, rng.getrandbits(1)) for _ in range(count)]
-        if rng.getrandbits(1):
-            scalars[0] = (curve.l - 1, 0)
-        if count > 1 and rng.getrandbits(1):
-            scalars[1] = (0, 0)
-        expect = (0, 1)
+        if poison:
+            for n in range(TABLE_ENTRIES):
+                ram[3 * n + 1] = (ram[3 * n + 1] + R) % curve.p
+        if scalars is None:
+            scalars = [random_scalar(rng, rng.getrandbits(1)) for _ in range(count)]
+            if rng.getrandbits(1):
+                scalars[0] = (curve.l - 1, 0)
+            if count > 1 and rng.getrandbits(1):
+                scalars[1] = (0, 0)
+        expect = curve.zero
         for pt, (low, high) in zip(bases, scalars):
             expect = curve.add(expect, curve.mul(((high << 256) + low) % curve.l, pt))
         order = list(range(count))
@@ -1389,9 +1420,24 @@ class Checker:
                   opl=[s[0] for s in scalars], oph=[s[1] for s in scalars], z=rng.getrandbits(256),
                   rho=self.entropy(curve, count), masks=masks)
         name = mode if mode == "MODE_COMMIT2" else "%s_%d" % (mode, count)
-        machine = self.run(name, job, ram2)
-        if machine and machine.result != curve.encode(expect):
+        machine = self.run(name, job, ram2, fault=int(poison))
+        if machine and not poison and machine.result != curve.encode(expect):
             self.fail(name, "%s result %x expected %x" % (curve.name, machine.result, curve.encode(expect)))
+
+    def check_sw_commit(self, curve, count, mode):
+        """Scalars that sum to the identity, which encodes as zero with no fault,
+        and a table off the curve, which faults."""
+        rng = self.rng
+        l = curve.l
+        wide = l * rng.getrandbits(256)
+        zeros = [(0, 0), (l, 0), (wide % R, wide >> 256)]
+        self.check_commit(curve, count, mode, scalars=[zeros[i % 3] for i in range(count)])
+        if count > 1:
+            # k P + (l - k) P, which joins P and -P on COMMIT2
+            k = rng.randrange(1, l)
+            self.check_commit(curve, count, mode, scalars=[(k, 0), (l - k, 0)] + [(0, 0)] * (count - 2),
+                              same=True)
+        self.check_commit(curve, count, mode, poison=True)
 
     def check_reduce(self, curve):
         rng = self.rng
@@ -1488,7 +1534,7 @@ class Checker:
             if machine.verdict != (pt is None):
                 self.fail(mode, "%s %s verdict %d" % (curve.name, label, machine.verdict))
                 continue
-            if isinstance(curve, Weierstrass):
+            if isinstance(curve, Weierstrass) and mode == "MODE_VALIDATE":
                 point = curve.g if pt is None else pt
                 if machine.bank[:2] != [curve.mont(point[0]), curve.mont(point[1])]:
                     self.fail(mode, "%s %s decompressed point differs" % (curve.name, label))
@@ -1690,7 +1736,7 @@ class Checker:
             opl.append(low)
             oph.append(high)
             scalars.append((high << 256) + low)
-        expect = (0, 1)
+        expect = curve.zero
         for base, k in enumerate(scalars):
             expect = curve.add(expect, curve.mul(k % curve.l, points[slots[base]]))
         mode = "MODE_PEDHASH_U" if u_out else "MODE_PEDHASH"
@@ -1699,7 +1745,7 @@ class Checker:
                   masks=[masks[slot] for slot in slots])
         name = "%s_%d" % (mode, n)
         machine = self.run(name, job, dict(ram))
-        result = expect[0] if u_out else curve.encode(expect)
+        result = (0 if expect is None else expect[0]) if u_out else curve.encode(expect)
         if machine and machine.result != result:
             self.fail(name, "%s N=%d c=%d %s result %x expected %x" % (
                 curve.name, length, commit, "key r" if wide_r else "r", machine.result, result))
@@ -1808,6 +1854,87 @@ class Checker:
             if machine.bank[4] != expect or machine.bank[:2] != kept:
                 self.fail("inversion", "%s inverse of %x differs or r0, r1 not kept" % (curve.name, z))
 
+    def check_release(self, curve):
+        """Release checks and encoding of projective results, with the true inverse
+        of Z or a forced one. Only a curve point, or (0 : Y : 0) with Y nonzero
+        and an inverse of zero, passes without a fault."""
+        rng = self.rng
+        p = curve.p
+        pt = curve.random_point(rng)
+        z = rng.randrange(1, p)
+        good = (pt[0] * z % p, pt[1] * z % p, z)
+        ident = (0, rng.randrange(1, p), 0)
+        cases = [("point", good, None, 0, curve.encode(pt)),
+                 ("identity", ident, None, 0, 0),
+                 ("identity, inverse 0", ident, 0, 0, 0),
+                 ("point, inverse 0", good, 0, 1, None),
+                 ("identity, inverse 1", ident, 1, 1, None),
+                 ("Y = 0", (0, 0, 0), None, 1, None),
+                 ("X nonzero, Z = 0", (1, 1, 0), None, 1, None),
+                 ("off the curve", (good[0], (good[1] + 1) % p, z), None, 1, None)]
+        names = {index: label for label, index in self.program.labels.items()}
+        for label, xyz, inverse, fault, result in cases:
+            words, entry = self.program.release_program(curve.index, inverse is not None)
+            job = Job(MODES["MODE_VALIDATE"], curve.index, ctx=self.ctx)
+            machine = Machine([decode(value) for value in words], job, {}, self.tsqrt[curve.index], None)
+            machine.bank[:3] = [curve.mont(v) for v in xyz]
+            machine.bank[13] = curve.mont(inverse or 0)
+            try:
+                machine.run(entry)
+            except SimError as err:
+                self.fail("release", "simulator stopped: %s" % err)
+                return
+            # the forced inverse adds a word, so only the plain runs are timed
+            for target, start, stop, _ in machine.profile if inverse is None else ():
+                key = (names[target], curve.name, self.ctx)
+                if key in self.calls and self.calls[key] != stop - start:
+                    self.fail("release", "cycle count varies with the data")
+                self.calls[key] = stop - start
+            if machine.fault != fault:
+                self.fail("release", "%s %s fault %d, expected %d" % (curve.name, label, machine.fault, fault))
+            elif result is not None and machine.result != result:
+                self.fail("release", "%s %s result %x expected %x" % (curve.name, label, machine.result, result))
+
+    def check_build_back(self, curve):
+        """Backward pass of a Weierstrass BUILD alone, on a slot in the form that
+        the forward pass leaves: the affine rows, and build-failed for an entry
+        off the curve."""
+        rng = self.rng
+        p = curve.p
+        points = [curve.random_point(rng) for _ in range(COMB_TABLES * TABLE_ENTRIES)]
+        words, entry = self.program.label_program("build_back_sw")
+        rom = [decode(value) for value in words]
+        for bad in (None, rng.randrange(len(points))):
+            ram = {}
+            product = 1
+            slot = rng.randrange(8)
+            for n, (x, y) in enumerate(points):
+                if n == bad:
+                    y = (y + 1) % p
+                z = rng.randrange(1, p)
+                row = slot * SLOT_ROWS + 3 * n
+                ram[row] = curve.mont(x * z * product % p)
+                ram[row + 1] = curve.mont(y * z * product % p)
+                ram[row + 2] = curve.mont(z)
+                product = product * z % p
+            job = Job(MODES["MODE_BUILD"], curve.index, build_slot=slot, ctx=self.ctx)
+            machine = Machine(rom, job, ram, self.tsqrt[curve.index], None)
+            machine.bank[4] = curve.mont(pow(product, p - 2, p))
+            try:
+                machine.run(entry)
+            except SimError as err:
+                self.fail("build_back", "simulator stopped: %s" % err)
+                return
+            if machine.build_failed != (bad is not None):
+                self.fail("build_back", "%s build-failed %d with entry %s off the curve" % (
+                    curve.name, machine.build_failed, bad))
+            if bad is None:
+                for n, pt in enumerate(points):
+                    row = slot * SLOT_ROWS + 3 * n
+                    if [ram[row + c] for c in range(3)] != curve.comb_row(pt):
+                        self.fail("build_back", "%s entry %d differs" % (curve.name, n))
+                        break
+
     def count(self, name, curve):
         """Cycle count of a routine in context 0, None when it did not run."""
         return self.cycles.get((name, CURVES[curve].name, 0), (None,))[0]
@@ -1868,9 +1995,13 @@ class Checker:
                         self.check_hash(curve)
                     elif mode == "MODE_COMMIT2":
                         self.check_commit(curve, 2, mode)
+                        if isinstance(curve, Weierstrass):
+                            self.check_sw_commit(curve, 2, mode)
                     elif mode == "MODE_COMMITN":
                         for count in (1, 2, 8):
                             self.check_commit(curve, count, mode)
+                        if isinstance(curve, Weierstrass):
+                            self.check_sw_commit(curve, 2, mode)
                     elif mode == "MODE_BATCH":
                         self.check_batches(curve, big=run == 0)
                     elif mode == "MODE_PEDHASH":
@@ -1882,6 +2013,8 @@ class Checker:
                     self.ctx = run % 2
                     self.check_formulas(curve)
                     self.check_inversion(curve)
+                    self.check_release(curve)
+                    self.check_build_back(curve)
         self.ped_rows = self.ped_budgets()
         return self.errors
 

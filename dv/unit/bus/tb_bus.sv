@@ -665,9 +665,9 @@ module tb_bus;
         bad = 1'b1;
       end
     endcase
-    // Curves 0 to 2, Pallas in REDUCE, VALIDATE and HASH only
+    // Curves 0 to 2, Pallas in every mode but VARMUL and BATCH
     if (b[1] > 8'd2) bad = 1'b1;
-    if ((b[1] == 8'd2) && !(mode inside {4, 5, 7})) bad = 1'b1;
+    if ((b[1] == 8'd2) && (mode inside {2, 6})) bad = 1'b1;
     if ((b[6] != 0) || (b[7] != 0)) bad = 1'b1;
     for (int k = 0; k < 8; k++) if ((k < used) && (int'(b[8+k]) >= int'(Cfg.num_slots))) bad = 1'b1;
     if ((mode == 3) && (int'(b[3]) >= int'(Cfg.num_slots))) bad = 1'b1;
@@ -1233,11 +1233,11 @@ module tb_bus;
     desc_raw_t raw;
     exp_t e;
     int rules;
-    mode_e pallas_refused[6] = '{
-        MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD, MODE_BATCH, MODE_PEDHASH
+    mode_e pallas_refused[2] = '{MODE_VARMUL, MODE_BATCH};
+    mode_e pallas_taken[7] = '{
+        MODE_REDUCE, MODE_VALIDATE, MODE_HASH, MODE_BUILD, MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH
     };
-    mode_e pallas_taken[3] = '{MODE_REDUCE, MODE_VALIDATE, MODE_HASH};
-    rules = 43;
+    rules = 39;
     for (int rule = 0; rule < rules; rule++) begin
       unique case (rule)
         0: begin
@@ -1383,20 +1383,20 @@ module tb_bus;
           raw = set_byte(raw, 48 + $urandom_range(15), 8'h04);
         end
         // Pallas in every mode that refuses it, and curves above 2
-        34, 35, 36, 37, 38, 39: begin
+        34, 35: begin
           make_job(1, pallas_refused[rule-34], raw, e);
           raw = set_byte(raw, 1, 8'd2);
         end
-        40: begin
-          make_job(1, pallas_taken[$urandom_range(2)], raw, e);
+        36: begin
+          make_job(1, pallas_taken[$urandom_range(6)], raw, e);
           raw = set_byte(raw, 1, 8'd3);
         end
-        41: begin
-          make_job(1, pallas_taken[$urandom_range(2)], raw, e);
+        37: begin
+          make_job(1, pallas_taken[$urandom_range(6)], raw, e);
           raw = set_byte(raw, 1, 8'h02 | (8'h04 << $urandom_range(5)));
         end
-        42: begin
-          make_job(1, pallas_taken[$urandom_range(2)], raw, e);
+        38: begin
+          make_job(1, pallas_taken[$urandom_range(6)], raw, e);
           raw = set_byte(raw, 1, 8'hff);
         end
         default: begin
@@ -1409,7 +1409,7 @@ module tb_bus;
 
       // A legal neighbour: Pallas in a mode that takes it
       if (rule >= 34) begin
-        make_job(1, pallas_taken[rule%3], raw, e);
+        make_job(1, pallas_taken[rule%7], raw, e);
         raw = set_byte(raw, 1, 8'd2);
         push_job(1, raw, e);
         continue;
@@ -2182,7 +2182,7 @@ module tb_bus;
         23: raw = set_word(raw, 3, e.opnd_addr + 64'(1 + $urandom_range(6)));
         24: raw = set_word(raw, 4, e.result_addr + 64'd8);
         25: raw = set_word(raw, 4, e.result_addr + 64'd16);
-        26: raw = set_byte(raw, 1, 8'd2);
+        26: raw = set_byte(raw, 1, 8'd3);
         27: raw = set_byte(raw, 0, 8'd9);
         default: raw = set_byte(raw, 0, 8'(MODE_PEDHASH_U));
       endcase

@@ -565,9 +565,9 @@ module tb_ctx;
     endcase
   endfunction
 
-  // Pallas runs REDUCE, VALIDATE and HASH alone so far
+  // Pallas runs every mode but VARMUL and BATCH so far
   function automatic bit curve_refused(input bdl_desc_t d);
-    return (d.curve == CURVE_PALLAS) && !(d.mode inside {MODE_REDUCE, MODE_VALIDATE, MODE_HASH});
+    return (d.curve == CURVE_PALLAS) && (d.mode inside {MODE_VARMUL, MODE_BATCH});
   endfunction
 
   // Entropy words of a job, counted independently of the package function
@@ -1236,7 +1236,7 @@ module tb_ctx;
     int scalars;
     int bits;
     int curves;
-    curves         = (mode inside {MODE_REDUCE, MODE_VALIDATE}) ? 3 : 2;
+    curves         = (mode inside {MODE_VARMUL, MODE_BATCH}) ? 2 : 3;
     job_desc       = '0;
     job_desc.mode  = mode;
     job_desc.curve = curve_e'($urandom_range(0, curves - 1));
@@ -1349,8 +1349,9 @@ module tb_ctx;
     run_job();
   endtask
 
-  // Pallas in a mode that it does not run ends at the start with FAULT,
-  // before the key and slot checks, and claims, reads and computes nothing
+  // Pallas in every mode. VARMUL and BATCH, which it does not run, end at
+  // the start with FAULT, before the key and slot checks, and claim, read
+  // and compute nothing.
   task automatic test_refused_curve();
     mode_e modes[7] = '{
         MODE_COMMIT2,
@@ -1467,7 +1468,7 @@ module tb_ctx;
     };
     for (int c = 0; c < 3; c++) begin
       foreach (modes[m]) begin
-        if (c == 2 && !(modes[m] inside {MODE_REDUCE, MODE_VALIDATE})) continue;
+        if (c == 2 && (modes[m] inside {MODE_VARMUL, MODE_BATCH})) continue;
         for (int n = 1; n <= ((modes[m] == MODE_COMMITN) ? 8 : 1); n++) begin
           random_job(modes[m]);
           job_desc.curve = curve_e'(c);
