@@ -76,7 +76,7 @@
   endtask
 
   static task automatic test_regs_b_held();
-    logic [11:0] unmapped = 12'h028;
+    logic [11:0] unmapped = 12'h02C;
     int unsigned hold;
 
     reg_write(ctx_reg(0, CTX_CTRL), 32'd0);
