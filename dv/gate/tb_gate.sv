@@ -271,8 +271,10 @@ module tb_gate;
     return j;
   endfunction
 
-  function automatic job_t job_commit2(input int k, input fe_t first, input fe_t second);
+  function automatic job_t job_commit2(input int k, input fe_t first, input fe_t second,
+                                       input curve_e curve = CURVE_ED25519);
     job_t j = new_job(k, MODE_COMMIT2);
+    j.desc.curve = curve;
     j.desc.num_bases = 4'd2;
     j.desc.slots[0] = 3'd0;
     j.desc.slots[1] = 3'd1;
@@ -512,7 +514,7 @@ module tb_gate;
     if (j.desc.mode == MODE_BUILD && j.sw.code == ST_OK) begin
       slots[j.desc.build_slot].ready = 1'b1;
       slots[j.desc.build_slot].curve = j.desc.curve;
-      slots[j.desc.build_slot].base  = decompress(j.desc.curve, j.opnd[255:0]).pt;
+      slots[j.desc.build_slot].base  = build_base(j.desc.curve, j.opnd[255:0]);
     end
   endtask
 
@@ -973,6 +975,103 @@ module tb_gate;
     if (alarm !== 1'b0) fail("alarm raised");
   endtask
 
+  // --------------------------------------------------------------------------
+  // commit2_pallas: two Pallas BUILDs, then COMMIT2 against a vector and model
+  // --------------------------------------------------------------------------
+  // A random multiplication record on the generator whose product is not the
+  // identity, checked against the model first
+  task automatic pallas_generator_vector(output fe_t scalar, output fe_t product);
+    string path = "dv/tests/cases/pallas_vectors.txt";
+    string line;
+    string kind;
+    int fd;
+    fe_t k;
+    logic [255:0] base_text;
+    logic [255:0] product_text;
+    fe_t scalars[$];
+    fe_t products[$];
+    int unsigned pick;
+
+    void'($value$plusargs("pallas_vectors=%s", path));
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%s", kind) != 1 || kind != "mul") continue;
+      if ($sscanf(line, "%s %h %h %h", kind, k, base_text, product_text) != 4) begin
+        fail($sformatf("bad vector line: %s", line));
+      end
+      if (le_bytes(base_text) != pallas_encode(pallas_generator())) continue;
+      if (le_bytes(product_text) == '0) continue;
+      scalars.push_back(k);
+      products.push_back(le_bytes(product_text));
+    end
+    $fclose(fd);
+    if (scalars.size() == 0) fail($sformatf("%s holds no product of the Pallas generator", path));
+    pick = $urandom_range(0, scalars.size() - 1);
+    scalar = scalars[pick];
+    product = products[pick];
+    if (pallas_encode(pallas_mul_mod(scalar, pallas_generator())) != product) begin
+      fail($sformatf("model disagrees with the product of %h on the Pallas generator", scalar));
+    end
+  endtask
+
+  task automatic test_commit2_pallas();
+    pallas_pt_t point;
+    fe_t a;
+    fe_t product;
+    job_t build0, build1, vector_job, random_job;
+    longint unsigned start;
+
+    // Slot 0 from the generator (-1, 2), slot 1 from a random point, with
+    // random stalls on every AXI4 channel
+    pallas_generator_vector(a, product);
+    point = pallas_rand_point();
+    if (pallas_decode(pallas_encode(point)).verdict != PALLAS_DEC_OK) begin
+      fail($sformatf("random point %h does not decode", pallas_encode(point)));
+    end
+    u_mem.set_stalls(20, 20, 20, 20, 20);
+    start  = cycle;
+    build0 = job_build(0, 0, pallas_encode(pallas_generator()), CURVE_PALLAS);
+    build1 = job_build(1, 1, pallas_encode(point), CURVE_PALLAS);
+    run_pair(build0, build1, 150_000);
+    if (build0.sw.code != ST_OK || build1.sw.code != ST_OK) begin
+      fail($sformatf("BUILDs ended %s and %s", build0.sw.code.name(), build1.sw.code.name()));
+    end
+    if (build0.sw.cycles != build1.sw.cycles) begin
+      fail($sformatf("BUILD counts differ: %0d and %0d", build0.sw.cycles, build1.sw.cycles));
+    end
+    reg_expect(REG_SLOT_CURVE, 32'h0000_000a);
+    measured("build_pallas_pair_cycles", cycle - start);
+    measured("build_pallas_compute_cycles", build0.sw.cycles);
+
+    // Context 0: a G + 0 P must be the vector's product. Context 1: random
+    // scalars, checked by the model alone.
+    start = cycle;
+    vector_job = job_commit2(0, a, '0, CURVE_PALLAS);
+    random_job = job_commit2(1, rand_fe(), rand_fe(), CURVE_PALLAS);
+    run_pair(vector_job, random_job, 40_000);
+    if (vector_job.sw.code != ST_OK || random_job.sw.code != ST_OK) begin
+      fail($sformatf(
+           "COMMIT2 ended %s and %s", vector_job.sw.code.name(), random_job.sw.code.name()));
+    end
+    if (vector_job.result != product) begin
+      fail($sformatf("COMMIT2 gave %h, the vector's product is %h", vector_job.result, product));
+    end
+    if (!pallas_decodes(pallas_decode(random_job.result).verdict)) begin
+      fail($sformatf("commitment %h is not a valid encoding", random_job.result));
+    end
+    if (vector_job.sw.cycles != random_job.sw.cycles) begin
+      fail($sformatf(
+           "COMMIT2 counts differ: %0d and %0d", vector_job.sw.cycles, random_job.sw.cycles));
+    end
+    measured("commit2_pallas_pair_cycles", cycle - start);
+    measured("commit2_pallas_compute_cycles", vector_job.sw.cycles);
+    if (alarm !== 1'b0) fail("alarm raised");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1015,6 +1114,7 @@ module tb_gate;
         "batch4":          test_batch4();
         "hash2":           test_hash2();
         "notecommit":      test_notecommit();
+        "commit2_pallas":  test_commit2_pallas();
         default:           fail($sformatf("unknown test %s", test_name));
       endcase
     end
