@@ -804,14 +804,216 @@ package bdl_ref_pallas_pkg;
     return errors;
   endfunction
 
+  // Slot base as the slot model holds it
+  function automatic slot_model_t pallas_slot(input pallas_pt_t pt);
+    /*verilator no_inline_task*/
+    return '{ready: 1'b1, curve: CURVE_PALLAS, base: '{x: pt.x, y: pt.y}};
+  endfunction
+
+  // BUILD, COMMIT2, COMMITN and PEDHASH on Pallas slots, against the group
+  // law and the comb walk, and slots of another curve
+  function automatic int unsigned pallas_check_slot_jobs();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    mode_e taken[4] = '{MODE_COMMIT2, MODE_COMMITN, MODE_BUILD, MODE_PEDHASH};
+    pallas_pt_t g = pallas_generator();
+    pallas_pt_t h = pallas_rand_point();
+    pallas_pt_t want;
+    bdl_desc_t desc = '0;
+    opnd_t opnd = '0;
+    key_t [7:0] keys = '0;
+    slot_model_t [7:0] slots = '0;
+    job_expect_t res;
+    fe_t v = rand_fe();
+    fe_t r = rand_fe();
+    fe_t a = pallas_rand_scalar();
+    ped_msg_t msg;
+    int unsigned bit_len;
+    fe_t [7:0] k = '0;
+    fe_t [7:0] seg = '0;
+    pallas_pt_t [7:0] pts = '0;
+
+    foreach (taken[i]) begin
+      if (curve_refused(8'(CURVE_PALLAS), taken[i]) || !curve_refused(8'd3, taken[i])) begin
+        $display("MODEL Pallas: the curve rule of mode %0d is wrong", taken[i]);
+        errors++;
+      end
+    end
+
+    // Slots 0 to 3 on Pallas, 4 on Ed25519 and 5 on Jubjub
+    slots[0] = pallas_slot(g);
+    slots[1] = pallas_slot(h);
+    slots[2] = pallas_slot(pallas_rand_point());
+    slots[3] = pallas_slot(pallas_neg(h));
+    slots[4] = '{ready: 1'b1, curve: CURVE_ED25519, base: generator(CURVE_ED25519)};
+    slots[5] = '{ready: 1'b1, curve: CURVE_JUBJUB, base: generator(CURVE_JUBJUB)};
+
+    // COMMIT2 through the comb walks of blinded scalars
+    desc.mode = MODE_COMMIT2;
+    desc.curve = CURVE_PALLAS;
+    desc.num_bases = base_idx_t'(2);
+    desc.slots[0] = 3'd0;
+    desc.slots[1] = 3'd1;
+    opnd[255:0] = v;
+    opnd[511:256] = r;
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    want = pallas_add(pallas_comb_mul(pallas_comb_table(g), pallas_blind(v, pallas_rho_t'(rand_wide()))),
+                      pallas_comb_mul(pallas_comb_table(h), pallas_blind(r, pallas_rho_t'(rand_wide()))));
+    if (res.code != ST_OK || !res.has_result || res.result != pallas_encode(want) ||
+        res.result != pallas_commit2_enc(v, r, g, h)) begin
+      $display("MODEL Pallas: COMMIT2 gives code %h and %h, the comb walk %h", res.code,
+               res.result, pallas_encode(want));
+      errors++;
+    end
+
+    // v = r = 0 and a, q - a on one slot: the identity, 32 zero bytes
+    opnd[511:0] = '0;
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    if (res.code != ST_OK || !res.has_result || res.result != '0) begin
+      $display("MODEL Pallas: COMMIT2 with v = r = 0 gives %h", res.result);
+      errors++;
+    end
+    desc.slots[1] = 3'd0;
+    opnd[255:0] = a;
+    opnd[511:256] = PALLAS_Q - a;
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    if (res.result != '0) begin
+      $display("MODEL Pallas: a G + (q - a) G gives %h", res.result);
+      errors++;
+    end
+
+    // COMMITN of 8 bases, a key-slot scalar among them, and one base
+    desc.mode = MODE_COMMITN;
+    desc.num_bases = base_idx_t'(8);
+    keys[3] = '1;
+    desc.key_sel[0] = '{en: 1'b1, slot: 3'd3, scalar: 3'd5};
+    for (int i = 0; i < 8; i++) begin
+      desc.slots[i] = 3'(i % 4);
+      k[i] = (i == 5) ? pallas_reduce_wide('1) : rand_fe();
+      if (i != 5) opnd[256*i+:256] = k[i];
+      pts[i] = pallas_slot_point(slots[i%4].base);
+    end
+    res = expect_job(desc, opnd, keys, 8'h08, slots, MAX_SLOTS);
+    if (res.code != ST_OK || res.result != pallas_commitn_enc(8, k, pts)) begin
+      $display("MODEL Pallas: COMMITN of 8 gives code %h and %h", res.code, res.result);
+      errors++;
+    end
+    res = expect_job(desc, opnd, keys, 8'h00, slots, MAX_SLOTS);
+    if (res.code != ST_KEY) begin
+      $display("MODEL Pallas: COMMITN with a key slot not valid gives code %h", res.code);
+      errors++;
+    end
+    desc.key_sel[0] = '0;
+    desc.num_bases = base_idx_t'(1);
+    desc.slots[0] = 3'd1;
+    opnd[255:0] = PALLAS_Q + fe_t'(1);
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    if (res.result != pallas_encode(h)) begin
+      $display("MODEL Pallas: COMMITN by q + 1 gives %h", res.result);
+      errors++;
+    end
+
+    // Slots of another curve, and a Pallas slot named by an Edwards job
+    for (int s = 4; s < 7; s++) begin
+      desc.slots[0] = 3'(s);
+      res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+      if (res.code != ST_SLOT) begin
+        $display("MODEL Pallas: COMMITN on slot %0d gives code %h", s, res.code);
+        errors++;
+      end
+    end
+    desc.curve = CURVE_ED25519;
+    desc.slots[0] = 3'd0;
+    res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+    if (res.code != ST_SLOT) begin
+      $display("MODEL Pallas: an Ed25519 COMMITN on a Pallas slot gives code %h", res.code);
+      errors++;
+    end
+
+    // BUILD verdicts
+    desc = '0;
+    desc.mode = MODE_BUILD;
+    desc.curve = CURVE_PALLAS;
+    opnd = '0;
+    opnd[255:0] = pallas_encode(h);
+    if (expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS).code != ST_OK ||
+        !pallas_equal(pallas_slot_point(build_base(CURVE_PALLAS, pallas_encode(h))), h)) begin
+      $display("MODEL Pallas: BUILD of a valid point fails");
+      errors++;
+    end
+    opnd[255:0] = '0;
+    if (expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS).code != ST_INVALID) begin
+      $display("MODEL Pallas: BUILD of the identity encoding is not INVALID");
+      errors++;
+    end
+
+    // PEDHASH: segment scalars mod q, both outputs, the identity's u of 0
+    for (int s = 1; s <= 3; s++) begin
+      for (int c = 0; c < 2; c++) begin
+        bit_len = PED_SEG_BITS * (s - 1) + 1 + $urandom_range(0, PED_SEG_BITS - 1);
+        opnd = '0;
+        for (int b = 0; b < OPND_BYTES / 32; b++) opnd[256*b+:256] = rand_fe();
+        msg = ped_message(opnd, bit_len);
+        seg = '0;
+        for (int i = 0; i < s; i++) seg[i] = pallas_s_reduce(ped_segment_scalar(CURVE_PALLAS, msg,
+                                                                                bit_len, i));
+        seg[s] = opnd[255:0];
+        desc = ped_desc(CURVE_PALLAS, bit_len, 1'(c), 1'b0, 24'o76543210);
+        for (int i = 0; i < 8; i++) pts[i] = pallas_slot_point(slots[i%4].base);
+        want = pallas_commitn(s + c, seg, pts);
+        res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+        if (res.code != ST_OK || res.result != pallas_encode(want)) begin
+          $display("MODEL Pallas: PEDHASH S = %0d c = %0d gives code %h and %h", s, c, res.code,
+                   res.result);
+          errors++;
+        end
+        desc.ped_u = 1'b1;
+        res = expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS);
+        if (res.code != ST_OK || res.result != want.x || res.result >= PALLAS_P) begin
+          $display("MODEL Pallas: PEDHASH u output S = %0d c = %0d gives %h", s, c, res.result);
+          errors++;
+        end
+      end
+    end
+    if (pallas_result(pallas_identity(), 1'b1) != '0 || pallas_result(pallas_identity(), 1'b0) != '0)
+    begin
+      $display("MODEL Pallas: the identity's result is not zero");
+      errors++;
+    end
+    desc = ped_desc(CURVE_PALLAS, 10, 1'b0, 1'b1, 24'o00000004);
+    if (expect_job(desc, opnd, keys, '0, slots, MAX_SLOTS).code != ST_SLOT) begin
+      $display("MODEL Pallas: PEDHASH on an Ed25519 slot is not SLOT");
+      errors++;
+    end
+
+    // Entropy words
+    if (spec_entropy_words(MODE_COMMIT2, CURVE_PALLAS, 2) != 11 ||
+        spec_entropy_words(MODE_COMMITN, CURVE_PALLAS, 8) != 41 ||
+        spec_entropy_words(MODE_PEDHASH, CURVE_PALLAS, 3) != 16 ||
+        spec_entropy_words(MODE_BUILD, CURVE_PALLAS, 1) != 2 ||
+        spec_entropy_words(MODE_COMMITN, CURVE_ED25519, 8) != 33) begin
+      $display("MODEL Pallas: entropy word counts are wrong");
+      errors++;
+    end
+    for (int n = 1; n <= 8; n++) begin
+      if (spec_entropy_words(MODE_COMMITN, CURVE_PALLAS, n) !=
+          int'(entropy_words(CFG, MODE_COMMITN, CURVE_PALLAS, 4'(n)))) begin
+        $display("MODEL Pallas: COMMITN of %0d takes %0d words, the package says %0d", n,
+                 spec_entropy_words(MODE_COMMITN, CURVE_PALLAS, n),
+                 entropy_words(CFG, MODE_COMMITN, CURVE_PALLAS, 4'(n)));
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
   // The job model on Pallas: REDUCE and HASH mod q, VALIDATE by the
-  // decompression rules, BAD_DESC in every other mode and for a curve past
+  // decompression rules, BAD_DESC in VARMUL and BATCH and for a curve past
   // Pallas, and the Edwards curves as before
   function automatic int unsigned pallas_check_job_model();
     /*verilator no_inline_task*/
     int unsigned errors = 0;
-    mode_e refused[6] = '{MODE_COMMIT2, MODE_COMMITN, MODE_VARMUL, MODE_BUILD, MODE_BATCH,
-                          MODE_PEDHASH};
+    mode_e refused[2] = '{MODE_VARMUL, MODE_BATCH};
     fe_t invalid[4] = '{'0, PALLAS_P, fe_t'(1) << 255, pallas_non_square_enc()};
     bdl_desc_t desc = '0;
     opnd_t opnd = '0;
@@ -905,8 +1107,10 @@ package bdl_ref_pallas_pkg;
       $display("MODEL Pallas: HASH does not reduce the digest mod q");
       errors++;
     end
+    errors += pallas_check_slot_jobs();
     return errors;
   endfunction
+
 
   // --------------------------------------------------------------------------
   // Vector file

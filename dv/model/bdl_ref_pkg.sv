@@ -151,11 +151,11 @@ package bdl_ref_pkg;
   endfunction
 
   // Curve byte of a descriptor that the ring refuses in its mode: a value
-  // past Pallas, or Pallas outside REDUCE, HASH and VALIDATE
+  // past Pallas, or Pallas in VARMUL or BATCH
   function automatic logic curve_refused(input logic [7:0] curve, input mode_e mode);
     /*verilator no_inline_task*/
     if (curve > 8'(CURVE_PALLAS)) return 1'b1;
-    return curve == 8'(CURVE_PALLAS) && !(mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE});
+    return curve == 8'(CURVE_PALLAS) && mode inside {MODE_VARMUL, MODE_BATCH};
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1108,6 +1108,40 @@ package bdl_ref_pkg;
     return (pallas_decode(enc).verdict == PALLAS_DEC_OK) ? ST_OK : ST_INVALID;
   endfunction
 
+  // Slot base of a Pallas slot, held as x and y in the slot model
+  function automatic pallas_pt_t pallas_slot_point(input point_t base);
+    /*verilator no_inline_task*/
+    return pallas_point(base.x, base.y);
+  endfunction
+
+  // Point of a BUILD operand as the slot model holds it
+  function automatic point_t build_base(input curve_e c, input fe_t enc);
+    /*verilator no_inline_task*/
+    pallas_decoded_t dec;
+    if (c != CURVE_PALLAS) return decompress(c, enc).pt;
+    dec = pallas_decode(enc);
+    return '{x: dec.pt.x, y: dec.pt.y};
+  endfunction
+
+  // Result of a Pallas point: the encoding, or the affine x (0 for the
+  // identity) for the u output
+  function automatic fe_t pallas_result(input pallas_pt_t pt, input logic u_out);
+    /*verilator no_inline_task*/
+    if (!u_out) return pallas_encode(pt);
+    return pt.identity ? '0 : pt.x;
+  endfunction
+
+  // Sum of (k_i mod q) B_i over n slot bases
+  function automatic pallas_pt_t pallas_slot_sum(input int unsigned n, input fe_t [7:0] k,
+                                                 input point_t [7:0] base);
+    /*verilator no_inline_task*/
+    pallas_pt_t acc = pallas_identity();
+    for (int unsigned i = 0; i < n && i < MAX_BASES; i++) begin
+      acc = pallas_add(acc, pallas_mul(pallas_s_reduce(k[i]), pallas_slot_point(base[i])));
+    end
+    return acc;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Pallas random points
   // --------------------------------------------------------------------------
@@ -1167,6 +1201,20 @@ package bdl_ref_pkg;
     return wide_t'(opnd_fe(opnd, first + index));
   endfunction
 
+  // Sum <M_i> G_i mod q, plus (r mod q) R at base S for a commitment
+  function automatic pallas_pt_t pallas_pedhash_point(input int unsigned bit_len,
+                                                      input ped_msg_t msg, input logic commit,
+                                                      input fe_t r, input point_t [7:0] base);
+    /*verilator no_inline_task*/
+    int unsigned segments = ped_segment_count(bit_len);
+    fe_t [7:0] k = '0;
+    for (int unsigned i = 0; i < segments && i < MAX_BASES; i++) begin
+      k[i] = ped_segment_scalar(CURVE_PALLAS, msg, bit_len, i);
+    end
+    if (commit && segments < MAX_BASES) k[segments] = r;
+    return pallas_slot_sum(segments + int'(commit), k, base);
+  endfunction
+
   function automatic job_expect_t expect_pedhash(
       input bdl_desc_t desc, input opnd_t opnd, input key_t [7:0] keys, input logic [7:0] key_valid,
       input slot_model_t [7:0] slots, input int unsigned num_slots);
@@ -1192,6 +1240,12 @@ package bdl_ref_pkg;
       base[i] = slots[desc.slots[i]].base;
     end
     res.has_result = 1'b1;
+    if (desc.curve == CURVE_PALLAS) begin
+      res.result = pallas_result(pallas_pedhash_point(bit_len, ped_message(opnd, bit_len),
+                                                      desc.ped_commit, ped_r(desc, opnd, keys),
+                                                      base), desc.ped_u);
+      return res;
+    end
     res.result = pedhash(desc.curve, bit_len, ped_message(opnd, bit_len), desc.ped_commit,
                          ped_r(desc, opnd, keys), base, desc.ped_u);
     return res;
@@ -1207,6 +1261,8 @@ package bdl_ref_pkg;
     decoded_t dec;
     point_t acc;
     fe_t k;
+    fe_t [7:0] scalars = '0;
+    point_t [7:0] bases = '0;
 
     res.code = ST_OK;
     res.has_result = 1'b0;
@@ -1283,6 +1339,15 @@ package bdl_ref_pkg;
 
     unique case (desc.mode)
       MODE_COMMIT2, MODE_COMMITN: begin
+        if (c == CURVE_PALLAS) begin
+          for (int unsigned i = 0; i < n; i++) begin
+            scalars[i] = reduce_wide(c, job_scalar(desc, opnd, i, keys));
+            bases[i]   = slots[desc.slots[i]].base;
+          end
+          res.has_result = 1'b1;
+          res.result = pallas_encode(pallas_slot_sum(n, scalars, bases));
+          return res;
+        end
         acc = identity();
         for (int unsigned i = 0; i < n; i++) begin
           k   = reduce_wide(c, job_scalar(desc, opnd, i, keys));
@@ -1539,6 +1604,23 @@ package bdl_ref_pkg;
     end
     if (mode == MODE_VARMUL) res.var_mask = mask_word[VAR_MASK_W-1:0];
     return res;
+  endfunction
+
+  // Entropy words of a job as the specification counts them: Z, then
+  // BLIND_W / 32 words per blinded scalar (4 on Ed25519, 2 on Jubjub, 5 on
+  // Pallas), then the mask word of BUILD and VARMUL
+  function automatic int unsigned spec_entropy_words(input mode_e mode, input curve_e c,
+                                                     input int unsigned n);
+    /*verilator no_inline_task*/
+    int unsigned per_scalar = (c == CURVE_ED25519) ? 4 : (c == CURVE_JUBJUB) ? 2 : 5;
+    int unsigned scalars = 0;
+    unique case (mode)
+      MODE_COMMIT2:               scalars = 2;
+      MODE_COMMITN, MODE_PEDHASH: scalars = n;
+      MODE_VARMUL:                scalars = 1;
+      default:                    scalars = 0;
+    endcase
+    return 1 + per_scalar * scalars + ((mode inside {MODE_BUILD, MODE_VARMUL}) ? 1 : 0);
   endfunction
 
   // Multiple of l added to k. Bit 0 of the factor is the complement of k[0],

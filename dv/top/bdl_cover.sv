@@ -62,12 +62,20 @@ module bdl_cover
     CANCEL_ALARM
   } cancel_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PALLAS_REDUCE,
     PALLAS_HASH,
     PALLAS_VALID,
     PALLAS_INVALID,
     PALLAS_REFUSED,
+    PALLAS_BUILD_OK,
+    PALLAS_BUILD_INVALID,
+    PALLAS_COMMIT2,
+    PALLAS_COMMITN,
+    PALLAS_PEDHASH,
+    PALLAS_PEDHASH_U,
+    PALLAS_IDENTITY,
+    PALLAS_SLOT,
     PALLAS_OTHER
   } pallas_job_e;
 
@@ -108,6 +116,7 @@ module bdl_cover
   int unsigned rd_beat      [16];
   logic [ 1:0] rd_error     [16];
   logic [63:0] status_data  [2];
+  logic        result_zero  [2];
 
   function automatic logic [63:0] desc_addr(input int k, input int unsigned dword);
     return desc_raw[k][64*dword+:64];
@@ -446,8 +455,10 @@ module bdl_cover
     }
   endgroup
 
-  // Pallas jobs in each context: REDUCE and HASH that end with OK, both
-  // VALIDATE verdicts, and a mode that Pallas does not run
+  // Pallas jobs in each context: REDUCE, HASH, COMMIT2, COMMITN and both
+  // PEDHASH outputs that end with OK, both VALIDATE and BUILD verdicts, a
+  // result that is the identity, a slot of another curve, and a mode that
+  // Pallas does not run
   covergroup cg_pallas;
     cp_job: coverpoint cov_pallas {
       bins reduce = {PALLAS_REDUCE};
@@ -455,6 +466,14 @@ module bdl_cover
       bins validate_ok = {PALLAS_VALID};
       bins validate_invalid = {PALLAS_INVALID};
       bins refused = {PALLAS_REFUSED};
+      bins build_ok = {PALLAS_BUILD_OK};
+      bins build_invalid = {PALLAS_BUILD_INVALID};
+      bins commit2 = {PALLAS_COMMIT2};
+      bins commitn = {PALLAS_COMMITN};
+      bins pedhash = {PALLAS_PEDHASH};
+      bins pedhash_u = {PALLAS_PEDHASH_U};
+      bins identity = {PALLAS_IDENTITY};
+      bins slot = {PALLAS_SLOT};
     }
     cp_ctx: coverpoint cov_ctx {
       bins ctx0 = {1'b0};
@@ -484,14 +503,21 @@ module bdl_cover
   // ==========================================================================
   // Sampling
   // ==========================================================================
-  function automatic pallas_job_e pallas_job(input mode_e mode, input status_e code);
+  function automatic pallas_job_e pallas_job(input mode_e mode, input status_e code,
+                                             input logic u_out);
     if (code == ST_BAD_DESC) begin
-      return (mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE}) ? PALLAS_OTHER : PALLAS_REFUSED;
+      return (mode inside {MODE_VARMUL, MODE_BATCH}) ? PALLAS_REFUSED : PALLAS_OTHER;
     end
+    if (code == ST_SLOT) return PALLAS_SLOT;
     if (code == ST_OK && mode == MODE_REDUCE) return PALLAS_REDUCE;
     if (code == ST_OK && mode == MODE_HASH) return PALLAS_HASH;
     if (code == ST_OK && mode == MODE_VALIDATE) return PALLAS_VALID;
     if (code == ST_INVALID && mode == MODE_VALIDATE) return PALLAS_INVALID;
+    if (code == ST_OK && mode == MODE_BUILD) return PALLAS_BUILD_OK;
+    if (code == ST_INVALID && mode == MODE_BUILD) return PALLAS_BUILD_INVALID;
+    if (code == ST_OK && mode == MODE_COMMIT2) return PALLAS_COMMIT2;
+    if (code == ST_OK && mode == MODE_COMMITN) return PALLAS_COMMITN;
+    if (code == ST_OK && mode == MODE_PEDHASH) return u_out ? PALLAS_PEDHASH_U : PALLAS_PEDHASH;
     return PALLAS_OTHER;
   endfunction
 
@@ -504,8 +530,13 @@ module bdl_cover
     cov_code = code;
     status_code_cov.sample();
     if (raw[15:8] == 8'(CURVE_PALLAS)) begin
-      cov_pallas = pallas_job(mode, code);
+      cov_pallas = pallas_job(mode, code, raw[184]);
       if (cov_pallas != PALLAS_OTHER) pallas_cov.sample();
+      if (code == ST_OK && mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH} &&
+          result_zero[k]) begin
+        cov_pallas = PALLAS_IDENTITY;
+        pallas_cov.sample();
+      end
       if (mode == MODE_HASH) hash_cancels[k] = '0;
     end
     if (code == ST_BAD_DESC || raw[15:8] > 8'd1) return;
@@ -635,6 +666,7 @@ module bdl_cover
       cons_count[k]    = '0;
       batch_waited[k]  = 1'b0;
       hash_cancels[k]  = '0;
+      result_zero[k]   = 1'b0;
     end
     alarm_q = 1'b0;
     for (int id = 0; id < 16; id++) begin
@@ -752,10 +784,12 @@ module bdl_cover
         t = classify_write(axi_req_i.aw.addr);
         wr_tags[axi_req_i.aw.id].push_back(t);
         w_order.push_back(t);
+        if (t.kind == XFER_RESULT) result_zero[t.ctx] = 1'b1;
       end
       if (axi_req_i.w_valid && axi_rsp_i.w_ready && w_order.size() != 0) begin
         t = w_order[0];
         if (t.kind == XFER_STATUS) status_data[t.ctx] = axi_req_i.w_data;
+        if (t.kind == XFER_RESULT && axi_req_i.w_data != '0) result_zero[t.ctx] = 1'b0;
         if (axi_req_i.w_last) void'(w_order.pop_front());
       end
       if (axi_rsp_i.b_valid && axi_req_i.b_ready && wr_tags[axi_rsp_i.b_id].size() != 0) begin

@@ -480,6 +480,7 @@ module tb_top;
   `include "test_batch_common.svh"
   `include "test_hash_common.svh"
   `include "test_done_fault.svh"
+  `include "test_pallas_fault.svh"
 `undef TB_TOP_MODULE_ITEMS
 
   // A force inside a class method becomes a plain assignment in the Verilator
@@ -1039,7 +1040,7 @@ module tb_top;
         j.sw.code != ST_BUSY && j.sw.code != ST_SLOT) begin
       slots[j.desc.build_slot].ready = (j.sw.code == ST_OK);
       slots[j.desc.build_slot].curve = j.desc.curve;
-      slots[j.desc.build_slot].base  = decompress(j.desc.curve, j.opnd[255:0]).pt;
+      slots[j.desc.build_slot].base  = build_base(j.desc.curve, j.opnd[255:0]);
     end
   endtask
 
@@ -1135,7 +1136,7 @@ module tb_top;
       if (!slots[share_numbers[i]].ready || slots[share_numbers[i]].curve != share_curves[i]) begin
         curves.push_back(share_curves[i]);
         slot_numbers.push_back(share_numbers[i]);
-      end else if (value[4*share_numbers[i]+:3] != {share_curves[i], SLOT_READY}) begin
+      end else if (value[4*share_numbers[i]+:3] != {share_curves[i][0], SLOT_READY}) begin
         fail($sformatf("slot %0d reads %h, kept as READY on %s", share_numbers[i],
                        value[4*share_numbers[i]+:4], share_curves[i].name()));
       end
@@ -2254,7 +2255,7 @@ module tb_top;
     if (irq_done !== 1'b0) fail("irq_done_o raised while disabled");
     reg_write(REG_IRQ_STATUS, 32'h02);
 
-    // Curves of built slots, and a refused Pallas BUILD that leaves its slot
+    // Curves of built slots, a Pallas slot among them
     build_curves.push_back(CURVE_JUBJUB);
     build_curves.push_back(CURVE_ED25519);
     build_numbers.push_back(2);
@@ -2264,9 +2265,10 @@ module tb_top;
     reg_expect(REG_SLOT_CURVE, 32'h0000_0010);
     j = job_build(0, CURVE_PALLAS, 4, pallas_encode(pallas_generator()));
     run_job(j);
-    if (j.sw.code != ST_BAD_DESC) fail("BUILD on Pallas not refused");
-    check_slot_state(4, SLOT_EMPTY);
+    if (j.sw.code != ST_OK) fail($sformatf("BUILD on Pallas ended with %s", j.sw.code.name()));
+    check_slot_state(4, SLOT_READY);
     check_slot_curves();
+    reg_expect(REG_SLOT_CURVE, 32'h0000_0210);
   endtask
 
   `include "test_illegal_state.svh"
@@ -2319,6 +2321,9 @@ module tb_top;
   `include "test_pallas_common.svh"
   `include "test_pallas_scalar.svh"
   `include "test_pallas_validate.svh"
+  `include "test_pallas_commit.svh"
+  `include "test_pallas_pedhash.svh"
+  `include "test_pallas_fault.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2391,6 +2396,9 @@ module tb_top;
       "ped_span":         test_ped_span();
       "pallas_scalar":    test_pallas_scalar();
       "pallas_validate":  test_pallas_validate();
+      "pallas_commit":    test_pallas_commit();
+      "pallas_pedhash":   test_pallas_pedhash();
+      "pallas_fault":     test_pallas_fault();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -113,3 +113,120 @@
       end
     end
   endtask
+
+  // --------------------------------------------------------------------------
+  // Slots
+  // --------------------------------------------------------------------------
+  // The queued BUILD jobs, every one of which computes, then the state of
+  // each slot they named as the model gives it
+  static task automatic pallas_build_queued();
+    longint unsigned start = cycle;
+    pallas_run_words();
+    for (int k = 0; k < 2; k++) begin
+      foreach (queue_jobs[k][i]) begin
+        check_slot_state(int'(queue_jobs[k][i].desc.build_slot),
+                         slots[queue_jobs[k][i].desc.build_slot].ready ? SLOT_READY : SLOT_EMPTY);
+      end
+    end
+    check_slot_curves();
+    clear_queues();
+    slot_build_cycles += cycle - start;
+  endtask
+
+  // Slot base of a READY Pallas slot
+  static function automatic pallas_pt_t pallas_base(input int slot);
+    return pallas_slot_point(slots[slot].base);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Entropy
+  // --------------------------------------------------------------------------
+  // The queued jobs of both contexts, every one of which must compute. The
+  // words taken in all are the sum of the words that each job's mode, curve
+  // and base count take.
+  static task automatic pallas_run_words();
+    int unsigned first = u_entropy.taken.size();
+    int unsigned expected = 0;
+    run_queued();
+    for (int k = 0; k < 2; k++) begin
+      foreach (queue_jobs[k][i]) begin
+        if (!(queue_jobs[k][i].sw.code inside {ST_OK, ST_INVALID})) begin
+          fail($sformatf("context %0d %s ended with %s among jobs that compute", k,
+                         cycle_key(queue_jobs[k][i]), queue_jobs[k][i].sw.code.name()));
+        end
+        expected += spec_entropy_words(queue_jobs[k][i].desc.mode, queue_jobs[k][i].desc.curve,
+                                       int'(queue_jobs[k][i].desc.num_bases));
+      end
+    end
+    if (u_entropy.taken.size() - first != expected) begin
+      fail($sformatf("%0d entropy words taken by the queued jobs, expected %0d",
+                     u_entropy.taken.size() - first, expected));
+    end
+  endtask
+
+  // One job with the other context idle and its own word count
+  static task automatic pallas_run_counted(inout job_t j);
+    int unsigned first = u_entropy.taken.size();
+    int unsigned expected = spec_entropy_words(j.desc.mode, j.desc.curve, int'(j.desc.num_bases));
+    run_job(j);
+    if (u_entropy.taken.size() - first != expected) begin
+      fail($sformatf("context %0d %s took %0d entropy words, expected %0d", j.ctx, cycle_key(j),
+                     u_entropy.taken.size() - first, expected));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  // A result of a job that ended OK is a point of the curve: 32 zero bytes
+  // for the identity, or an encoding that decodes and encodes back to itself
+  static task automatic pallas_result_point(input job_t j, output pallas_pt_t pt);
+    pallas_decoded_t dec;
+    pt = pallas_identity();
+    if (j.result == '0) return;
+    dec = pallas_decode(j.result);
+    if (dec.verdict != PALLAS_DEC_OK || pallas_encode(dec.pt) != j.result) begin
+      fail($sformatf("context %0d %s wrote %h, not a point of Pallas", j.ctx, cycle_key(j),
+                     j.result));
+    end
+    pt = dec.pt;
+  endtask
+
+  // An affine x of the u output: below p, and 0 or the x of a point
+  static task automatic pallas_check_x(input job_t j);
+    if (j.result >= PALLAS_P || (j.result != '0 && !pallas_is_square(pallas_curve_rhs(j.result))))
+    begin
+      fail($sformatf("context %0d %s wrote x = %h, not the x of a point of Pallas", j.ctx,
+                     cycle_key(j), j.result));
+    end
+  endtask
+
+  // Every queued job that ended OK with a result on the curve
+  static task automatic pallas_check_points();
+    pallas_pt_t pt;
+    for (int k = 0; k < 2; k++) begin
+      foreach (queue_jobs[k][i]) begin
+        if (queue_jobs[k][i].sw.code != ST_OK || !queue_jobs[k][i].exp.has_result) continue;
+        if (queue_jobs[k][i].desc.mode == MODE_PEDHASH && queue_jobs[k][i].desc.ped_u) begin
+          pallas_check_x(queue_jobs[k][i]);
+        end else begin
+          pallas_result_point(queue_jobs[k][i], pt);
+        end
+      end
+    end
+  endtask
+
+  // Counts that must have ended OK in both contexts
+  static task automatic pallas_both_contexts(input string keys[$]);
+    bit seen[2][string];
+    for (int k = 0; k < 2; k++) begin
+      foreach (queue_jobs[k][i]) begin
+        if (queue_jobs[k][i].sw.code == ST_OK) seen[k][cycle_key(queue_jobs[k][i])] = 1'b1;
+      end
+    end
+    foreach (keys[i]) begin
+      if (!seen[0].exists(keys[i]) || !seen[1].exists(keys[i])) begin
+        fail($sformatf("%s did not end OK in both contexts", keys[i]));
+      end
+    end
+  endtask

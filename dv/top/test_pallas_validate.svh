@@ -24,8 +24,10 @@
   // --------------------------------------------------------------------------
   // Refused descriptors
   // --------------------------------------------------------------------------
-  // Pallas in every mode that it does not run, curve 3 and curve bytes past
-  // it, in both contexts, among jobs that run
+  // Pallas in the modes that it does not run, curve 3 and curve bytes past
+  // it, in both contexts, among jobs that run. The Pallas COMMIT2, COMMITN
+  // and PEDHASH name EMPTY slots and end with SLOT, and the Pallas BUILD
+  // runs.
   static task automatic pallas_refused();
     logic [7:0] raw_curves[3] = '{8'h04, 8'h80, 8'hff};
     int ar_from = ar_log.size();
@@ -81,9 +83,19 @@
         if (queue_jobs[k][i].sw.code == ST_BAD_DESC) refused++;
       end
     end
-    if (refused != 2 * 14) fail($sformatf("%0d descriptors refused, expected 28", refused));
-    check_slot_state(5, SLOT_EMPTY);
-    check_slot_state(6, SLOT_EMPTY);
+    if (refused != 2 * 9) fail($sformatf("%0d descriptors refused, expected 18", refused));
+    for (int k = 0; k < 2; k++) begin
+      foreach (queue_jobs[k][i]) begin
+        if (queue_jobs[k][i].desc.curve == CURVE_PALLAS &&
+            queue_jobs[k][i].desc.mode inside {MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH} &&
+            queue_jobs[k][i].sw.code != ST_SLOT) begin
+          fail($sformatf("context %0d Pallas %s on EMPTY slots ended with %s", k,
+                         queue_jobs[k][i].desc.mode.name(), queue_jobs[k][i].sw.code.name()));
+        end
+      end
+    end
+    check_slot_state(5, SLOT_READY);
+    check_slot_state(6, SLOT_READY);
     check_slot_curves();
     clear_queues();
   endtask
