@@ -57,9 +57,9 @@
   end
 `else
   localparam int unsigned ZeroTailFirst = 4000;
-  localparam int unsigned ZeroTailLast = 600;
+  localparam int unsigned ZeroTailLast  = 600;
   localparam int unsigned ZeroCombFirst = 1000;
-  localparam int unsigned ZeroCombLast = 2000;
+  localparam int unsigned ZeroCombLast  = 2000;
   localparam int unsigned ZeroOtherLead = 3000;
 
   // --------------------------------------------------------------------------
@@ -122,21 +122,15 @@
     wait_status(j);
     product_log_on = 1'b0;
     if (!product_zeroed) fail($sformatf("%s: product %0d never seen", label, index));
-    $display("INFO %s: product %0d of %0d zeroed %0d cycles after the accept, %0d before the status",
+    $display("INFO %s: product %0d of %0d zeroed %0d cycles after the accept, %0d before the %s",
              label, index, product_count, product_zero_cycle - desc_accept[0],
-             status_done[0] - product_zero_cycle);
-    if (!$test$plusargs("zero_sweep") && (desc_accept[1] <= last_accept[1] || desc_accept[1] >= product_zero_cycle)) begin
+             status_done[0] - product_zero_cycle, "status");
+    if (desc_accept[1] <= last_accept[1] || desc_accept[1] >= product_zero_cycle) begin
       fail($sformatf("%s: context 1 not accepted before the zeroed product", label));
     end
 
     // FAULT, and never a released result
     model = expect_job(j.desc, j.opnd, key_array(), key_valid, slot_array(), NumSlots);
-    $display("SWEEP %s status %s result %h model %h", label, j.sw.code.name(), j.result, model.result);
-    if ($test$plusargs("zero_sweep") && j.sw.code != ST_FAULT) begin
-      wait_status(other); clear_alarm(); reg_write(REG_IRQ_STATUS, 32'h1f);
-      for (int i = 0; i < NUM_KEYS; i++) begin key_valid[i] = 1'b0; keys[i] = '0; end
-      return;
-    end
     if (j.sw.code == ST_OK && j.result == model.result) begin
       fail($sformatf("%s: product %0d left the result as the model's, so it was not used", label,
                      index));
@@ -166,7 +160,7 @@
     // Context 1 ran across the fault
     wait_status(other);
     check_job(other);
-    if (!$test$plusargs("zero_sweep") && status_done[1] <= product_zero_cycle) begin
+    if (status_done[1] <= product_zero_cycle) begin
       fail($sformatf("%s: context 1 ended before the zeroed product", label));
     end
     check_slot_state(4, SLOT_READY);
@@ -213,13 +207,10 @@
     accept = desc_accept[0];
     done = status_done[0];
     if (times.size() == 0) fail("no context 0 product in the clean run");
-    $display("INFO clean Pallas COMMIT2: %0d cycles, %0d products from %0d to %0d cycles after the accept, status %0d cycles after the accept",
-             j.sw.cycles, times.size(), times[0] - accept, times[$] - accept, done - accept);
+    $display("INFO clean Pallas COMMIT2: %0d cycles, %0d products from %0d to %0d cycles %s",
+             j.sw.cycles, times.size(), times[0] - accept, times[$] - accept, "after the accept");
+    $display("INFO clean Pallas COMMIT2: status %0d cycles after the accept", done - accept);
 
-    if ($test$plusargs("zero_sweep")) begin
-      int unsigned sweep[$] = '{8, 20, 100, 250, 1925, 1926, 2100, 2101, 2209, 2210, 2211, 2212, 2313, 2314, 2315};
-      foreach (sweep[i]) pallas_zero_case(sweep[i], longint'(times[sweep[i]-1] - accept), $sformatf("sweep %0d", sweep[i]));
-    end
     // A product of the final inversion. Every product of the chain for
     // p - 2 feeds Z^-1, so the affine result becomes (0, 0) with Z nonzero.
     index = pick_product(times, done, 1'b1, ZeroTailFirst, ZeroTailLast);
@@ -227,7 +218,8 @@
     pallas_zero_case(index, longint'(times[index-1] - accept), "inversion");
 
     // A product of the comb, on an accumulator that is no longer the
-    // starting identity
+    // starting identity. A product of the first steps can be zero anyway,
+    // since the identity has X = Z = 0, and leave the result as it was.
     index = pick_product(times, accept, 1'b0, ZeroCombFirst, ZeroCombLast);
     if (index == 0) fail("no product in the comb window of the clean run");
     pallas_zero_case(index, longint'(times[index-1] - accept), "comb");
