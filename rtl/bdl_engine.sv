@@ -74,6 +74,7 @@ module bdl_engine
   localparam int unsigned ParamW = 7;
   localparam int unsigned WindowW = 6;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
+  localparam int unsigned MulSrcCopies = 4;
 
   // k and l windows per group of the spread, per curve code. Pallas spreads
   // no windows over groups and has no l chain, so both of its entries are 0,
@@ -95,6 +96,8 @@ module bdl_engine
   // Sequencer
   // --------------------------------------------------------------------------
   uop_mul_t mul;
+  src_t [MulSrcCopies-1:0] mul_a_copy;
+  src_t [MulSrcCopies-1:0] mul_b_copy;
   uop_alu_t alu;
   bdl_sb_req_t sb;
   /* verilator lint_off UNUSEDSIGNAL */  // the high bits only count loops
@@ -106,7 +109,9 @@ module bdl_engine
 
   assign entry = bdl_ucode_pkg::entry(mode_i, curve_i);
 
-  bdl_pseq u_pseq (
+  bdl_pseq #(
+      .MulSrcCopies(MulSrcCopies)
+  ) u_pseq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
@@ -119,6 +124,8 @@ module bdl_engine
       .rom_sb_i     (rom_sb_i),
       .rom_illegal_i(rom_illegal_i),
       .mul_o        (mul),
+      .mul_a_copy_o (mul_a_copy),
+      .mul_b_copy_o (mul_b_copy),
       .alu_o        (alu),
       .sb_o         (sb),
       .loop_cnt_o   (loop_cnt),
@@ -218,35 +225,38 @@ module bdl_engine
   end
 
   bdl_frf #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .MulSrcCopies(MulSrcCopies)
   ) u_frf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .kill_i     (kill_i),
-      .curve_i    (run_curve_q),
-      .job_curve_i(curve_i),
-      .issue_i    (issue_i),
-      .mul_i      (mul),
-      .alu_i      (alu),
-      .base_i     (base),
-      .opl_i      (opl_i),
-      .oph_i      (oph_i),
-      .pt_i       (pt_i),
-      .z_i        (z_i),
-      .mul_a_o    (mul_a),
-      .mul_b_o    (mul_b),
-      .mul_rsp_i  (mul_rsp_i),
-      .alu_a_o    (alu_a),
-      .flags_o    (flags),
-      .digit0_o   (digit0),
-      .dig_sign_i (frf_sign),
-      .dig_abs_i  (frf_abs),
-      .eb_we_i    (eb_we),
-      .eb_half_i  (eb_half),
-      .eb_coord_i (eb_coord),
-      .eb_data_i  (eb_data),
-      .eb_cur_o   (eb_cur)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .kill_i      (kill_i),
+      .curve_i     (run_curve_q),
+      .job_curve_i (curve_i),
+      .issue_i     (issue_i),
+      .mul_i       (mul),
+      .mul_a_copy_i(mul_a_copy),
+      .mul_b_copy_i(mul_b_copy),
+      .alu_i       (alu),
+      .base_i      (base),
+      .opl_i       (opl_i),
+      .oph_i       (oph_i),
+      .pt_i        (pt_i),
+      .z_i         (z_i),
+      .mul_a_o     (mul_a),
+      .mul_b_o     (mul_b),
+      .mul_rsp_i   (mul_rsp_i),
+      .alu_a_o     (alu_a),
+      .flags_o     (flags),
+      .digit0_o    (digit0),
+      .dig_sign_i  (frf_sign),
+      .dig_abs_i   (frf_abs),
+      .eb_we_i     (eb_we),
+      .eb_half_i   (eb_half),
+      .eb_coord_i  (eb_coord),
+      .eb_data_i   (eb_data),
+      .eb_cur_o    (eb_cur)
   );
 
   always_comb begin

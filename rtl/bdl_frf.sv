@@ -6,39 +6,42 @@ module bdl_frf
   import bdl_pkg::*;
 #(
     parameter bdl_cfg_t Cfg = bdl_pkg::BDL_CFG_DEFAULT,
+    parameter int unsigned MulSrcCopies = 4,
     localparam int unsigned DigitW = 4,
     localparam int unsigned ScalarIdxW = $clog2(MAX_BASES),
     localparam int unsigned CoordIdxW = $clog2(EB_COORDS)
 ) (
-    input  logic                          clk_i,
+    input  logic                            clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
-    input  logic                          rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                          clear_i,
-    input  logic                          kill_i,
-    input  curve_e                        curve_i,
-    input  curve_e                        job_curve_i,
-    input  logic                          issue_i,
-    input  uop_mul_t                      mul_i,
-    input  uop_alu_t                      alu_i,
-    input  logic         [ScalarIdxW-1:0] base_i,
-    input  fe_t          [ MAX_BASES-1:0] opl_i,
-    input  fe_t          [ MAX_BASES-1:0] oph_i,
-    input  fe_t                           pt_i,
-    input  fe_t                           z_i,
-    output fe_t                           mul_a_o,
-    output fe_t                           mul_b_o,
-    input  bdl_mul_rsp_t                  mul_rsp_i,
-    output fe_t                           alu_a_o,
-    output logic         [ NUM_FLAGS-1:0] flags_o,
-    output logic         [    DigitW-1:0] digit0_o,
-    input  logic                          dig_sign_i,
-    input  logic         [    DigitW-1:0] dig_abs_i,
-    input  logic                          eb_we_i,
-    input  logic                          eb_half_i,
-    input  logic         [ CoordIdxW-1:0] eb_coord_i,
-    input  fe_t                           eb_data_i,
-    output logic                          eb_cur_o
+    input  logic                            clear_i,
+    input  logic                            kill_i,
+    input  curve_e                          curve_i,
+    input  curve_e                          job_curve_i,
+    input  logic                            issue_i,
+    input  uop_mul_t                        mul_i,
+    input  src_t         [MulSrcCopies-1:0] mul_a_copy_i,
+    input  src_t         [MulSrcCopies-1:0] mul_b_copy_i,
+    input  uop_alu_t                        alu_i,
+    input  logic         [  ScalarIdxW-1:0] base_i,
+    input  fe_t          [   MAX_BASES-1:0] opl_i,
+    input  fe_t          [   MAX_BASES-1:0] oph_i,
+    input  fe_t                             pt_i,
+    input  fe_t                             z_i,
+    output fe_t                             mul_a_o,
+    output fe_t                             mul_b_o,
+    input  bdl_mul_rsp_t                    mul_rsp_i,
+    output fe_t                             alu_a_o,
+    output logic         [   NUM_FLAGS-1:0] flags_o,
+    output logic         [      DigitW-1:0] digit0_o,
+    input  logic                            dig_sign_i,
+    input  logic         [      DigitW-1:0] dig_abs_i,
+    input  logic                            eb_we_i,
+    input  logic                            eb_half_i,
+    input  logic         [   CoordIdxW-1:0] eb_coord_i,
+    input  fe_t                             eb_data_i,
+    output logic                            eb_cur_o
 );
 
   // --------------------------------------------------------------------------
@@ -47,6 +50,7 @@ module bdl_frf
   localparam int unsigned BankIdxW = $clog2(BANK_DEPTH);
   localparam int unsigned EbHalves = 2;
   localparam int unsigned NumSrc = 4;
+  localparam int unsigned SliceW = FE_W / MulSrcCopies;
 
   typedef enum logic [1:0] {
     PORT_MUL_A = 2'd0,
@@ -231,14 +235,17 @@ module bdl_frf
   // --------------------------------------------------------------------------
   // Operand network
   // --------------------------------------------------------------------------
-  src_t [NumSrc-1:0] src_code;
+  // Each slice of a multiplier operand decodes its source from a copy of its
+  // own, which the sequencer loads with the word. The ALU sources need no
+  // copies, and every slice of them decodes the field itself.
+  src_t [NumSrc-1:0][MulSrcCopies-1:0] src_code;
   logic [NumSrc-1:0] src_order;
-  fe_t  [NumSrc-1:0] src_value;
+  fe_t [NumSrc-1:0] src_value;
 
-  assign src_code[PORT_MUL_A]  = mul_i.a;
-  assign src_code[PORT_MUL_B]  = mul_i.b;
-  assign src_code[PORT_ALU_A]  = alu_i.a;
-  assign src_code[PORT_ALU_B]  = alu_i.b;
+  assign src_code[PORT_MUL_A]  = mul_a_copy_i;
+  assign src_code[PORT_MUL_B]  = mul_b_copy_i;
+  assign src_code[PORT_ALU_A]  = {MulSrcCopies{alu_i.a}};
+  assign src_code[PORT_ALU_B]  = {MulSrcCopies{alu_i.b}};
   assign src_order[PORT_MUL_A] = mul_i.order;
   assign src_order[PORT_MUL_B] = mul_i.order;
   assign src_order[PORT_ALU_A] = alu_i.order;
@@ -248,36 +255,43 @@ module bdl_frf
   // forwarded in the last select before the port. The response comes late in
   // the cycle and must reach the multiplier port in the same cycle.
   for (genvar s = 0; s < NumSrc; s++) begin : gen_src
-    src_t code;
-    logic forward;
-    fe_t  stored;
+    for (genvar c = 0; c < MulSrcCopies; c++) begin : gen_slice
+      localparam int unsigned Lsb = c * SliceW;
 
-    assign code    = src_code[s];
-    assign forward = (code[6:4] == SRC_BANK[6:4]) && mul_we[code[BankIdxW-1:0]];
+      src_t code;
+      logic forward;
+      logic [SliceW-1:0] constant;
+      logic [SliceW-1:0] stored;
 
-    always_comb begin
-      if (code[6:4] == SRC_BANK[6:4]) begin
-        stored = bank_q[code[BankIdxW-1:0]];
-      end else if (code[6:2] == SRC_EB[6:2]) begin
-        stored = eb_q[eb_cur_q][code[CoordIdxW-1:0]];
-      end else if (code[6:5] == SRC_K[6:5]) begin
-        stored = const_value(src_order[s], code[4:0]);
-      end else if (code[6:3] == SRC_OPL[6:3]) begin
-        stored = opl_i[code[ScalarIdxW-1:0]];
-      end else if (code[6:3] == SRC_OPH[6:3]) begin
-        stored = oph_i[code[ScalarIdxW-1:0]];
-      end else begin
-        unique case (code)
-          SRC_PT:   stored = pt_i;
-          SRC_Z:    stored = z_i;
-          SRC_OPLI: stored = opl_i[base_i];
-          SRC_OPHI: stored = oph_i[base_i];
-          default:  stored = '0;
-        endcase
+      assign code     = src_code[s][c];
+      assign constant = SliceW'(const_value(src_order[s], code[4:0]) >> Lsb);
+
+      always_comb begin
+        if (code[6:4] == SRC_BANK[6:4]) begin
+          stored = bank_q[code[BankIdxW-1:0]][Lsb+:SliceW];
+        end else if (code[6:2] == SRC_EB[6:2]) begin
+          stored = eb_q[eb_cur_q][code[CoordIdxW-1:0]][Lsb+:SliceW];
+        end else if (code[6:5] == SRC_K[6:5]) begin
+          stored = constant;
+        end else if (code[6:3] == SRC_OPL[6:3]) begin
+          stored = opl_i[code[ScalarIdxW-1:0]][Lsb+:SliceW];
+        end else if (code[6:3] == SRC_OPH[6:3]) begin
+          stored = oph_i[code[ScalarIdxW-1:0]][Lsb+:SliceW];
+        end else begin
+          unique case (code)
+            SRC_PT:   stored = pt_i[Lsb+:SliceW];
+            SRC_Z:    stored = z_i[Lsb+:SliceW];
+            SRC_OPLI: stored = opl_i[base_i][Lsb+:SliceW];
+            SRC_OPHI: stored = oph_i[base_i][Lsb+:SliceW];
+            default:  stored = '0;
+          endcase
+        end
       end
-    end
 
-    assign src_value[s] = forward ? mul_rsp_i.res : stored;
+      assign forward = (code[6:4] == SRC_BANK[6:4]) && mul_we[code[BankIdxW-1:0]];
+
+      assign src_value[s][Lsb+:SliceW] = forward ? mul_rsp_i.res[Lsb+:SliceW] : stored;
+    end
   end
 
   assign mul_a_o = src_value[PORT_MUL_A];
@@ -387,6 +401,12 @@ module bdl_frf
   a_alu_we_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alu_bank_we))
   else $error("ALU write enables not onehot");
+
+  // A lost copy would hand one slice of an operand the wrong source
+  a_mul_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mul_a_copy_i == {MulSrcCopies{mul_i.a}} && mul_b_copy_i == {MulSrcCopies{mul_i.b}})
+  else $error("copy of a multiply source differs from the multiply field");
 
   a_mul_src_defined :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i && mul_i.en |-> src_defined(

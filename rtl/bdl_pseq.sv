@@ -5,31 +5,34 @@
 module bdl_pseq
   import bdl_pkg::*;
 #(
+    parameter int unsigned MulSrcCopies = 4,
     localparam int unsigned PcW = UCODE_AW,
     localparam int unsigned CountW = 8,
     localparam int unsigned NumCounters = 3
 ) (
-    input  logic                                      clk_i,
+    input  logic                                       clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
-    input  logic                                      rst_ni,
+    input  logic                                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                      start_i,
-    input  logic        [        PcW-1:0]             entry_i,
-    input  base_idx_t                                 num_bases_i,
-    input  logic                                      abort_i,
-    input  logic                                      issue_i,
-    output logic        [        PcW-1:0]             rom_addr_o,
-    input  uop_t                                      rom_word_i,
-    input  bdl_sb_req_t                               rom_sb_i,
-    input  logic                                      rom_illegal_i,
-    output uop_mul_t                                  mul_o,
-    output uop_alu_t                                  alu_o,
-    output bdl_sb_req_t                               sb_o,
-    output logic        [NumCounters-1:0][CountW-1:0] loop_cnt_o,
-    output base_idx_t                                 base_o,
-    output logic                                      busy_o,
-    output logic                                      done_o,
-    output logic                                      fault_o
+    input  logic                                       start_i,
+    input  logic        [         PcW-1:0]             entry_i,
+    input  base_idx_t                                  num_bases_i,
+    input  logic                                       abort_i,
+    input  logic                                       issue_i,
+    output logic        [         PcW-1:0]             rom_addr_o,
+    input  uop_t                                       rom_word_i,
+    input  bdl_sb_req_t                                rom_sb_i,
+    input  logic                                       rom_illegal_i,
+    output uop_mul_t                                   mul_o,
+    output src_t        [MulSrcCopies-1:0]             mul_a_copy_o,
+    output src_t        [MulSrcCopies-1:0]             mul_b_copy_o,
+    output uop_alu_t                                   alu_o,
+    output bdl_sb_req_t                                sb_o,
+    output logic        [ NumCounters-1:0][CountW-1:0] loop_cnt_o,
+    output base_idx_t                                  base_o,
+    output logic                                       busy_o,
+    output logic                                       done_o,
+    output logic                                       fault_o
 );
 
   // --------------------------------------------------------------------------
@@ -173,6 +176,8 @@ module bdl_pseq
   seq_state_e state_q;
   logic [PcW-1:0] pc_next_q;
   uop_t word_q;
+  (* keep *) src_t [MulSrcCopies-1:0] mul_a_copy_q;
+  (* keep *) src_t [MulSrcCopies-1:0] mul_b_copy_q;
   fetch_e fetch_q;
   bdl_sb_req_t sb_q;
   logic [RepW-1:0] rep_q;
@@ -326,17 +331,24 @@ module bdl_pseq
 
   // Current word. The scoreboard mask is stored in the ROM beside the word,
   // since its decode after the lookup does not fit the cycle; sb_of only
-  // checks it.
+  // checks it. The sources of the multiply field also load into kept copies,
+  // one per slice of the multiplier operands. Decoded from the word alone,
+  // they fanned out over all 256 bits of each operand mux, and the buffers of
+  // that net set the path to the multiplier port.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pc_next_q <= PcW'(1);
       word_q <= '0;
+      mul_a_copy_q <= '0;
+      mul_b_copy_q <= '0;
       fetch_q <= FETCH_NEXT;
       sb_q <= '0;
       rep_q <= '0;
     end else if (load) begin
       pc_next_q <= rom_addr_o + PcW'(1);
       word_q <= rom_word_i;
+      mul_a_copy_q <= {MulSrcCopies{rom_word_i.mul.a}};
+      mul_b_copy_q <= {MulSrcCopies{rom_word_i.mul.b}};
       fetch_q <= fetch_of(rom_word_i.ctl.op);
       sb_q <= rom_sb_i;
       rep_q <= rom_word_i.ctl.rep;
@@ -446,13 +458,15 @@ module bdl_pseq
     sb_o.valid = running;
   end
 
-  assign mul_o      = word_q.mul;
-  assign alu_o      = word_q.alu;
-  assign loop_cnt_o = count_q;
-  assign base_o     = base_q;
-  assign busy_o     = (state_q != SEQ_IDLE);
-  assign done_o     = (state_q == SEQ_DRAIN) && (drain_q == '0);
-  assign fault_o    = fault_q;
+  assign mul_o        = word_q.mul;
+  assign mul_a_copy_o = mul_a_copy_q;
+  assign mul_b_copy_o = mul_b_copy_q;
+  assign alu_o        = word_q.alu;
+  assign loop_cnt_o   = count_q;
+  assign base_o       = base_q;
+  assign busy_o       = (state_q != SEQ_IDLE);
+  assign done_o       = (state_q == SEQ_DRAIN) && (drain_q == '0);
+  assign fault_o      = fault_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -478,6 +492,11 @@ module bdl_pseq
   a_fetch_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_q == fetch_of(word_q.ctl.op))
   else $error("fetch source out of step with the word");
+
+  a_mul_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mul_a_copy_q == {MulSrcCopies{word_q.mul.a}} && mul_b_copy_q == {MulSrcCopies{word_q.mul.b}})
+  else $error("copy of a multiply source differs from the word");
 
   a_stored_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_q == sb_of(word_q.mul, word_q.alu))

@@ -19,6 +19,7 @@ module tb_frf;
   localparam int unsigned NumSrcCodes = 128;
   localparam int unsigned NumCurves = NUM_CURVES;
   localparam int unsigned NumTables = 2;
+  localparam int unsigned MulSrcCopies = 4;
   localparam int unsigned TwoAdicity = 32;
   localparam int unsigned RootWindow = 4;
   localparam string DefaultVectors = "dv/tests/cases/pallas_vectors.txt";
@@ -49,6 +50,8 @@ module tb_frf;
   curve_e job_curve;
   logic issue;
   uop_mul_t mul;
+  src_t [MulSrcCopies-1:0] mul_a_copy;
+  src_t [MulSrcCopies-1:0] mul_b_copy;
   uop_alu_t alu;
   logic [2:0] base;
   fe_t [MAX_BASES-1:0] opl;
@@ -70,41 +73,48 @@ module tb_frf;
   logic eb_cur;
 
   bdl_frf #(
-      .Cfg(Cfg)
+      .Cfg         (Cfg),
+      .MulSrcCopies(MulSrcCopies)
   ) dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .clear_i    (clear),
-      .kill_i     (kill),
-      .curve_i    (curve),
-      .job_curve_i(job_curve),
-      .issue_i    (issue),
-      .mul_i      (mul),
-      .alu_i      (alu),
-      .base_i     (base),
-      .opl_i      (opl),
-      .oph_i      (oph),
-      .pt_i       (pt),
-      .z_i        (z),
-      .mul_a_o    (mul_a),
-      .mul_b_o    (mul_b),
-      .mul_rsp_i  (mul_rsp),
-      .alu_a_o    (alu_a),
-      .flags_o    (flags),
-      .digit0_o   (digit0),
-      .dig_sign_i (dig_sign),
-      .dig_abs_i  (dig_abs),
-      .eb_we_i    (eb_we),
-      .eb_half_i  (eb_half),
-      .eb_coord_i (eb_coord),
-      .eb_data_i  (eb_data),
-      .eb_cur_o   (eb_cur)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (clear),
+      .kill_i      (kill),
+      .curve_i     (curve),
+      .job_curve_i (job_curve),
+      .issue_i     (issue),
+      .mul_i       (mul),
+      .mul_a_copy_i(mul_a_copy),
+      .mul_b_copy_i(mul_b_copy),
+      .alu_i       (alu),
+      .base_i      (base),
+      .opl_i       (opl),
+      .oph_i       (oph),
+      .pt_i        (pt),
+      .z_i         (z),
+      .mul_a_o     (mul_a),
+      .mul_b_o     (mul_b),
+      .mul_rsp_i   (mul_rsp),
+      .alu_a_o     (alu_a),
+      .flags_o     (flags),
+      .digit0_o    (digit0),
+      .dig_sign_i  (dig_sign),
+      .dig_abs_i   (dig_abs),
+      .eb_we_i     (eb_we),
+      .eb_half_i   (eb_half),
+      .eb_coord_i  (eb_coord),
+      .eb_data_i   (eb_data),
+      .eb_cur_o    (eb_cur)
   );
 
   initial begin
     clk = 1'b0;
     forever #(ClkHalf) clk = ~clk;
   end
+
+  // The sequencer loads the source copies with the multiply field
+  assign mul_a_copy = {MulSrcCopies{mul.a}};
+  assign mul_b_copy = {MulSrcCopies{mul.b}};
 
   // The job curve follows the test's curve, and the random test moves it
   // apart at times
