@@ -2324,6 +2324,7 @@ module tb_top;
   `include "test_pallas_commit.svh"
   `include "test_pallas_pedhash.svh"
   `include "test_pallas_fault.svh"
+  `include "test_pallas_abort.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2399,6 +2400,7 @@ module tb_top;
       "pallas_commit":    test_pallas_commit();
       "pallas_pedhash":   test_pallas_pedhash();
       "pallas_fault":     test_pallas_fault();
+      "pallas_abort":     test_pallas_abort();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
