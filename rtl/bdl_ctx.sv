@@ -144,7 +144,9 @@ module bdl_ctx
   logic [2:0] job_build_slot;
   logic [MAX_BASES-1:0][2:0] job_slots;
   key_sel_t [KeySelects-1:0] job_key_sel;
-  logic [MAX_BASES-1:0][KeySelects-1:0] key_pick;
+  localparam int unsigned PickCopies = FE_W / WORD_W;
+
+  logic [PickCopies-1:0][MAX_BASES-1:0][KeySelects-1:0] key_pick;
   mode_e eng_mode;
 
   // Secret registers. Those of the intake keep their register names here.
@@ -282,13 +284,16 @@ module bdl_ctx
   // Key copies
   // --------------------------------------------------------------------------
   // The pick is a register of the job decode, so no decode of the job lies
-  // on the operand path to the multiplier port
+  // on the operand path to the multiplier port. Word w of each high half
+  // takes copy w of the pick.
   always_comb begin
     for (int s = 0; s < MAX_BASES; s++) begin
       oph[s] = '0;
-      for (int k = 0; k < KeySelects; k++) begin
-        if (key_pick[s][k]) begin
-          oph[s] = key_hi_q[k];
+      for (int w = 0; w < PickCopies; w++) begin
+        for (int k = 0; k < KeySelects; k++) begin
+          if (key_pick[w][s][k]) begin
+            oph[s][WORD_W*w+:WORD_W] = key_hi_q[k][WORD_W*w+:WORD_W];
+          end
         end
       end
     end

@@ -5,7 +5,8 @@
 module bdl_ctx_job
   import bdl_pkg::*;
 #(
-    localparam int unsigned KeySelects = 2
+    localparam int unsigned KeySelects = 2,
+    localparam int unsigned PickCopies = FE_W / WORD_W
 ) (
     input  logic                                            clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the reset
@@ -23,7 +24,7 @@ module bdl_ctx_job
     output logic           [           2:0]                 build_slot_o,
     output logic           [ MAX_BASES-1:0][           2:0] slots_o,
     output key_sel_t       [KeySelects-1:0]                 key_sel_o,
-    output logic           [ MAX_BASES-1:0][KeySelects-1:0] key_pick_o,
+    output logic           [ PickCopies-1:0][MAX_BASES-1:0][KeySelects-1:0] key_pick_o,
     output mode_e                                           eng_mode_o,
     output logic                                            hash_o,
     output logic                                            has_point_o,
@@ -126,15 +127,20 @@ module bdl_ctx_job
   // The key copy that each scalar reads is decoded into a register as the
   // job is taken. The operand network reaches the multiplier port late in
   // the cycle, and a decode of the job in front of it missed that budget.
+  // Each 64-bit word of the high halves takes its own kept copy of the
+  // pick, because one register per select drove 256 multiplexer bits
+  // through a chain of buffers that missed the port budget.
+  (* keep *) key_pick_t [PickCopies-1:0] key_pick_copy_q;
   assign key_pick_d = job_key_pick(
       desc_i.mode, desc_i.num_bases, desc_i.ped_commit, desc_i.key_sel
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q      <= '0;
-      key_pick_q <= '0;
-      eng_mode_q <= MODE_COMMIT2;
+      job_q           <= '0;
+      key_pick_q      <= '0;
+      key_pick_copy_q <= '0;
+      eng_mode_q      <= MODE_COMMIT2;
     end else if (desc_take_i) begin
       job_q.mode       <= desc_i.mode;
       job_q.curve      <= desc_i.curve;
@@ -143,6 +149,7 @@ module bdl_ctx_job
       job_q.slots      <= desc_i.slots;
       job_q.key_sel    <= desc_i.key_sel;
       key_pick_q       <= key_pick_d;
+      key_pick_copy_q  <= {PickCopies{key_pick_d}};
       eng_mode_q       <= engine_mode(desc_i.mode, desc_i.ped_u);
     end
   end
@@ -153,7 +160,7 @@ module bdl_ctx_job
   assign build_slot_o = job_q.build_slot;
   assign slots_o      = job_q.slots;
   assign key_sel_o    = job_q.key_sel;
-  assign key_pick_o   = key_pick_q;
+  assign key_pick_o   = key_pick_copy_q;
   assign eng_mode_o   = eng_mode_q;
 
   // --------------------------------------------------------------------------
@@ -306,6 +313,9 @@ module bdl_ctx_job
   // Decodes taken with the job
   a_key_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) key_pick_q == key_pick_job);
+
+  a_key_pick_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_pick_copy_q == {PickCopies{key_pick_q}});
 
   a_engine_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
