@@ -55,6 +55,58 @@
   // PEDHASH jobs only, for a span measured beside them
   static bit background_ped_only = 1'b0;
 
+  // Pallas jobs between the jobs of the curve under test, on the Pallas
+  // slots 4 (from G) and 5
+  localparam int BackgroundPallasSlot = 4;
+
+  static bit          background_pallas      = 1'b0;
+  static int unsigned background_pallas_step = 0;
+  static int unsigned background_index       = 0;
+  static curve_e      background_curves [$];
+  static mode_e       background_modes  [$];
+
+  // COMMIT2, COMMITN, REDUCE, VALIDATE, HASH and PEDHASH of Pallas in turn.
+  // One VALIDATE in four takes an x whose x^3 + 5 is a non-square, and
+  // every other HASH goes to the key slot.
+  static function automatic job_t background_pallas_job(input int unsigned step);
+    job_t            j;
+    fe_t  [7:0]      s;
+    logic [7:0][2:0] bases;
+    int              count = $urandom_range(1, MAX_BASES);
+
+    for (int i = 0; i < MAX_BASES; i++) begin
+      s[i] = rand_fe();
+      bases[i] = 3'(BackgroundPallasSlot + $urandom_range(0, 1));
+    end
+    unique case (step % 6)
+      0: j = job_commit(1, CURVE_PALLAS, 2, bases, s);
+      1: j = job_commitn(1, CURVE_PALLAS, count, bases, s);
+      2: j = job_reduce(1, CURVE_PALLAS, rand_wide());
+      3: begin
+        j = job_point(1, MODE_VALIDATE, CURVE_PALLAS,
+                      (step / 6 % 4 == 3) ? pallas_non_square_enc() :
+                                             pallas_encode(pallas_rand_point()));
+      end
+      4: begin
+        j = job_hash(1, CURVE_PALLAS, $urandom_range(0, 2048), rand_person());
+        if (step / 6 % 2 == 1) begin
+          j.desc.key_sel[1] = '{en: 1'b1, slot: 3'(BackgroundKey), scalar: 3'd0};
+        end
+      end
+      default: begin
+        j = job_ped(1, CURVE_PALLAS, $urandom_range(int'(PED_SEG_BITS) * (count - 1) + 1,
+                                                    int'(PED_SEG_BITS) * count),
+                    1'(count < MAX_BASES && $urandom_range(0, 1) == 1), 1'($urandom_range(0, 1)),
+                    bases);
+        ped_fill(j);
+        if (j.desc.ped_commit && key_valid[BackgroundKey] && $urandom_range(0, 1) == 1) begin
+          ped_key_r(j, BackgroundKey);
+        end
+      end
+    endcase
+    return j;
+  endfunction
+
   // VARMUL, COMMIT2, COMMITN, REDUCE, HASH and PEDHASH in turn, on the two
   // slots of the curve; the HASH goes to a scalar or to a key slot, and r of
   // a PEDHASH comes from memory or from that key slot
@@ -105,8 +157,18 @@
     while (background_run || ring.size() != 0) begin
       if (background_run && ring.size() < BackgroundDepth) begin
         while (ring.size() < BackgroundDepth) begin
-          j = background_job(background_step);
-          background_step++;
+          // With the Pallas jobs on, every other job of a loop is one,
+          // starting with the first
+          if (background_pallas && !background_ped_only && background_index % 2 == 0) begin
+            j = background_pallas_job(background_pallas_step);
+            background_pallas_step++;
+          end else begin
+            j = background_job(background_step);
+            background_step++;
+          end
+          background_index++;
+          background_curves.push_back(j.desc.curve);
+          background_modes.push_back(j.desc.mode);
           stage(j);
           ring.push_back(j);
         end
@@ -129,6 +191,9 @@
     background_checked = 0;
     background_accepts.delete();
     background_dones.delete();
+    background_curves.delete();
+    background_modes.delete();
+    background_index   = 0;
     measured_accepts.delete();
     measured_dones.delete();
     background_logging = 1'b1;
@@ -144,6 +209,57 @@
     end
   endtask
 
+  // The slots of share_add, kept as share_build keeps them, and the Pallas
+  // slots 4 from G and 5 from a random point, all built together. Each
+  // context builds one Pallas slot, and every other build goes to the
+  // context with fewer builds queued.
+  static task automatic background_pallas_slots();
+    logic [31:0] value;
+    int          numbers[$];
+    int          k;
+
+    clear_queues();
+    if (!slots[BackgroundPallasSlot].ready || slots[BackgroundPallasSlot].curve != CURVE_PALLAS ||
+        !pallas_equal(pallas_base(BackgroundPallasSlot), pallas_generator())) begin
+      queue_jobs[0].push_back(job_build(0, CURVE_PALLAS, BackgroundPallasSlot,
+                                        pallas_encode(pallas_generator())));
+    end
+    if (!slots[BackgroundPallasSlot+1].ready ||
+        slots[BackgroundPallasSlot+1].curve != CURVE_PALLAS) begin
+      queue_jobs[1].push_back(job_build(1, CURVE_PALLAS, BackgroundPallasSlot + 1,
+                                        pallas_encode(pallas_rand_point())));
+    end
+
+    reg_read(REG_SLOT_STATE, value);
+    foreach (share_numbers[i]) begin
+      numbers.push_back(share_numbers[i]);
+      if (!slots[share_numbers[i]].ready || slots[share_numbers[i]].curve != share_curves[i]) begin
+        k = (queue_jobs[0].size() > queue_jobs[1].size()) ? 1 : 0;
+        queue_jobs[k].push_back(job_build(k, share_curves[i], share_numbers[i],
+                                          compress(rand_point(share_curves[i]))));
+      end else if (value[4*share_numbers[i]+:3] != {share_curves[i][0], SLOT_READY}) begin
+        fail($sformatf("slot %0d reads %h, kept as READY on %s", share_numbers[i],
+                       value[4*share_numbers[i]+:4], share_curves[i].name()));
+      end
+    end
+    share_curves.delete();
+    share_numbers.delete();
+
+    if (queue_jobs[0].size() + queue_jobs[1].size() != 0) pallas_build_queued();
+    foreach (numbers[i]) begin
+      if (!slots[numbers[i]].ready) fail($sformatf("slot %0d not built", numbers[i]));
+    end
+    for (int i = BackgroundPallasSlot; i < BackgroundPallasSlot + 2; i++) begin
+      if (!slots[i].ready || slots[i].curve != CURVE_PALLAS) begin
+        fail($sformatf("slot %0d not built on Pallas", i));
+      end
+    end
+    if (!pallas_equal(pallas_base(BackgroundPallasSlot), pallas_generator())) begin
+      fail($sformatf("slot %0d does not hold G", BackgroundPallasSlot));
+    end
+    check_slot_curves();
+  endtask
+
   // A measured job of context 0, after wait_status
   static task automatic background_note(input job_t j);
     measured_accepts.push_back(status_done[j.ctx] - longint'(j.span));
@@ -157,6 +273,11 @@
     int unsigned     count;
     longint unsigned gap;
     longint unsigned gap_max = 0;
+    int unsigned     pallas_jobs = 0;
+    int unsigned     pallas_spans = 0;
+    int unsigned     pallas_modes[string];
+    bit              overlap;
+    string           text = "";
 
     background_run = 1'b0;
     while (background_busy) @(posedge clk);
@@ -216,6 +337,46 @@
     measured({name, "_background_gap"}, longint'(gap_max));
     $display("INFO %s: %0d background jobs beside %0d measured jobs", name, count,
              measured_accepts.size());
+
+    // Pallas jobs that overlap a measured span, and the spans that overlap
+    // one of them
+    if (background_pallas) begin
+      if (background_curves.size() != count || background_modes.size() != count) begin
+        fail($sformatf("%s: %0d background jobs checked, %0d logged", name, count,
+                       background_curves.size()));
+      end
+      for (int i = 0; i < count; i++) begin
+        if (background_curves[i] != CURVE_PALLAS) continue;
+        overlap = 1'b0;
+        foreach (measured_accepts[m]) begin
+          if (background_accepts[i] < measured_dones[m] &&
+              background_dones[i] > measured_accepts[m]) begin
+            overlap = 1'b1;
+          end
+        end
+        if (overlap) begin
+          pallas_jobs++;
+          pallas_modes[background_modes[i].name()]++;
+        end
+      end
+      foreach (measured_accepts[m]) begin
+        overlap = 1'b0;
+        for (int i = 0; i < count; i++) begin
+          if (background_curves[i] == CURVE_PALLAS && background_accepts[i] < measured_dones[m] &&
+              background_dones[i] > measured_accepts[m]) begin
+            overlap = 1'b1;
+          end
+        end
+        if (overlap) pallas_spans++;
+      end
+      foreach (pallas_modes[mode]) text = {text, $sformatf(" %s %0d", mode, pallas_modes[mode])};
+      measured({name, "_background_pallas"}, longint'(pallas_jobs));
+      $display("INFO %s: %0d Pallas background jobs inside measured spans (%s ), %0d of %0d spans",
+               name, pallas_jobs, text, pallas_spans, measured_accepts.size());
+      if (pallas_jobs == 0) begin
+        fail($sformatf("%s: no Pallas background job inside a measured span", name));
+      end
+    end
     if (gap_max > BackgroundGapMax) begin
       fail($sformatf(
            "%s: context 1 idle for %0d cycles inside a measured span, at most %0d",
@@ -257,7 +418,10 @@
     longint                span_max;
     longint unsigned       last_word;
 
-    share_common_slots();
+    share_add(CURVE_ED25519, 0, 2);
+    share_add(CURVE_JUBJUB, 2, 2);
+    background_pallas_slots();
+    background_pallas = 1'b1;
 
     for (int ci = 0; ci < 2; ci++) begin
       curve = curve_e'(ci);
@@ -340,6 +504,7 @@
       repeat (20) @(posedge clk);
       abort_checked(j, {"commit2_", name, "_early"});
     end
+    background_pallas = 1'b0;
     fail_missed_targets();
   endtask
 
@@ -360,8 +525,9 @@
     else if (name == "ed25519") curve = CURVE_ED25519;
     else fail($sformatf("unknown curve %s", name));
 
-    // Slots of the background's COMMIT2 and COMMITN
-    share_slots(curve, 2 * int'(curve), 2);
+    // Slots of the background's COMMIT2 and COMMITN, and its Pallas slots
+    share_add(curve, 2 * int'(curve), 2);
+    background_pallas_slots();
 
     // Idle other context, memory without stalls, entropy always ready
     u_mem.set_stalls(0, 0, 0, 0, 0);
@@ -384,6 +550,7 @@
     u_entropy.set_max_gap(8);
     u_mem.set_stalls(30, 30, 30, 30, 30);
     span_max = 0;
+    background_pallas = 1'b1;
     background_start(curve);
     for (int i = 0; i < 2; i++) begin
       j = job_point(0, MODE_VARMUL, curve, compress(rand_point(curve)), rand_fe());
@@ -396,6 +563,7 @@
       target_missed($sformatf("VARMUL %s stalled span %0d", name, span_max));
     end
     background_stop({"varmul_", name, "_stalled"});
+    background_pallas = 1'b0;
     u_mem.set_stalls(0, 0, 0, 0, 0);
     fail_missed_targets();
   endtask
