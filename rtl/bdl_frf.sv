@@ -214,19 +214,20 @@ module bdl_frf
     end
   end
 
-  function automatic fe_t const_value(input logic order, input logic [4:0] index);
+  function automatic fe_t const_value(input curve_const_t consts, input logic order,
+                                      input logic [4:0] index);
     fe_t value;
     unique case (index)
       5'(K_ZERO):   value = '0;
       5'(K_ONE):    value = FE_W'(1);
-      5'(K_MONE):   value = const_q.mone[order];
-      5'(K_R2):     value = const_q.r2[order];
-      5'(K_R3):     value = const_q.r3[order];
-      5'(K_D):      value = const_q.d;
-      5'(K_D2):     value = const_q.d2;
-      5'(K_SQRTM1): value = const_q.sqrtm1;
-      5'(K_GX):     value = const_q.gx;
-      5'(K_GY):     value = const_q.gy;
+      5'(K_MONE):   value = consts.mone[order];
+      5'(K_R2):     value = consts.r2[order];
+      5'(K_R3):     value = consts.r3[order];
+      5'(K_D):      value = consts.d;
+      5'(K_D2):     value = consts.d2;
+      5'(K_SQRTM1): value = consts.sqrtm1;
+      5'(K_GX):     value = consts.gx;
+      5'(K_GY):     value = consts.gy;
       default:      value = '0;
     endcase
     return value;
@@ -264,7 +265,7 @@ module bdl_frf
       logic [SliceW-1:0] stored;
 
       assign code     = src_code[s][c];
-      assign constant = SliceW'(const_value(src_order[s], code[4:0]) >> Lsb);
+      assign constant = SliceW'(const_value(const_q, src_order[s], code[4:0]) >> Lsb);
 
       always_comb begin
         if (code[6:4] == SRC_BANK[6:4]) begin
