@@ -42,6 +42,8 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 HEADER = "id\tclass\tfile\tline\told\tnew\ttest"
 COPIED = ("rtl", "dv", "scripts", "tools", "syn", "Makefile")
 PROOF_PREFIX = "eqy:"
+# Signals of a module that are no cut point of its equivalence runs
+NO_CUT = {"bdl_mont_mul": ["operand_q", "reduce_rows"]}
 MAX_WAIVERS = 2
 SETTLED = {"KILLED", "PROVED", "WAIVED"}
 
@@ -318,7 +320,14 @@ def proof_config(base, work, top, mutated):
     # Wires inside generate blocks are not cut points, so that a unit built
     # of many small blocks (the segment decoder has four wires per chunk,
     # about 2,000) is not split into a partition for each of them.
-    partitions = "[match *]\ngold-nomatch g_*\n\n[collect *]\njoin *\n"
+    # The multiplier's operand register has two pass bits that nothing
+    # drives, which the partitioning turns into a free input on each side,
+    # and its boxed reduction tree keeps the port width of its defaults, so
+    # neither signal is a cut point there. Without these two entries eqy
+    # fails to prove the unmutated multiplier equal to itself.
+    nomatch = ["g_*"] + NO_CUT.get(top, [])
+    partitions = ("[match *]\n" + "".join("gold-nomatch %s\n" % name for name in nomatch) +
+                  "\n[collect *]\njoin *\n")
     strategies = ("[strategy induction]\nuse sby\nengine smtbmc yices\ndepth 2\nxprop off\n\n"
                   "[strategy pdr]\nuse sby\nengine abc pdr\nxprop off\n")
     return "\n".join(sides) + "\n" + partitions + "\n" + strategies
