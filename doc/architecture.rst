@@ -88,7 +88,7 @@ RAMs and the reset synchronizer sit behind the wrappers ``bdl_sram_sp`` and
 2.1 Multipliers
 ---------------
 
-A multiplier computes a b 2^-256 mod M for one of four moduli chosen per
+A multiplier computes a b 2^-256 mod M for one of six moduli chosen per
 product (p and l of each curve). A four-stage loop makes one 256 x 64-bit pass
 per cycle, and a product makes four passes, one per 64-bit word of b. A
 product therefore holds its loop slot for 16 cycles, and four products are in

@@ -762,9 +762,9 @@ same form.
 
 A third curve, Pallas, in every job mode was reviewed before design work by
 a reviewer who had only the requirements and the plan. Three findings, DR28
-to DR30, are listed below in the same form. The curve mode is not yet built,
-so only the model-level checks of the table exist, and the rows name the
-tests that are still to come as such.
+to DR30, are listed below in the same form. Release 1.4.2 builds Pallas in
+every mode but VARMUL and BATCH, and the rows name the tests that cover each
+finding in those modes.
 
 .. list-table::
    :header-rows: 1
@@ -786,7 +786,9 @@ tests that are still to come as such.
        rho delta wraps about 2^31 times. k' < 2^415 gives 18 comb columns.
      - model test ``blind_stats`` (every comb index bit and VARMUL digit of
        four keys over 10,000 blindings, and a control run with a 128-bit rho
-       that must show the bias)
+       that must show the bias), unit test ``scalar`` (k' = k + rho q with
+       160-bit rho, 18 comb columns), top-level test ``pallas_commit`` (five
+       entropy words a scalar)
    * - DR29
      - A fault that zeroes one product of the final inversion gives
        Z^-1 = 0 and x = y = 0. The projective result still passes
@@ -797,8 +799,10 @@ tests that are still to come as such.
      - The affine exemption holds only when the projective Z is zero, and
        then X must be zero too. With Z nonzero the affine result must lie on
        the curve. A BUILD entry gets no exemption.
-     - still to come with the curve mode: a testbench force that zeroes one
-       inversion product of a Pallas job
+     - top-level test ``pallas_fault`` (one product of a Pallas COMMIT2
+       zeroed in the final inversion, and one in the comb, each ending FAULT
+       with the alarm and no result write), ``pallas_commit`` and
+       ``pallas_pedhash`` (identity sums written as 32 zero bytes with OK)
    * - DR30
      - Ed25519's l = 2^252 + delta with delta about 2^124.4, so rho delta
        below 2^252.4 wraps only about 1.3 times. Bit 251 of k' is set in

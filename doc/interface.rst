@@ -10,7 +10,9 @@ Badile-ECP interface datasheet
 ===========
 
 Badile-ECP computes Pedersen commitments and twisted-Edwards scalar products
-on the Jubjub and Ed25519 curves. The host places 64-byte descriptors in one
+on the Jubjub and Ed25519 curves, and the same products and commitments on
+Pallas, a short-Weierstrass curve, in every mode but VARMUL and BATCH
+(section 6.10). The host places 64-byte descriptors in one
 ring per context in system memory and writes a producer index. Each of the two
 contexts fetches its descriptors in ring order, reads the operands, runs the
 job on a fixed schedule and writes a 32-byte result and an 8-byte status word
@@ -126,7 +128,7 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0401, release 1.4.1 ([31:16] major,
+0x004    VERSION     RO      0x0001_0402, release 1.4.2 ([31:16] major,
                              [15:8] minor, [7:0] patch)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)
@@ -136,9 +138,12 @@ Offset   Name        Access  Fields
 0x018    ALARM       R/W1    read [0] alarm, [12:4] causes (section 7.3);
                              write 1 to [0] clears the alarm
 0x01C    SLOT_STATE  RO      slot k in [4k+3:4k]: [1:0] state (0 EMPTY,
-                             1 BUILDING, 2 READY), [2] curve, [3] owner context
+                             1 BUILDING, 2 READY), [2] bit 0 of the curve,
+                             [3] owner context
 0x020    KEY_VALID   RO      [7:0] valid bit of each key slot
 0x024    KEY_CLEAR   WO      write 1 to bit k to clear key slot k, reads 0
+0x028    SLOT_CURVE  RO      slot k in [2k+1:2k]: curve of the slot (section
+                             5.2), 0 when EMPTY
 =======  ==========  ======  =================================================
 
 An IRQ_STATUS bit is set by its event and cleared by writing 1. When an event
@@ -240,7 +245,7 @@ The descriptor is little-endian. Its fields are listed below.
 Bytes     Field   Meaning
 ========  ======  ===========================================================
 0         mode    job mode (section 6)
-1         curve   0 Ed25519, 1 Jubjub
+1         curve   0 Ed25519, 1 Jubjub, 2 Pallas
 2         bases   base count, 2 for COMMIT2, 1 to 8 for COMMITN and
                   PEDHASH, 1 to 64 for BATCH, zero for HASH, ignored
                   otherwise
@@ -272,7 +277,8 @@ Bytes     Field   Meaning
 A descriptor that fails any check below ends with status BAD_DESC. The engine
 writes that status word, advances CONS and fetches nothing else for it.
 
-* The mode is 0 to 8 and the curve is 0 or 1.
+* The mode is 0 to 8 and the curve is 0 to 2. Curve 2 (Pallas) is refused
+  in VARMUL and BATCH.
 * COMMIT2 has base count 2, COMMITN has base count 1 to 8 and BATCH has base
   count 1 to 64.
 * PEDHASH has N from 1 to 1,512, commit byte 0 or 1, output byte 0 or 1,
@@ -318,7 +324,8 @@ the error index plus one while RUN is 0 and the context is not busy (section
 ---------
 
 The job modes are listed below. Scalars are little-endian 256-bit integers, and
-every scalar is reduced modulo the group order l before use. A key-slot scalar
+every scalar is reduced modulo the group order l before use. On Pallas the
+group order is written q, and every l of this section reads as q. A key-slot scalar
 is the 512-bit little-endian key reduced modulo l. The secret scalars are then
 blinded (section 11.3).
 
@@ -639,6 +646,54 @@ that never stalls and an entropy source that always offers a word, the span
 is a constant per context, curve, S, c, source of r, number of operand beats
 read and offset of the operand address within its 64-byte line.
 
+6.10 Pallas
+-----------
+
+Curve 2 is Pallas, the short-Weierstrass curve y^2 = x^3 + 5 over F_p of the
+Pasta cycle, which Zcash's Orchard protocol uses. Its constants are those of
+the published Pasta definition, listed below.
+
+=========  ====================================================================
+Constant   Value
+=========  ====================================================================
+p          2^254 + 45560315531419706090280762371685220353
+q          2^254 + 45560315531506369815346746415080538113, the group order
+cofactor   1
+generator  (-1, 2), that is (p - 1, 2)
+=========  ====================================================================
+
+A Pallas point is encoded as in the Zcash protocol specification: x in bits
+0 to 254 as a little-endian integer, with the parity of y (y mod 2) in bit
+255, and the identity as 32 zero bytes. Decoding rejects the encoding when x
+is at or above p and when x^3 + 5 is not a square. Since 5 is not a square
+mod p, no point has x = 0, so the identity's encoding and the encoding with
+x = 0 and bit 255 set are rejected by the second check. Every other point
+has order q, so there is no subgroup test. A rejected point ends VALIDATE
+and BUILD with INVALID, no alarm and the compute count of a valid point, and
+BUILD then leaves its slot EMPTY.
+
+Pallas runs COMMIT2, COMMITN, BUILD, REDUCE, VALIDATE, HASH and PEDHASH
+with the rules of the other curves and q in place of l. The rules that
+differ are these:
+
+* The sum of a commitment may be the identity (for example v = r = 0), and
+  it is then written as 32 zero bytes with status OK. The u output of
+  PEDHASH is the affine x, which is 0 for the identity.
+* BUILD accepts every point that decodes. The slot becomes READY for curve
+  2, and a job of another curve that names it ends with SLOT, as a Pallas
+  job does that names a slot of another curve.
+* Every secret scalar is blinded with rho of 160 bits, so each takes five
+  entropy words (section 11.2), and the comb has 18 columns (section 11.3).
+* Before a result is released, the projective result (X : Y : Z) must
+  satisfy Y^2 Z = X^3 + 5 Z^3 and Y != 0. Then, if Z != 0, the affine
+  result must lie on the curve, and if Z = 0, X and the affine x and y must
+  be 0. Every entry that BUILD writes must lie on the curve. A failed check
+  is a fault (section 7.3).
+
+A descriptor with curve 2 in VARMUL or BATCH ends with BAD_DESC (section
+5.3). The compute count of each mode is a constant per base count, listed in
+the README, and REDUCE and HASH take the counts of the other curves.
+
 7. Errors, abort and alarm
 ==========================
 
@@ -835,21 +890,22 @@ last, VARMUL        mask word, bits 2:0 give the k-table mask m, bits 31:3
 
 The word count of each mode is listed below, with n the base count of COMMITN
 and PEDHASH.
-Ed25519 COMMITN with 8 bases takes 33 words.
+Ed25519 COMMITN with 8 bases takes 33 words, and Pallas COMMITN with 8 bases
+41.
 
-========  ========  ========
-Mode      Ed25519   Jubjub
-========  ========  ========
-BATCH     1         1
-COMMIT2   9         5
-HASH      1         1
-COMMITN   1 + 4n    1 + 2n
-PEDHASH   1 + 4n    1 + 2n
-VARMUL    6         4
-BUILD     2         2
-REDUCE    1         1
-VALIDATE  1         1
-========  ========  ========
+========  ========  ========  ========
+Mode      Ed25519   Jubjub    Pallas
+========  ========  ========  ========
+BATCH     1         1         refused
+COMMIT2   9         5         11
+HASH      1         1         1
+COMMITN   1 + 4n    1 + 2n    1 + 5n
+PEDHASH   1 + 4n    1 + 2n    1 + 5n
+VARMUL    6         4         refused
+BUILD     2         2         2
+REDUCE    1         1         1
+VALIDATE  1         1         1
+========  ========  ========  ========
 
 A scalar taken from a key slot is blinded with the entropy words of the
 scalar it replaces, so a key select changes neither the count nor the order.
@@ -866,25 +922,27 @@ from the scalar's entropy words with bit 0 replaced by the complement of bit
 BUILD and VALIDATE are not blinded, and neither is the lP check, whose scalar
 is public. Ed25519 needs the wider rho because its l is 2^252 plus a term
 below 2^125, and rho times that term must reach bit 252 to change every bit
-of k.
+of k. Pallas's q is 2^254 plus a term below 2^126, and its rho of 160 bits
+makes rho times that term wrap about 2^32 times around 2^254, so the top
+bits of k' no longer follow those of k.
 
 k' is formed in the compute phase in a fixed number of cycles. rho, k' and
 every intermediate are job secrets and are zeroized with the context (section
 7.2). The widths of each curve, and the comb and window geometry that follows
 from them, are listed below.
 
-=====================================  ========  ========
-Quantity                               Ed25519   Jubjub
-=====================================  ========  ========
-BLIND_W, bits of rho                   128       64
-bits of l                              253       252
-k' is below                            2^381     2^316
-comb columns C                         16        14
-comb bits n = 24C                      384       336
-VARMUL k windows W                     96        80
-VARMUL k-window bits 4W                384       320
-l windows                              64        64
-=====================================  ========  ========
+=====================================  ========  ========  ========
+Quantity                               Ed25519   Jubjub    Pallas
+=====================================  ========  ========  ========
+BLIND_W, bits of rho                   128       64        160
+bits of l (q on Pallas)                253       252       255
+k' is below                            2^381     2^316     2^415
+comb columns C                         16        14        18
+comb bits n = 24C                      384       336       432
+VARMUL k windows W                     96        80        none
+VARMUL k-window bits 4W                384       320       none
+l windows                              64        64        none
+=====================================  ========  ========  ========
 
 11.4 Signed comb
 ----------------

@@ -5,7 +5,8 @@
 # Badile-ECP
 
 Badile-ECP is a Pedersen-commitment and twisted-Edwards scalar-multiplication
-engine for the Jubjub and Ed25519 curves, written in SystemVerilog for one
+engine for the Jubjub and Ed25519 curves, with the short-Weierstrass curve
+Pallas as a third curve in most modes, written in SystemVerilog for one
 80 MHz clock on IHP SG13G2. Two job contexts take 64-byte descriptors from
 their own rings in host memory and share two interleaved Montgomery
 multipliers through a fixed slot pattern, so every job of a mode takes the
@@ -44,24 +45,33 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.4.1 of the block, and the VERSION register reads
-0x0001_0401. The patch number counts releases that fix or verify without a
+This is release 1.4.2 of the block, and the VERSION register reads
+0x0001_0402. The patch number counts releases that fix or verify without a
 new job mode, and the minor number new job modes. Release 1.4 added the
-windowed Pedersen hash mode PEDHASH. Release 1.4.1 mends the findings of the
-review of release 1.4, four paths of the context that missed setup in its
-layout (`doc/design_review.rst`, section 10). The slot-mask copies no longer
-take the claim response in their enable, the curve constants of the operand
-network start at registers of their own, the PEDHASH segment offset enters as
-a constant high half instead of a source of its own, the operand beat is
-registered before the lanes, and the register bank decodes its multiplier
-write enables from its own record of the products in flight. Its features
-are listed below.
+windowed Pedersen hash mode PEDHASH, and release 1.4.1 mended the findings
+of the review of release 1.4 (`doc/design_review.rst`, section 10). Release
+1.4.2 adds Pallas, the short-Weierstrass curve of Zcash's Orchard protocol,
+as curve value 2 in every job mode but VARMUL and BATCH, which refuse it as
+a bad descriptor (Known issues). The multipliers and the ALU take six
+moduli, the slots hold tables of three curves, and the scalar unit blinds
+with up to 160 bits of rho. Its features are listed below.
 
-- Job modes on both curves: two-base value commitment (COMMIT2), vector
+- Job modes on every curve: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
   (COMMITN), variable-base multiplication of a compressed point with
   validation (VARMUL), comb-slot build from a compressed base (BUILD), wide
   reduction of a 512-bit value (REDUCE) and point validation (VALIDATE).
+  VARMUL is not built on Pallas yet.
+- Pallas (y^2 = x^3 + 5, prime order q, cofactor 1) in COMMIT2, COMMITN,
+  BUILD, REDUCE, VALIDATE, HASH and PEDHASH, with the Zcash encoding (x with
+  the parity of y in bit 255, the identity as 32 zero bytes). Points are
+  projective and use the complete a = 0 formulas of Renes, Costello and
+  Batina (12, 11 and 8 products), comb entries are affine, rho has 160 bits
+  and the comb 18 columns. Decompression rejects x at or above p and
+  non-squares, which covers the identity's encoding. Every result is
+  checked by Y^2 Z = X^3 + 5 Z^3 and Y != 0, and then on the affine curve
+  or, when Z = 0, by X = x = y = 0, so an identity result writes 32 zero
+  bytes with status OK.
 - Hash to scalar (HASH): the BLAKE2b-512 digest of an optional 32- or
   64-byte key prefix and a message of up to 65,535 bytes, with a 16-byte
   personalization in the parameter block (as RedJubjub's H* and Sapling's
@@ -88,17 +98,19 @@ are listed below.
   batch area of the table RAM that one context owns at a time, granted in
   turn when both wait. Records are read in bursts of at most 8 beats, with
   at most two reads outstanding per context.
-- Complete extended-coordinate formulas, no branch on data, a randomized
-  starting Z from the entropy port, canonical 32-byte encodings.
-- Decompression rejects y at or above p, non-squares, x = 0 with the sign
+- Complete extended-coordinate formulas on the Edwards curves, no branch on
+  data, a randomized starting Z from the entropy port, canonical 32-byte
+  encodings.
+- Edwards decompression rejects y at or above p, non-squares, x = 0 with the sign
   bit set, small-order points and points outside the prime-order subgroup. A
   rejected point ends the job with an invalid status after the same number
   of cycles, without an alarm.
 - Side-channel hardening, always on. Every secret scalar k of COMMIT2,
-  COMMITN and VARMUL becomes k' = k + rho*l after its reduction, with a fresh
-  rho of 128 bits on Ed25519 and 64 bits on Jubjub from the entropy port.
-  The comb uses signed digits with no zero (six teeth, four tables of 32
-  entries, 16 columns on Ed25519 and 14 on Jubjub), and each table of a slot
+  COMMITN, PEDHASH and VARMUL becomes k' = k + rho*l after its reduction,
+  with a fresh rho of 128 bits on Ed25519, 64 bits on Jubjub and 160 bits on
+  Pallas from the entropy port. The comb uses signed digits with no zero
+  (six teeth, four tables of 32 entries, 16 columns on Ed25519, 14 on Jubjub
+  and 18 on Pallas), and each table of a slot
   is stored under its own 5-bit mask, drawn by BUILD and kept with a parity
   bit beside the slot state. VARMUL's k chain reads a table of odd multiples
   under a fresh 3-bit mask, with the l chain spread over it. On Ed25519 the
@@ -108,7 +120,7 @@ are listed below.
   error is a fault with its own alarm cause, and a mask or table-word parity
   error also empties the slot. The masks give no single-trace protection
   (`doc/interface.rst`, section 11.7).
-- Two Montgomery multipliers (four moduli, 256 x 64 bits per pass, four
+- Two Montgomery multipliers (six moduli, 256 x 64 bits per pass, four
   products in flight, 18-cycle dependent latency), a 16-entry bank and a
   two-cycle modular ALU per context, and a microcode sequencer with counted
   loops and calls.
@@ -176,33 +188,55 @@ the logs of the top-level tests `timing` (in the group `group_spans`),
 `ped_span`, `abort_tail` and `abort_hardened`, with the hardening on. Compute cycles are
 the status-word count. The span runs from descriptor accepted to status
 written at the ports. Spans under backpressure vary from run to run, and
-the figures are those of one run.
+the figures are those of one run. Release 1.4.2 leaves every Ed25519 and
+Jubjub routine as it was (the ROM words of those routines are unchanged and
+`python3 scripts/gen_ucode.py --check` prints the same counts), and its
+`make test ONLY=top_group_spans,top_varmul_span_ed,top_varmul_span_jj`,
+with Pallas jobs in the background loop, measured the same compute counts
+and idle spans. The rows of the loaded spans marked 1.4.2 are from that run.
 
 For the loaded spans, context 1 runs a background loop of real jobs
 (VARMUL, COMMIT2, COMMITN with one to eight bases, REDUCE, HASH and
-PEDHASH of random shape in turn,
+PEDHASH of random shape in turn, every other one on Pallas,
 each checked against the reference model, on slots built by the test) under
 the same backpressure as the measured jobs. The loop starts before the
 first measured job is accepted and stops after the last one has ended, and
 the test fails if any gap between two of its jobs inside a measured span is
-over 64 cycles. The longest gap seen was 27 cycles.
+over 64 cycles. The longest gap seen was 27 cycles (23 in release 1.4.2).
+In the run of release 1.4.2, Pallas jobs ran inside 12 of the 14 measured
+COMMIT2 spans and all 4 measured VARMUL spans; a background VARMUL can cover
+a whole COMMIT2 span, and the test requires a Pallas job inside at least one
+span of each group.
 
 | Quantity | Ed25519 | Jubjub | Target |
 |---|---|---|---|
 | COMMIT2 compute cycles | 10,189 | 10,350 | |
 | COMMIT2 span, idle | 10,224 | 10,385 | |
 | COMMIT2 span, other context running jobs, four start phases | 10,288 | 10,405 | at most 11,000 |
+| the same, Pallas jobs in the background loop (1.4.2) | 10,280 | 10,405 | at most 11,000 |
 | COMMIT2 span, random AXI backpressure, other context running jobs | 10,277 | 10,417 | at most 11,000 |
+| the same, Pallas jobs in the background loop (1.4.2) | 10,281 | 10,412 | at most 11,000 |
 | COMMIT2 span, 30 % stalls, other context reading 64 BATCH records (test `batch_claims`) | 10,279 | 10,421 | at most 11,000 |
 | COMMIT2 span, 30 % stalls, other context streaming a 65,535-byte HASH (test `hash_span`) | 10,283 | 10,413 | at most 11,000 |
 | COMMIT2 span, 30 % stalls, other context running PEDHASH jobs (test `ped_span`) | 10,274 | 10,403 | at most 11,000 |
 | VARMUL compute cycles | 35,421 | 34,290 | |
 | VARMUL span, idle | 35,456 | 34,325 | at most 36,000 |
 | VARMUL span, random AXI backpressure, other context running jobs | 35,492 | 34,340 | at most 36,000 |
+| the same, Pallas jobs in the background loop (1.4.2) | 35,486 | 34,346 | at most 36,000 |
 | abort to aborted status written (test `timing`) | 12 | 12 | at most 64 |
 | abort while the scalars are blinded, to idle (test `abort_hardened`) | 15 to 20 | 17 to 23 | at most 64 |
 | abort of VARMUL in its final inversion, to idle (test `abort_tail`) | 21 to 25 | 17 to 24 | at most 64 |
 | abort of PEDHASH with eight segments, to idle (test `ped_span`) | 21 | 18 | at most 64 |
+
+On Pallas, test `pallas_abort` measured the aborts below (seeds 1, 7 and 23,
+both contexts), against the same bound of 64 cycles. The abort reached the
+ABORTED status write in 12 to 15 cycles in every case.
+
+| Abort of a Pallas job, to idle | Cycles |
+|---|---|
+| COMMIT2 in its operand read, with the entropy held, in the blinding, in the comb or in the final inversion | 15 to 24 |
+| BUILD at half its count | 17 to 20 |
+| PEDHASH in its comb | 17 to 23 |
 
 Every span meets its target. The first operand read of every mode now
 leaves in the cycle the context starts its fetch, one cycle earlier than in
@@ -329,24 +363,45 @@ An abort ended a PEDHASH within 18 to 24 cycles in the operand read, the
 segment scalars, the comb and the final inversion (tests `ped_errors` and
 `ped_span`).
 
+Pallas runs BUILD, COMMIT2, COMMITN, REDUCE, VALIDATE, HASH and PEDHASH.
+The figures below are the `MEASURED` lines of `make test
+ONLY=top_pallas_commit,top_pallas_pedhash,top_pallas_scalar,top_pallas_validate`,
+and the model prints the same counts. Every count showed zero spread over
+the data, both contexts and the other context's load, and the PEDHASH
+counts equal COMMITN's for n = S + c. REDUCE and HASH take the counts of
+the other curves (58 for REDUCE, 108 for a one-block HASH to a scalar).
+
+| Quantity | Cycles | Budget |
+|---|---|---|
+| COMMIT2 compute count | 13,283 | |
+| COMMIT2 span, idle | 13,318 | |
+| COMMIT2 span, 30 % stalls, other context running jobs | 13,381 | at most 15,000 |
+| COMMITN compute count, n = 1 / 2 / 8 | 11,939 / 18,029 / 54,563 | |
+| PEDHASH compute count, S = 1 and c = 0 / S = 1 and c = 1 / S = 2 and c = 1 / S = 3 and c = 1 | 11,939 / 18,029 / 24,117 / 30,207 | at most COMMITN's for n = S + c plus 300 |
+| VALIDATE compute count | 4,853 | |
+| BUILD compute count | 60,362 | |
+
+A Pallas COMMIT2 column takes 462 cycles for its 104 products, against 416
+at the slot bound. VARMUL and BATCH on Pallas are not built (Known issues).
+
 The compute cycles of every routine are constants. The table below is
 printed by the instruction-level model (`python3 scripts/gen_ucode.py
 --check`), and the top-level tests measured the same COMMIT2 and VARMUL
 figures in the status words. Each blinded scalar takes 40 cycles of
 blinding in the scalar unit.
 
-| Job | Ed25519 | Jubjub |
-|---|---|---|
-| REDUCE | 58 | 58 |
-| COMMIT2 | 10,189 | 10,350 |
-| COMMITN, 1 base | 8,838 | 9,151 |
-| COMMITN, 2 bases | 11,952 | 11,881 |
-| COMMITN, 8 bases | 30,630 | 28,255 |
-| PEDHASH, 1 base | 8,838 | 9,151 |
-| PEDHASH, 8 bases | 30,630 | 28,255 |
-| VARMUL | 35,421 | 34,290 |
-| VALIDATE | 20,310 | 21,762 |
-| BUILD | 67,319 | 67,495 |
+| Job | Ed25519 | Jubjub | Pallas |
+|---|---|---|---|
+| REDUCE | 58 | 58 | 58 |
+| COMMIT2 | 10,189 | 10,350 | 13,283 |
+| COMMITN, 1 base | 8,838 | 9,151 | 11,939 |
+| COMMITN, 2 bases | 11,952 | 11,881 | 18,029 |
+| COMMITN, 8 bases | 30,630 | 28,255 | 54,563 |
+| PEDHASH, 1 base | 8,838 | 9,151 | 11,939 |
+| PEDHASH, 8 bases | 30,630 | 28,255 | 54,563 |
+| VARMUL | 35,421 | 34,290 | not built |
+| VALIDATE | 20,310 | 21,762 | 4,853 |
+| BUILD | 67,319 | 67,495 | 60,362 |
 
 The lone point schedules, inversions, square roots and VARMUL pieces take
 the cycles below, from the first issue to the last result, as printed by the
@@ -374,6 +429,20 @@ that never delay the chain's next product. The split is described in
 | tail of VARMUL (unrolled inversion and 16 l windows) | | 5,419 |
 | inversion by the fixed addition chain | 4,770 | 5,563 |
 | square root of u/v | 4,864 | 6,318 |
+
+On Pallas the same model gives the schedules below, each alone, from the
+first issue to the last result. The square root is of x^3 + 5 alone, and
+both long exponents run as a chain of squarings with a second chain for the
+low part beside it (`doc/microcode.rst`, section 10).
+
+| Schedule | Pallas |
+|---|---|
+| full addition, complete a = 0 formula (12 products) | 81 |
+| mixed addition with an affine entry (11 products) | 82 |
+| doubling (8 products) | 58 |
+| inversion by the fixed chain for p - 2 | 4,590 |
+| square root, windowed Tonelli-Shanks | 4,750 |
+| decompression (range check, x^3 + 5, square root, sign) | 4,833 |
 
 ### Synthesis
 
@@ -678,7 +747,7 @@ timing checks off and the SRAM macros' functional models. It runs outside
 CI, and no netlist is committed. The testbench `dv/gate/tb_gate.sv` drives
 the block at its ports with the bus models of the top-level testbench, and
 shares its run-control and register tasks with it through
-`dv/common/bdl_tb_control.svh`. It holds five tests, listed below.
+`dv/common/bdl_tb_control.svh`. It holds six tests, listed below.
 
 | Test | Checks |
 |---|---|
@@ -687,9 +756,11 @@ shares its run-control and register tasks with it through
 | `batch4` | On Ed25519 and then on Jubjub, the two contexts each queue a BATCH of four records at once, with 20 % random stalls on every AXI4 channel, so that one batch waits for the batch area while the other computes. The bases are random multiples of the generator. In the batch of context 0 the last record cancels the sum of the other three, and the job must end OK with the encoding of the identity. The batch of context 1 has random scalars, two of which together hold every Booth digit from -8 to 8, and must end MISMATCH with the reference model's sum. Status, index byte and result are checked against the model, and both batches of a curve take the same count. |
 | `hash2` | A random key is written into key slot 5 and an old key into key slot 6 through the key window, and KEY_VALID must show both. Both contexts then run a HASH at once, with 20 % random stalls on every AXI4 channel. Context 0 hashes 300 bytes (three blocks) with the personalization `Zcash_RedJubjubH` to a Jubjub scalar, which must equal the reference model's digest reduced mod l. Context 1 hashes a 32-byte prefix of slot 5 and 129 bytes (two blocks) into slot 6 on Ed25519 and must leave its result area untouched. Both end OK with compute counts of 50 cycles per block, plus 58 for the REDUCE routine of the scalar output. KEY_VALID must then show slot 6 valid, and a VARMUL of context 1 with key select 0 on slot 6 must give the model's product of a random point and the digest reduced mod l, which depends on every bit of the digest. |
 | `notecommit` | Two Jubjub slots are built from the real Sapling generators G_0 and R, both contexts at once, with 20 % random stalls on every AXI4 channel. The two-slot build holds only two generators, so the test runs the shape of Sapling's note commitment (582 bits, S = 4, c = 1, u output) with its five bases on those two slots, both contexts at once: context 0 with the message and rcm of a note-commitment vector and r read from memory, context 1 with a random message and r from key slot 3, which holds r plus a multiple of l, beside random bytes in operand bytes 0 to 31. Then both contexts run the shape of the Merkle-tree hash (516 bits, S = 3, c = 0, u output). Every operand bit past N is one. Results are checked against the reference model, the counts of each pair must be equal and within the targets, and the control outputs stay known. |
+| `commit2_pallas` | Slot 0 is built from the Pallas generator (-1, 2) and slot 1 from a random Pallas point, both contexts at once, with 20 % random stalls on every AXI4 channel. Both builds must end OK with the same count, and SLOT_CURVE must then show curve 2 for both slots. Two COMMIT2 jobs on Pallas then run at once. Scalars (a, 0) must give the product aG of a multiplication record on the generator from the Pallas vector file, and two random scalars must give the reference model's result. Both end OK with the same count, and the control outputs stay known throughout. |
 
 The tables are built by real BUILD jobs, not loaded through the RAM models,
-so `commit2_ed25519` spends 67,400 of its 77,800 cycles on the two builds.
+so `commit2_ed25519` spends 67,400 of its 77,800 cycles on the two builds,
+and `commit2_pallas` 60,400 of its 74,000.
 A stuck register in a multiplier and an alarm register without reset, each
 planted by hand in a copy of the netlist of release 1.0, made
 `commit2_ed25519` and `reset` fail.
@@ -726,7 +797,7 @@ controller, hash unit, segment decoder), the self-check of the reference
 model against its vector files (`model_check`), the statistics test of the
 blinding (`blind_stats`), a random run of the
 slot-isolation miter with its property as concurrent SVA (`slot_iso`), and
-53 top-level runs, listed with the review findings they cover in
+59 top-level runs, listed with the review findings they cover in
 `dv/top/README.rst`. Tests that only
 need READY slots as the ground for their checks run in three groups
 (`group_spans`, `group_faults`, `group_claims`), one run per group, so that
@@ -755,8 +826,37 @@ compares it with the `pasta_curves` crate 0.6.1
 constants. `blind_stats` blinds four keys of each curve 10,000 times and
 fails when two keys of Jubjub or of Pallas (with its 160-bit rho) differ in
 any comb index bit or VARMUL digit by more than 5 standard deviations, and
-prints the Ed25519 bias of review finding DR30 (Known issues). No RTL runs
-Pallas yet.
+prints the Ed25519 bias of review finding DR30 (Known issues).
+
+New in release 1.4.2 are six top-level tests of Pallas, run against the
+job-level model of Pallas in `dv/model/bdl_ref_pkg.sv`, in both contexts
+and under random backpressure:
+
+- `pallas_scalar`: REDUCE of 0, q - 1, q, q + 1, 2^512 - 1 and random
+  values and the vector file's records, HASH of 0 to 4,100 bytes with and
+  without a prefix, counts equal to the other curves'.
+- `pallas_validate`: valid points and every rejected encoding (x = p, x
+  above p with and without bit 255, x = 0 with bit 255, the identity,
+  non-squares), one VALIDATE count for all, and the descriptors refused
+  (Pallas VARMUL and BATCH, curve 3 and above).
+- `pallas_commit`: BUILD of Pallas slots, COMMIT2 and COMMITN with corner
+  scalars and key slots, identity sums (v = r = 0, a and q - a on one slot
+  named twice), the homomorphism, slots of other curves in both directions,
+  an invalid BUILD, and the COMMIT2 span.
+- `pallas_pedhash`: PEDHASH with S = 1 to 3, hash and commitment, both
+  outputs, an identity sum, counts equal to COMMITN's.
+- `pallas_fault` (review finding DR29): one product of a Pallas COMMIT2
+  zeroed in the final inversion, and one in the comb, each ending FAULT with
+  the alarm and no result write while the other context's job ends right.
+- `pallas_abort`: aborts of Pallas COMMIT2 in every phase, of BUILD and of
+  PEDHASH, a parity fault in a Pallas slot that empties it, and a reset
+  under Pallas jobs.
+
+The span test `timing` runs Pallas jobs in its background loop (test
+`group_spans`), and the unit tests of the multiplier, register bank and
+ALU, scalar unit, rings, register port, table unit and context cover six
+moduli, the Tonelli-Shanks tables of Pallas, 160-bit rho with 18 comb
+columns, the curve and mode rules of the ring and SLOT_CURVE.
 
 The PEDHASH tests of release 1.4 are the `segdec` unit test (every N from 1 to 1,512 and the
 segment and byte edges with all-ones, random and zero bytes past the
@@ -1007,13 +1107,26 @@ corrupts data or hangs a job in normal operation.
   timing of the N magnitudes of release 1.4 needed. A mask per segment with
   the last segment's count would save about 420 flops a context, and was
   not built.
-- The short-Weierstrass curve mode on Pallas is not built. The RTL refuses
-  curve value 2 as a bad descriptor. The reference model holds the Pallas
-  arithmetic with its constant and vector checks (`dv/model/bdl_ref_pallas_pkg.sv`,
-  test `model_check`), the vectors come from
-  `dv/scripts/gen_pallas_vectors.py` and agree with the `pasta_curves` crate,
-  and the statistics test of the blinding (`blind_stats`) covers Pallas's
-  160-bit rho, but no test runs a Pallas job.
+- VARMUL and BATCH are not built on Pallas, and a Pallas descriptor in
+  either mode ends BAD_DESC. The architecture's Pallas VARMUL (83 signed
+  windows of 5 bits over a masked table of 16 odd multiples, at most 46,000
+  cycles) and BATCH (affine tables, at most 400,000 cycles for 64 bases)
+  are therefore not measured, the gate-level test runs a Pallas BUILD and
+  COMMIT2 but no VARMUL, and the rule that q times a validated point is the
+  identity is checked in the model and by COMMIT2 with scalar q, not by a
+  VARMUL. The scalar unit already holds Pallas's window count, and the
+  microcode holds the Pallas formulas, inversion and decompression that
+  both modes need.
+- A Pallas COMMIT2 column takes 462 cycles for its 104 products against
+  416 at the slot bound, so COMMIT2 takes 13,283 cycles against the
+  architecture's estimate of about 14,000 for the span, inside its budget of
+  15,000. COMMITN with 8 bases takes 54,563 cycles on Pallas.
+- Test `pallas_fault` zeroes one product of a Pallas COMMIT2 in the comb
+  and one in the final inversion. A fault in the comb fails the projective
+  release check and ends the job about 4,700 cycles early, so a faulted
+  job's end is not at the fixed count. The entropy words of Pallas jobs are
+  checked by count only, not by the order in which their bits reach the
+  comb.
 - Ed25519's 128-bit rho leaves a bias in the top bits of k' (review finding
   DR30). Test `blind_stats` measured bit 251 of k' set in 38.4 % of 10,000
   jobs for k = 1 and in 61.7 % for k = 2^251. It also showed that bit 252
@@ -1022,9 +1135,14 @@ corrupts data or hangs a job in normal operation.
   jobs with one key, the comb addresses reveal about the top two bits and
   the parity of an Ed25519 key (`doc/interface.rst`, section 11.7). A
   160-bit rho would put VARMUL above its target.
-- Every curve-constant bit of the operand network that differs between the
-  two curves is a register kept apart in synthesis, 1,433 flops a
-  context, so that the multiplier request starts at flops.
+- Every curve-constant bit of the operand network that differs between
+  curves is a register kept apart in synthesis, 2,064 flops a context with
+  three curves (1,433 with two), so that the multiplier request starts at
+  flops. The multiplier operands also take 56 kept copies of the
+  micro-op's source selects and the scalar high halves 64 kept copies of
+  the key pick per context, because one register per select drove its
+  256-bit multiplexer through chains of buffers that missed the port
+  budget in the context's layouts.
 - Two meetings of the specification's table of concurrent requests cannot
   be reached at the ports, because both contexts start a job four cycles
   after its descriptor is accepted and the one read data channel never
