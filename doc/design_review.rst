@@ -814,3 +814,54 @@ finding in those modes.
        stated in the specification and listed as a known issue.
      - model test ``blind_stats`` (prints the Ed25519 frequencies, 38.4 %
        and 61.7 %)
+
+12. Findings of release 1.4.2
+=============================
+
+The layouts, synthesis and checks of the Pallas release found the faults
+below. They are listed in the same form as the review findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RP1
+     - The multiplier with six moduli has a deeper clock tree (1.03 ns to
+       its response registers at the slow corner), and its response output
+       missed its valid time of 1.5 ns by 0.01 ns.
+     - low
+     - The multiplier response is valid at 1.75 ns and the scheduler's input
+       arrives at 2.25 ns, taken from the scheduler's share of the
+       forwarding path (1.00 ns of logic in 2.25 ns).
+     - ``make pnr PNR_UNITS="mul sched"``
+   * - RP2
+     - The context passed by only 0.006 ns, from bit 0 of the micro-op
+       word's source field through 3.6 ns of buffers that spread the decoded
+       select over the 256 bits of the operand multiplexer.
+     - medium
+     - Each 64-bit slice of both multiplier operands decodes its select from
+       a kept copy of the source field, loaded with the word.
+     - ``make pnr PNR_UNITS=ctx``, assertion ``a_mul_copies`` in the
+       sequencer and the bank, ``frf`` and ``pseq`` unit tests
+   * - RP3
+     - With RP2 fixed, the context missed by 0.43 ns from the key-pick
+       register through a chain of four buffers to the scalar high halves
+       of the operand network.
+     - medium
+     - Each 64-bit word of the high halves takes a kept copy of the pick.
+     - ``make pnr PNR_UNITS=ctx``, assertion ``a_key_pick_copies``, ``ctx``
+       unit test
+   * - RP4
+     - The slice decode of RP2 read the curve constants inside a function
+       called from a continuous assignment, which synthesis follows but the
+       simulator does not re-evaluate when only the constants change.
+     - medium
+     - The constants are an argument of the function.
+     - found by the warning of ``make synth`` on the tree before the fix,
+       ``frf`` unit test after it; no synthesis of the fixed tree was run
+

@@ -447,8 +447,9 @@ low part beside it (`doc/microcode.rst`, section 10).
 ### Synthesis
 
 One multiplier synthesized alone (`make synth-mul`, IHP SG13G2 slow corner,
-1.08 V, 125 C, 12.5 ns) has a worst setup slack of +1.475 ns with 180,367
-cells and 2.0 mm2 of cell area.
+1.08 V, 125 C, 12.5 ns) has a worst setup slack of +1.885 ns with 188,899
+cells and 2.09 mm2 of cell area with six moduli (release 1.4.1: +1.475 ns,
+180,367 cells, 2.0 mm2).
 
 The whole design with all eight table slots was synthesized by `make synth`
 on the same corner, with the SRAM macros' own slow-corner timing, one
@@ -464,26 +465,30 @@ the top's netlist, with wires from that unit's own area, and the paths
 between units in the whole netlist, and fails on the lesser of the two
 slacks. It prints the slack of the whole netlist as well. The slacks below
 are those of the netlist with ideal clocks, from one run of `make synth
-JOBS=3` on the final RTL of release 1.4.1 (commit 08a3b69).
+JOBS=2` on the RTL of commit a45198d of release 1.4.2, on a machine that
+ran other work on its other cores. The final RTL differs from it by finding
+RP4 (`doc/design_review.rst`, section 12), which changes no logic in
+synthesis and was not synthesized again.
 
 | Quantity | Value | Target |
 |---|---|---|
-| Worst setup slack (`make synth`, lesser of the two below) | +0.522 ns | at least 0 |
-| inside units, each timed alone | +1.404 ns (multiplier, reduced word to settled word) | |
-| between units, whole netlist | +0.522 ns (scheduler to the memory-op unit of context 1) | |
-| whole netlist, every path, for reference | +0.184 ns (multiplier, the same path), total negative 0 | |
-| Cells | 974,827 | |
-| Registers | 67,419 | |
-| Area, cells and macros | 17.01 mm2 | |
+| Worst setup slack (`make synth`, lesser of the two below) | +0.711 ns | at least 0 |
+| inside units, each timed alone | +1.570 ns (multiplier, reduced word to settled word) | |
+| between units, whole netlist | +0.711 ns (job register of context 1 to the slot masks of the table unit) | |
+| whole netlist, every path, for reference | +0.449 ns, total negative 0 | |
+| Cells | 1,042,307 | |
+| Registers | 70,569 | |
+| Area, cells and macros | 17.76 mm2 | |
 
 The multiplier path that the whole netlist times at +0.184 ns is the one
 that `make synth-mul` times at +1.475 ns and the unit timing at +1.404 ns,
 with the same gates. Only the paths between units keep the wires of the
-whole area, which is pessimistic for units that abut. The slack between
-units fell from +1.191 ns in release 1.4 to +0.522 ns on the same kind of
-path, the scheduler's scoreboard into the row register of a memory-op unit,
-which no RTL of this release touched. Release 1.4.1 adds about 0.23 mm2 of
-registers, and the tool's wire estimate follows the area.
+whole area, which is pessimistic for units that abut. Release 1.4.1 gave
++0.522 ns between units and +0.184 ns on the whole netlist, on the
+multiplier path that release 1.4.2 shortened with its one-hot modulus
+select. Pallas adds about 0.75 mm2: the multipliers' six moduli, the
+register banks' third set of curve constants, the wider scalar units, the
+second set of square-root tables in the ALUs and the longer ROM.
 
 The units keep their hierarchy, so each is reported with its own cells. The
 area of each unit, summed over its instances, is given in the table below.
@@ -494,28 +499,30 @@ context controller.
 
 | Unit | Instances | Cells | Registers | Area (um2) |
 |---|---|---|---|---|
-| multiplier (`bdl_mont_mul`) | 2 | 386,610 | 11,304 | 4,174,264 |
-| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 5,191 | 524 | 5,205,874 |
-| register bank with the curve-constant registers and the products in flight (`bdl_frf`) | 2 | 135,718 | 15,446 | 1,944,258 |
-| context controller with its job decode, intake, HASH control, segment decoder and engine glue (`bdl_ctx`) | 2 | 89,602 | 11,120 | 1,236,825 |
-| hash unit (`bdl_hash`) | 2 | 77,500 | 9,926 | 1,137,298 |
-| scalar unit with blinding (`bdl_scalar`) | 2 | 53,431 | 8,882 | 853,794 |
-| microcode ROM (`bdl_ucode_rom`) | 1 | 97,199 | 0 | 851,612 |
-| modular ALU (`bdl_alu`) | 2 | 58,650 | 1,158 | 583,299 |
-| key slots with the HASH reservations (`bdl_keyslot`) | 1 | 37,358 | 4,262 | 538,539 |
-| descriptor ring (`bdl_ring`) | 2 | 13,036 | 2,590 | 218,273 |
-| memory-op unit (`bdl_memop`) | 2 | 5,001 | 620 | 69,198 |
-| slot scheduler (`bdl_slot_sched`) | 1 | 5,260 | 346 | 58,428 |
-| sequencer (`bdl_pseq`) | 2 | 3,217 | 650 | 54,295 |
-| top level with the glue, bus, fault and reset units | 1 | 3,848 | 12 | 26,975 |
-| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,307 | 317 | 24,308 |
-| register port (`bdl_csr`) | 1 | 1,417 | 258 | 23,213 |
-| table builder (`bdl_tbuild`) | 2 | 482 | 4 | 4,578 |
+| multiplier (`bdl_mont_mul`) | 2 | 406,556 | 11,384 | 4,363,522 |
+| table RAM with macros, slot claims, masks and the batch-area grant (`bdl_comb`) | 1 | 5,698 | 532 | 5,207,897 |
+| register bank with the curve-constant registers and the products in flight (`bdl_frf`) | 2 | 150,006 | 16,796 | 2,149,853 |
+| context controller with its job decode, intake, HASH control, segment decoder and engine glue (`bdl_ctx`) | 2 | 90,907 | 11,734 | 1,274,756 |
+| hash unit (`bdl_hash`) | 2 | 78,240 | 9,926 | 1,141,172 |
+| scalar unit with blinding (`bdl_scalar`) | 2 | 62,688 | 9,830 | 980,947 |
+| microcode ROM (`bdl_ucode_rom`) | 1 | 117,736 | 0 | 1,026,384 |
+| modular ALU (`bdl_alu`) | 2 | 59,148 | 1,202 | 591,566 |
+| key slots with the HASH reservations (`bdl_keyslot`) | 1 | 36,698 | 4,262 | 527,493 |
+| descriptor ring (`bdl_ring`) | 2 | 13,156 | 2,592 | 219,774 |
+| memory-op unit (`bdl_memop`) | 2 | 5,164 | 620 | 71,021 |
+| sequencer (`bdl_pseq`) | 2 | 3,629 | 754 | 62,488 |
+| slot scheduler (`bdl_slot_sched`) | 1 | 5,339 | 346 | 59,259 |
+| top level with the glue, bus, fault and reset units | 1 | 4,014 | 12 | 28,515 |
+| AXI4 manager (`bdl_axi_mgr`) | 1 | 1,312 | 317 | 24,503 |
+| register port (`bdl_csr`) | 1 | 1,519 | 258 | 24,244 |
+| table builder (`bdl_tbuild`) | 2 | 497 | 4 | 4,736 |
 
 The curve-constant registers of release 1.4.1 add 1,433 kept flops and 44
 kept copies of the job curve to each register bank, and the products in
 flight add 101 flops, about 0.12 mm2 a context in all. The operand beat
-register adds 74 flops to each context controller.
+register adds 74 flops to each context controller. With three curves the
+bank holds 2,064 constant flops and 44 two-bit copies of the curve, and the
+copies of the operand selects add 56 flops a bank.
 
 The microcode ROM holds the scoreboard mask of every word beside the word,
 so the sequencer loads the mask without decoding it after the lookup. It
@@ -604,7 +611,7 @@ budget. The splits are listed below as the time each port is valid
 | Path | Split |
 |---|---|
 | microcode lookup | context `rom_addr_o` 3.0, ROM `addr_i` 3.5, ROM `word_o`, `sb_o` and `illegal_o` 8.5 (5.0 ns in the ROM), context `rom_word_i`, `rom_sb_i` and `rom_illegal_i` 9.0, which leaves 3.5 ns to the context's registers |
-| multiplier forwarding | multiplier `rsp_o` 1.5, scheduler `mul_rsp_i` 2.0, scheduler `ctx_rsp_o` 4.5, context `mul_rsp_i` 5.0, context `mul_o` 8.75, scheduler `ctx_mul_i` 9.25, scheduler `mul_req_o` 10.0, multiplier `req_i` 10.5 |
+| multiplier forwarding | multiplier `rsp_o` 1.75, scheduler `mul_rsp_i` 2.25, scheduler `ctx_rsp_o` 4.5, context `mul_rsp_i` 5.0, context `mul_o` 8.75, scheduler `ctx_mul_i` 9.25, scheduler `mul_req_o` 10.0, multiplier `req_i` 10.5 |
 | table claim | key slots `rd_valid_o` 4.0, context `key_valid_i` 4.5, context `claim_o` 5.75, table `claim_i` 6.25, table `claim_o` 8.25, context `claim_i` 8.75 |
 | key read | key slots `rd_data_o` 5.5, context `key_data_i` and hash unit `job_i` 6.0 |
 | HASH reservation | context `key_res_o` 5.75, key slots `res_i` 6.25, key slots `res_busy_o` 8.25, context `key_busy_i` 8.75 |
@@ -680,51 +687,53 @@ synthesized and laid out from, with a plus sign where `rtl/`, `syn/` or
 
 | Unit | Commit | Cells | Cell area (um2) | Util. | Setup slow | Hold slow | Setup fast | Hold fast | Input slow | Output slow | DRC | Unrouted | Equal | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mul | 844cae81b5 | 189,447 | 2,082,273 | 47% | +0.030 | +0.125 | +0.850 | +0.128 | +0.030 | +0.101 | 0 | 0 | yes | pass |
-| comb | d164f2ea58 | 11,382 | 3,198,725 | 63% | +0.444 | +0.299 | +1.351 | +0.212 | +0.444 | +0.444 | 0 | 0 | yes | pass |
-| ctx | 719a9681fc | 217,296 | 2,747,174 | 51% | +0.251 | +0.254 | +0.765 | +0.193 | +0.251 | +0.251 | 0 | 0 | yes | pass |
-| rom | 71acde76c9 | 99,529 | 854,464 | 49% | +0.613 | +0.533 | +3.216 | +0.225 | +0.613 | +0.613 | 0 | 0 | yes | pass |
-| bus | a8fdd6af1b | 17,656 | 272,467 | 52% | +0.517 | +0.322 | +1.072 | +0.197 | +1.378 | +0.517 | 0 | 0 | yes | pass |
+| mul | 2f62a5ed4f | 198,176 | 2,167,522 | 47% | +0.111 | +0.176 | +1.086 | +0.160 | +0.111 | +0.335 | 0 | 0 | yes | pass |
+| comb | 2f62a5ed4f | 11,179 | 3,199,436 | 63% | +0.040 | +0.370 | +1.242 | +0.251 | +0.198 | +0.040 | 0 | 0 | yes | pass |
+| ctx | a45198db97 | 233,793 | 2,955,973 | 51% | +0.006 | +0.208 | +0.698 | +0.194 | +0.262 | +0.006 | 0 | 0 | yes | pass |
+| rom | f70846f25f | 120,006 | 1,033,036 | 48% | +0.617 | +0.642 | +3.201 | +0.271 | +0.617 | +0.617 | 0 | 0 | yes | pass |
+| bus | f70846f25f | 17,142 | 269,239 | 51% | +0.528 | +0.222 | +1.080 | +0.196 | +1.507 | +0.528 | 0 | 0 | yes | pass |
 | keyslot | f065a13c2a | 45,715 | 593,539 | 54% | +0.898 | +0.388 | +1.534 | +0.199 | +0.898 | +0.898 | 0 | 0 | yes | pass |
-| csr | 5c4e4fd86c | 2,372 | 30,489 | 60% | +1.614 | +0.222 | +3.292 | +0.180 | +3.625 | +1.614 | 0 | 0 | yes | pass |
-| sched | 428ac2c255 | 10,505 | 97,323 | 13% | +0.095 | +0.234 | +0.478 | +0.171 | +0.095 | +0.095 | 0 | 0 | yes | pass |
+| csr | 2f62a5ed4f | 2,501 | 31,396 | 60% | +1.591 | +0.216 | +3.292 | +0.181 | +3.062 | +1.591 | 0 | 0 | yes | pass |
+| sched | 2f62a5ed4f | 10,596 | 98,201 | 13% | +0.077 | +0.287 | +0.472 | +0.168 | +0.077 | +0.077 | 0 | 0 | yes | pass |
 | fault | 428ac2c255 | 60 | 998 | 7% | +3.282 | +0.281 | +3.989 | +0.209 | +3.958 | +3.282 | 0 | 0 | yes | pass |
 | rstsync | 428ac2c255 | 8 | 158 | 1% | +3.395 | +0.527 | +4.033 | +0.220 | none | +3.395 | 0 | 0 | yes | pass |
-| glue | c3d4f9f55f | 96 | 882 | 4% | +0.704 | +0.496 | +1.765 | +0.211 | +0.704 | +0.704 | 0 | 0 | yes | pass |
+| glue | f70846f25f | 101 | 922 | 4% | +0.635 | +0.473 | +1.728 | +0.201 | +0.635 | +0.635 | 0 | 0 | yes | pass |
 | hash | 299f9cacca | 40,191 | 601,250 | 49% | +1.698 | +0.313 | +3.326 | +0.199 | +1.698 | +1.740 | 0 | 0 | yes | pass |
 
-Every unit passes. Release 1.4.1 changed three units, and each was laid out
-again by `make pnr PNR_UNITS=<unit>` with two to six cores on a shared
-8-core machine: the context (the fixes of the review of release 1.4,
-`doc/design_review.rst`, section 10), the ROM (PEDHASH now runs COMMITN's
-routine) and the register port (its VERSION value). The package lost the
--R^2 constants and gained the segment high half, which only the context
-reads, so the multiplier, table unit, key slots, bus, scheduler, fault
-unit, reset synchronizer, glue and hash unit keep their layouts of earlier
-releases. The commits named in the table differ from the final one only
-outside the unit's RTL.
+Every unit passes. Release 1.4.2 changed seven units, and each was laid out
+again by `make pnr PNR_UNITS=<unit>` with two to five cores on a shared
+8-core machine: the multiplier (six moduli), the context (three curves, the
+wider scalar unit, the Tonelli-Shanks tables of Pallas and the copies of
+findings RP2 and RP3), the ROM (the Pallas routines, 9,234 words), the table
+unit (slot states of three curves), the bus (the curve rules of the ring),
+the register port (SLOT_CURVE and VERSION), the scheduler (the wider
+modulus select and the moved split of RP1) and the glue (the curve rule of
+the hand-off check). The key slots, fault unit, reset synchronizer and hash
+unit keep their layouts of earlier releases. The commits named in the table
+differ from the final one outside the unit's RTL, but for the context: its
+final RTL passes the curve constants to a function as an argument (finding
+RP4), which synthesis reads as the same logic, and it was not laid out
+again.
 
-The context was laid out four times in this release, at the shared 45 %
-utilization unless noted. With the fixes RI1 to RI4 it passed by 0.060 ns,
-its worst path running from the multiplier response into the register bank,
-and at 38 % it missed by 0.102 ns. The copies of the job curve of RI5 moved
-that path to a miss of 0.277 ns (RI6), from the response's destination tag
-through the decode of the bank's write enables, their fanout and 2.4 ns of
-hold buffers. With the enables decoded from the products in flight, the
-final RTL passes by 0.251 ns at the slow corner, and its worst path is the
-multiplier forwarding from `mul_rsp_i` to `mul_o`. The context fell from
-218,699 to 217,296 cells. Its first global route still overflowed 17,262
-tracks, which the router's congestion passes cleared, so the context stays
-the most congested unit. The table lists the final layout.
+The multiplier's first layout (16582fa) missed by 0.01 ns on its response
+output, whose registers sit behind the block's deepest clock tree (RP1).
+With the split moved by 0.25 ns it passes by 0.111 ns, against 0.030 ns in
+release 1.4.1. The context was laid out three times. The RTL before the
+copies of RP2 passed by 0.006 ns (2f62a5e, 237,684 cells), from the
+micro-op word through the fanout of the operand select. With the copies of
+RP2 it missed by 0.43 ns (e71a53f) on the key pick (RP3), and with the
+copies of RP3 it passes by 0.006 ns (a45198d), its worst path now running
+from an operand lane register through one weak inverter to `mul_o`. That
+is the least setup slack of any unit, and two attempts at more margin were
+made in this release (Known issues). The table lists the final layouts.
 
 In release 1.1.2 the first layout of the context missed by 0.09 ns on
 `mul_o` and by 0.06 ns on the key select, and both splits then moved 0.25
 ns to the context, from the scheduler's operand gate and from the key slot
 read, so each path still fits one period.
 
-The hold slacks lie between +0.125 and +0.533 ns. Several of them, at both
-corners, are below the 0.2 ns repair margin, though none is negative. The
-multiplier has +0.030 ns on its operand input.
+The hold slacks lie between +0.160 and +0.642 ns. Several of them, at both
+corners, are below the 0.2 ns repair margin, though none is negative.
 
 ### Outside a layout
 
@@ -1165,12 +1174,21 @@ corrupts data or hangs a job in normal operation.
   units, but no run lays out the top-level nets, the clock distribution to
   the unit ports or a floorplan of the units, so the budget's wire
   allowance (0.5 ns) and its equal clock arrival at every unit are
-  assumptions. The least setup slacks of the units that pass are +0.030
-  ns (multiplier) and +0.095 ns (scheduler), and several hold slacks are
-  below the 0.2 ns
-  repair margin (the least is +0.125 ns), though none is negative. Two
-  splits of the budget moved 0.25 ns toward the context after its first
-  layout of release 1.1.2 missed (section Layout).
+  assumptions. The least setup slacks of the units are +0.006 ns
+  (context), +0.040 ns (table unit) and +0.077 ns (scheduler), and several
+  hold slacks are below the 0.2 ns repair margin (the least is +0.160 ns),
+  though none is negative. Two splits of the budget moved 0.25 ns toward
+  the context after its first layout of release 1.1.2 missed, and one
+  moved 0.25 ns from the scheduler to the multiplier's response in release
+  1.4.2 (section Layout).
+- The context passes its layout by only 0.006 ns at the slow corner. The
+  layout before the copies of finding RP2 also passed by 0.006 ns on
+  another path, and the copies moved the worst path to the key pick (RP3),
+  which the copies of RP3 fixed. The final path runs from an operand lane
+  register through a weak inverter of the size the router chose to
+  `mul_o`, and no further attempt was made in this release. The final RTL
+  of the context differs from the laid-out one by finding RP4, which
+  changes no logic in synthesis but was not laid out again.
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   `make gate` run the synthesized two-slot netlist without timing.
