@@ -42,8 +42,10 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 HEADER = "id\tclass\tfile\tline\told\tnew\ttest"
 COPIED = ("rtl", "dv", "scripts", "tools", "syn", "Makefile")
 PROOF_PREFIX = "eqy:"
-# Signals of a module that are no cut point of its equivalence runs
-NO_CUT = {"bdl_mont_mul": ["operand_q", "reduce_rows"]}
+# Signals of a module that are no cut point of its equivalence runs, and
+# modules that its runs read whole instead of boxing them
+NO_CUT = {"bdl_mont_mul": ["operand_q", "total", "u_*"]}
+UNBOXED = {"bdl_mont_mul": ["bdl_csa_tree", "bdl_mont_resolve"]}
 MAX_WAIVERS = 2
 SETTLED = {"KILLED", "PROVED", "WAIVED"}
 
@@ -303,7 +305,8 @@ def proof_config(base, work, top, mutated):
     boxed = []
     if mutated == f"rtl/{top}.sv":
         boxed = [pathlib.Path(name).stem for name in files
-                 if not name.endswith("_pkg.sv") and pathlib.Path(name).stem != top]
+                 if not name.endswith("_pkg.sv") and pathlib.Path(name).stem != top
+                 and pathlib.Path(name).stem not in UNBOXED.get(top, [])]
     options = " ".join(f"--blackboxed-module {name}" for name in boxed)
     # Both sides start from the reset state, which is all zeros in the units
     # proved this way.
@@ -320,11 +323,12 @@ def proof_config(base, work, top, mutated):
     # Wires inside generate blocks are not cut points, so that a unit built
     # of many small blocks (the segment decoder has four wires per chunk,
     # about 2,000) is not split into a partition for each of them.
-    # The multiplier's operand register has two pass bits that nothing
-    # drives, which the partitioning turns into a free input on each side,
-    # and its boxed reduction tree keeps the port width of its defaults, so
-    # neither signal is a cut point there. Without these two entries eqy
-    # fails to prove the unmutated multiplier equal to itself.
+    # eqy fails to prove the unmutated multiplier equal to itself otherwise.
+    # Its operand register has two pass bits that nothing drives, which the
+    # partitioning turns into a free input on each side, and a boxed
+    # adder tree keeps the port widths of its defaults. The trees are read
+    # whole, and their wires, the operand register and the final sum are no
+    # cut points, which leaves 33 partitions.
     nomatch = ["g_*"] + NO_CUT.get(top, [])
     partitions = ("[match *]\n" + "".join("gold-nomatch %s\n" % name for name in nomatch) +
                   "\n[collect *]\njoin *\n")

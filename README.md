@@ -162,7 +162,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 93 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 101 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, each unit timed alone and the paths between units in the whole netlist, with a report of slack, cells and area per unit; fails while either misses the clock |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (see Layout) |
@@ -775,26 +775,31 @@ planted by hand in a copy of the netlist of release 1.0, made
 `commit2_ed25519` and `reset` fail.
 
 The figures below were measured by one run of `make gate GATE_SYN_JOBS=2`
-on the final RTL of release 1.4.1 (commit 08a3b69), on a machine that ran a
-layout and other work on its other cores. The slack is that of the
-synthesized netlist with ideal clocks, not a timing sign-off. Its worst
-path between units runs from the scheduler into a memory-op unit.
+on the RTL of commit a45198d of release 1.4.2, on a machine that ran
+synthesis, a layout, CI and other work on its other cores, so the run times
+are about three times those of an idle machine. The final RTL differs from
+it by finding RP4, which changes no logic in synthesis. The slack is that
+of the synthesized netlist with ideal clocks, not a timing sign-off.
 
 | Quantity | Value |
 |---|---|
-| two-slot netlist, cells (registers) | 970,638 (67,238) |
-| worst setup slack reported by synthesis, slow corner | +1.002 ns (units alone +1.593, between units +1.002), whole netlist +0.489 ns, total negative 0 |
-| synthesis run time | 144 s |
-| test `reset`, run time | 3 s |
-| test `commit2_ed25519`, run time (77,805 cycles) | 38 s |
-| test `batch4`, run time (169,751 cycles) | 76 s |
-| test `hash2`, run time (36,055 cycles) | 18 s |
-| test `notecommit`, run time (102,731 cycles) | 45 s |
+| two-slot netlist, cells (registers) | 1,035,104 (70,382) |
+| worst setup slack reported by synthesis, slow corner | +1.054 ns (units alone +1.416, between units +1.054), whole netlist +0.263 ns, total negative 0 |
+| synthesis run time | 157 s |
+| test `reset`, run time | 4 s |
+| test `commit2_ed25519`, run time (77,805 cycles) | 62 s |
+| test `batch4`, run time (169,751 cycles) | 351 s |
+| test `hash2`, run time (36,055 cycles) | 84 s |
+| test `notecommit`, run time (102,731 cycles) | 230 s |
+| test `commit2_pallas`, run time (73,976 cycles) | 141 s |
 | BUILD and COMMIT2 compute cycles, Ed25519, on the netlist | 67,319 and 10,189 |
+| BUILD and COMMIT2 compute cycles, Pallas, on the netlist | 60,362 and 13,283 |
 | BATCH compute cycles for four bases, Ed25519 and Jubjub, on the netlist | 40,474 and 44,218 |
 | HASH compute cycles on the netlist, three blocks to a Jubjub scalar and two blocks to a key slot | 208 and 100 |
 | PEDHASH compute cycles on the netlist, note-commitment and Merkle-tree shapes, Jubjub | 20,067 and 14,609 |
 | rising clock edges from reset release to the first register transfer | 4 (two in the synchronizer, one for the port's ready) |
+
+Every test passed.
 
 ## Verification
 
