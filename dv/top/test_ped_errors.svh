@@ -281,8 +281,8 @@
     ped_set_byte(j, 0, 8'h88);
     ped_refused(j, "mode 0x88");
     j = ped_error_job(1 - k, CURVE_JUBJUB, 300, 1'b0);
-    ped_set_byte(j, 1, 8'd2);
-    ped_refused(j, "curve 2");
+    ped_set_byte(j, 1, 8'd3);
+    ped_refused(j, "curve 3");
 
     // A status address off the grid halts the ring, and the host skips the
     // entry

@@ -710,13 +710,15 @@ module tb_csr;
   task automatic slot_pattern(input slot_state_e state, input int curve_step,
                               input logic [31:0] want_state, input logic [31:0] want_curve);
     logic [1:0] resp;
+    slot_info_t [MAX_SLOTS-1:0] pattern;
     for (int slot = 0; slot < MAX_SLOTS; slot++) begin
-      slot_info[slot] <= '{
+      pattern[slot] = '{
           state: state,
           curve: curve_e'((curve_step == 0) ? 2 : (slot % 3)),
           owner: (curve_step == 0) ? 1'b1 : 1'(slot % 2)
       };
     end
+    slot_info <= pattern;
     @(posedge clk);
     if (expect_read(12'h01C, resp) !== want_state) fail("slot state model disagrees");
     if (expect_read(12'h028, resp) !== want_curve) fail("slot curve model disagrees");
