@@ -1061,6 +1061,24 @@ runs add 3,469,324 cycles (`ped_span` 1,343,572, `ped_model` 683,456 and
 661,853, `ped_sapling` 424,079, `ped_errors` 356,364), each building the
 slots it needs once.
 
+Release 1.4.2 has no complete `.ci/run`. One was started on a clean clone
+of commit 91e3426 with an empty HOME on a shared eight-core machine. Its
+lint and elaboration passed, and 74 of its 76 runs under Verilator passed.
+The register-port unit test (`csr`) failed on its new SLOT_CURVE pattern,
+which the testbench wrote slot by slot with non-blocking assignments that
+Verilator applied late, and `ped_errors` failed because it still expected
+a Pallas PEDHASH to be refused. Commit 07ecb3d mends both tests, which then
+passed in the simulator and under Verilator. The same run's `make test`
+passed 73 of 74 runs (`ped_errors` as above), its `make formal` proved all
+nine properties (`zero_eng` took about 57 minutes, most of it building its
+model, against 55 s in release 1.4.1, see Known issues), and its `make
+mutants` killed 86 rows, proved 6 and waived 2, while 7 rows failed as gone
+because edits of the register bank and the job decode had moved their lines.
+Commit 8a97843 follows those rows to their lines; they were not run again
+before this release was closed. The run took 67 min 22 s of wall-clock time
+and failed. No coverage merge over all runs of the final tree was made, so
+the coverage figures below are those of release 1.4.1.
+
 A `.ci/run` of release 1.4.1 (commit cc5e5c4) passed on a clean clone with
 an empty HOME on all eight cores of a machine with no other work, in 28 min
 35 s of wall-clock time: lint and elaboration, 68 of 68 runs under
@@ -1197,6 +1215,10 @@ corrupts data or hangs a job in normal operation.
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   `make gate` run the synthesized two-slot netlist without timing.
+- The model of the `zero_eng` proof grew with the three curves and the
+  wider scalar unit, and the proof took about 57 minutes in the `.ci/run`
+  of release 1.4.2 on a loaded eight-core machine (55 s in release 1.4.1),
+  so a two-core `.ci/run` may exceed its limit. No two-core run was made.
 - The formal proofs leave out the following (`dv/formal/README.rst`,
   sections 2.5 and 3.4). Ring order is proved as safety only, so that every
   descriptor is eventually fetched and answered rests on the tests. The
