@@ -1074,8 +1074,9 @@ nine properties (`zero_eng` took about 57 minutes, most of it building its
 model, against 55 s in release 1.4.1, see Known issues), and its `make
 mutants` killed 86 rows, proved 6 and waived 2, while 7 rows failed as gone
 because edits of the register bank and the job decode had moved their lines.
-Commit 8a97843 follows those rows to their lines; they were not run again
-before this release was closed. The run took 67 min 22 s of wall-clock time
+Commit 8a97843 follows those rows to their lines, and `python3
+scripts/mutants.py run --only` then killed five of them and proved M27 and
+M30 (208 s). The run took 67 min 22 s of wall-clock time
 and failed. No coverage merge over all runs of the final tree was made, so
 the coverage figures below are those of release 1.4.1.
 
