@@ -120,7 +120,6 @@ module bdl_ctx_job
   // Job register
   // --------------------------------------------------------------------------
   job_t      job_q;
-  key_pick_t key_pick_q;
   key_pick_t key_pick_d;
   mode_e     eng_mode_q;
 
@@ -138,7 +137,6 @@ module bdl_ctx_job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q           <= '0;
-      key_pick_q      <= '0;
       key_pick_copy_q <= '0;
       eng_mode_q      <= MODE_COMMIT2;
     end else if (desc_take_i) begin
@@ -148,7 +146,6 @@ module bdl_ctx_job
       job_q.build_slot <= desc_i.build_slot;
       job_q.slots      <= desc_i.slots;
       job_q.key_sel    <= desc_i.key_sel;
-      key_pick_q       <= key_pick_d;
       key_pick_copy_q  <= {PickCopies{key_pick_d}};
       eng_mode_q       <= engine_mode(desc_i.mode, desc_i.ped_u);
     end
@@ -312,10 +309,8 @@ module bdl_ctx_job
 
   // Decodes taken with the job
   a_key_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) key_pick_q == key_pick_job);
-
-  a_key_pick_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) key_pick_copy_q == {PickCopies{key_pick_q}});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   key_pick_copy_q == {PickCopies{key_pick_job}});
 
   a_engine_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -74,7 +74,7 @@ module bdl_engine
   localparam int unsigned ParamW = 7;
   localparam int unsigned WindowW = 6;
   localparam int unsigned MaskWordW = COMB_TABLES * MASK_W;
-  localparam int unsigned MulSrcCopies = 4;
+  localparam int unsigned MulSrcCopies = FE_W / WORD_W;
 
   // k and l windows per group of the spread, per curve code. Pallas spreads
   // no windows over groups and has no l chain, so both of its entries are 0,
