@@ -15,7 +15,8 @@ documents. The findings of the first review are named DR1 to DR8 and those
 of the second SR1 to SR5. Each finding below was shown with a failing case.
 The fix is the one now in the architecture and the interface datasheet, and
 the last column names the test or run that covers it. The tests are named as in
-``dv/tests.txt``, and their current results are listed in the README.
+``dv/tests.txt``, and their current results are listed in the results
+datasheet.
 
 The findings are listed below.
 
@@ -174,7 +175,7 @@ are named DR9 to DR14 and listed below in the same form.
        stored. The interface datasheet states what the masks protect and
        that they give no single-trace protection.
      - no test, the limit is stated in the interface datasheet (section
-       11.7) and the README
+       11.7) and the results datasheet (section 6)
    * - DR12
      - Masks kept after the job fail a zeroization property. After a mask or
        table-word parity fault the slot stays READY, so every later job that
@@ -375,7 +376,7 @@ listed below in the same form.
        compiles as functions of their own, so the image splits into files
        that compile side by side. CONS is writable on a stopped ring, and
        ``ring_wrap`` starts a few indices below the wrap.
-     - ``.ci/run`` on two cores (README, section Verification), top tests
+     - ``.ci/run`` on two cores (results datasheet, section 5), top tests
        ``ring_wrap`` and ``ring_index``
    * - RF2
      - The VARMUL spans "with the other context loaded" ran beside one
@@ -400,7 +401,7 @@ listed below in the same form.
      - One port budget that adds up, with its own split for every path
        through a feed-through port. The top level's gates moved into
        ``bdl_glue``, which is laid out as a unit of its own.
-     - ``make pnr`` (README, section Layout)
+     - ``make pnr`` (results datasheet, section 3)
    * - RF4
      - A stopped ring that read idle and then entered an illegal state
        refused a CONS write performed in that cycle or the next, against
@@ -503,7 +504,7 @@ form.
        the modulus select, and the key-select decode is registered when the
        job is taken. The key copies load in every start cycle without the
        claim response in their enable, and a refused start wipes them.
-     - ``make pnr PNR_UNITS=ctx`` (README, section Layout)
+     - ``make pnr PNR_UNITS=ctx`` (results datasheet, section 3)
    * - RG2
      - A context fault in the cycle the ring takes the job's end cleared the
        result buffer after the ring had taken status OK, so the ring wrote

@@ -476,7 +476,7 @@ reads no key slot and claims no table slot. The compute count depends only
 on the curve and on n rounded up to a multiple of four, because the engine
 computes on groups of four bases and fills the missing records of the last
 group itself with the generator and scalar 0. The counts are listed in the
-README.
+results datasheet, section 1.2.
 
 The records and the tables of a batch lie in a batch area of 1,664 table-RAM
 rows after the scratch rows of both contexts, starting at row 384 N + 256 with
@@ -580,7 +580,8 @@ a block, 50 per block, and then, without a destination, the cycles of the
 REDUCE routine. A message of T bytes, prefix included, takes max(1,
 ceil(T / 128)) blocks. A block whose bytes have not all arrived waits before
 its first cycle, and the wait counts toward the span only. The count is a
-constant per curve, output kind and block count, listed in the README.
+constant per curve, output kind and block count, listed in the results
+datasheet, section 1.3.
 
 6.9 Windowed Pedersen hash
 --------------------------
@@ -641,10 +642,11 @@ with S = 3 and c = 0. Both use the x-coordinate output. The host places the
 personalization bits at the front of M.
 
 The compute count is a constant per curve and base count, so per curve, S
-and c, and is listed in the README. With an idle other context, a memory
-that never stalls and an entropy source that always offers a word, the span
-is a constant per context, curve, S, c, source of r, number of operand beats
-read and offset of the operand address within its 64-byte line.
+and c, and is listed in the results datasheet, section 1.4. With an idle
+other context, a memory that never stalls and an entropy source that always
+offers a word, the span is a constant per context, curve, S, c, source of r,
+number of operand beats read and offset of the operand address within its
+64-byte line.
 
 6.10 Pallas
 -----------
@@ -692,7 +694,8 @@ differ are these:
 
 A descriptor with curve 2 in VARMUL or BATCH ends with BAD_DESC (section
 5.3). The compute count of each mode is a constant per base count, listed in
-the README, and REDUCE and HASH take the counts of the other curves.
+the results datasheet, section 1.5, and REDUCE and HASH take the counts of
+the other curves.
 
 7. Errors, abort and alarm
 ==========================

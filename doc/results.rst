@@ -2,9 +2,9 @@
 .. results.rst : measured cycles, synthesis, layout and verification
 .. ===========================================================================
 
-##############################
-Badile-ECP measured results
-##############################
+#############################
+Badile-ECP results datasheet
+#############################
 
 This datasheet gives the measured figures of release 1.4.2 of the block, its
 cycle counts, synthesis, layout, gate-level tests and verification, and its
