@@ -516,19 +516,19 @@ digest is BLAKE2b as published by its authors, with the parameter block
 below. Its compression function, message schedule and padding are those of
 RFC 7693, which alone would set the personalization to zero.
 
-==============  =========================================================
-Parameter       Value
-==============  =========================================================
-digest length   64
-key length      0
-fanout, depth   1, 1
-leaf length,    0
+===============  =========================================================
+Parameter        Value
+===============  =========================================================
+digest length    64
+key length       0
+fanout, depth    1, 1
+leaf length,     0
 node offset,
 node depth,
 inner length
-salt            zero
-personalization descriptor bytes 48 to 63, in parameter bytes 48 to 63
-==============  =========================================================
+salt             zero
+personalization  descriptor bytes 48 to 63, in parameter bytes 48 to 63
+===============  =========================================================
 
 The digest is read as a 512-bit little-endian integer D. Without a
 destination, the job writes D mod l of the job's curve as a 32-byte
@@ -1210,9 +1210,9 @@ KEY_CLEAR of the destination or    runs to its end and ends with KEY, the
 prefix, or the alarm in one cycle  prefix copy takes the old key, and a
                                    word is written on the cleared slot
 HASH completion and a key-window   the reservation is cancelled, nothing
-word, KEY_CLEAR of the destination is written and the job ends with KEY
-or prefix, or the alarm in one
-cycle
+word, KEY_CLEAR of the             is written and the job ends with KEY
+destination or prefix, or the
+alarm in one cycle
 both contexts start a HASH to one  context 0 reserves it, context 1 ends
 destination in one cycle           with BUSY, or reserves it if context 0
                                    ends at its start
