@@ -1,5 +1,5 @@
 <!-- ======================================================================= -->
-<!-- README.md : Badile-ECP overview, headline figures and build           -->
+<!-- README.md : Badile-ECP overview, headline figures and build             -->
 <!-- ======================================================================= -->
 
 # Badile-ECP
