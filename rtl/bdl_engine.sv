@@ -78,7 +78,8 @@ module bdl_engine
 
   // k and l windows per group of the spread, per curve code. Pallas spreads
   // no windows over groups and has no l chain, so both of its entries are 0,
-  // as are those of code 3, which names no curve.
+  // as are those of code 3, which names no curve. Its k windows are then
+  // indexed by [loop 2] + imm alone.
   localparam logic [3:0][GroupLenW-1:0] KGroup = '{
       GroupLenW'(0),
       GroupLenW'(0),

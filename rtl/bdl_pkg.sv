@@ -256,7 +256,7 @@ package bdl_pkg;
   // k' = k + rho * l is below 2^(bits of l + BLIND_W). The signed comb takes
   // 24 * C bits of it. On an Edwards curve the odd-digit windows take 4 * W
   // bits, with W a multiple of the 16 groups that the l chain is spread
-  // over. A Weierstrass curve has no l chain and takes windows of 5 bits.
+  // over. A Weierstrass curve has no l chain, and its W windows just cover k'.
   localparam int unsigned BLIND_MAX     = 160;
   localparam int unsigned SCALAR_W      = 432;
   localparam int unsigned BLIND_LAT     = 40;
@@ -268,12 +268,9 @@ package bdl_pkg;
   localparam int unsigned COL_W         = 5;
   localparam int unsigned VAR_ENTRIES   = 8;
   localparam int unsigned VAR_MASK_W    = 3;
-  localparam int unsigned SW_WINDOW_BITS = 5;
-  localparam int unsigned SW_ENTRIES    = 16;
-  localparam int unsigned SW_MASK_W     = 4;
   localparam int unsigned L_WINDOWS     = 64;
   localparam int unsigned SPREAD_GROUPS = 16;
-  localparam int unsigned MAX_WINDOWS   = 96;
+  localparam int unsigned MAX_WINDOWS   = 104;
   localparam int unsigned WINDOW_W      = 7;
 
   typedef logic [SCALAR_W-1:0] scalar_t;
@@ -306,7 +303,7 @@ package bdl_pkg;
 
   function automatic int unsigned var_windows(input bdl_cfg_t cfg, input curve_e curve);
     if (cfg.curve[curve].form == FORM_WEIERSTRASS) begin
-      return (blinded_bits(cfg, curve) + SW_WINDOW_BITS - 1) / SW_WINDOW_BITS;
+      return (blinded_bits(cfg, curve) + 3) / 4;
     end
     return SPREAD_GROUPS *
         ((blinded_bits(cfg, curve) + 4 * SPREAD_GROUPS - 1) / (4 * SPREAD_GROUPS));

@@ -171,8 +171,7 @@ module bdl_scalar
       recode(Cfg.curve[CURVE_ED25519].l.modulus)
   };
 
-  // Pallas's entry ends its 5-bit windows, which the 4-bit window digits
-  // below do not serve.
+  // Top window of each curve
   localparam logic [CurveCodes-1:0][WINDOW_W-1:0] TopWindow = '{
       '0,
       WINDOW_W'(var_windows(Cfg, CURVE_PALLAS) - 1),
@@ -457,8 +456,8 @@ module bdl_scalar
   // --------------------------------------------------------------------------
   // Window digits
   // --------------------------------------------------------------------------
-  // Nibble j of b is s[4j+4:4j+1] on both Edwards curves except in the top
-  // window, whose top bit is the constant one of b.
+  // Nibble j of b is s[4j+4:4j+1] on every curve except in the top window,
+  // whose top bit is the constant one of b.
   logic [WindowBits:0] key;
   logic [NumNibbles-1:0][NibbleW-1:0] nibbles;
   logic [NibbleW-1:0] nibble;

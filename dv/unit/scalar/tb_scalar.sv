@@ -28,7 +28,6 @@ module tb_scalar;
     int unsigned order_bits;
     int unsigned cols;
     int unsigned windows;
-    int unsigned window_w;
   } geometry_t;
 
   function automatic geometry_t geometry(input curve_e curve);
@@ -40,7 +39,6 @@ module tb_scalar;
         g.order_bits = 253;
         g.cols       = 16;
         g.windows    = 96;
-        g.window_w   = 4;
       end
       CURVE_JUBJUB: begin
         g.order      = 256'h0e7db4ea6533afa9_06673b0101343b00_a6682093ccc81082_d0970e5ed6f72cb7;
@@ -48,23 +46,16 @@ module tb_scalar;
         g.order_bits = 252;
         g.cols       = 14;
         g.windows    = 80;
-        g.window_w   = 4;
       end
       default: begin
         g.order      = 256'h4000000000000000_0000000000000000_224698fc0994a8dd_8c46eb2100000001;
         g.blind_w    = 160;
         g.order_bits = 255;
         g.cols       = 18;
-        g.windows    = 83;
-        g.window_w   = 5;
+        g.windows    = 104;
       end
     endcase
     return g;
-  endfunction
-
-  // The unit serves the 4-bit window digits of the Edwards curves only
-  function automatic bit has_windows(input curve_e curve);
-    return geometry(curve).window_w == 4;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -427,7 +418,7 @@ module tb_scalar;
     check(expected < power2(geometry(curve).order_bits + geometry(curve).blind_w),
           "model k' exceeds the blinded bits");
     check(expected < power2(24 * geometry(curve).cols), "model k' exceeds the comb bits");
-    check(expected < power2(geometry(curve).window_w * geometry(curve).windows),
+    check(expected < power2(4 * geometry(curve).windows),
           "model k' exceeds the window bits");
     for (int unsigned b = 0; b < MAX_BASES; b++) begin
       rho_i[b] = (b == idx) ? rho : random_rho();
@@ -483,7 +474,7 @@ module tb_scalar;
     check_registers(what);
     check_mask_flags('0, 1'b0, what);
     check_comb(idx, curve, what);
-    if (idx == 0 && has_windows(curve)) begin
+    if (idx == 0) begin
       check_windows(curve, what);
     end
     @(negedge clk_i);
@@ -757,9 +748,7 @@ module tb_scalar;
       for (int unsigned b = 0; b < MAX_BASES; b++) begin
         check_comb(b, curve, "back to back");
       end
-      if (has_windows(curve)) begin
-        check_windows(curve, "back to back");
-      end
+      check_windows(curve, "back to back");
       @(negedge clk_i);
     end
 
