@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 9234;
+  localparam int unsigned UCODE_DEPTH = 9833;
   localparam int unsigned UCODE_AW = 14;
 
   // l windows per group of the VARMUL spread
@@ -22,6 +22,7 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_COMMITN_PALLAS = 14'd8245;
   localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_ED25519 = 14'd11;
   localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_JUBJUB = 14'd47;
+  localparam logic [UCODE_AW-1:0] ENTRY_VARMUL_PALLAS = 14'd9234;
   localparam logic [UCODE_AW-1:0] ENTRY_BUILD_ED25519 = 14'd20;
   localparam logic [UCODE_AW-1:0] ENTRY_BUILD_JUBJUB = 14'd56;
   localparam logic [UCODE_AW-1:0] ENTRY_BUILD_PALLAS = 14'd8250;
@@ -77,6 +78,7 @@ package bdl_ucode_pkg;
         unique case (mode)
           bdl_pkg::MODE_COMMIT2:   return ENTRY_COMMIT2_PALLAS;
           bdl_pkg::MODE_COMMITN:   return ENTRY_COMMITN_PALLAS;
+          bdl_pkg::MODE_VARMUL:    return ENTRY_VARMUL_PALLAS;
           bdl_pkg::MODE_BUILD:     return ENTRY_BUILD_PALLAS;
           bdl_pkg::MODE_REDUCE:    return ENTRY_REDUCE_PALLAS;
           bdl_pkg::MODE_VALIDATE:  return ENTRY_VALIDATE_PALLAS;

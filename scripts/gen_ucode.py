@@ -12,6 +12,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import ucode_sim as sim  # noqa: E402
 
+import ucode_pallas_varmul as pallas_varmul  # noqa: E402
 from ucode_batch_decomp import batch_decompress  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -2615,6 +2616,16 @@ class Program:
         sw_release(a)
         sw_encode(a)
         sw_encode_u(a)
+
+        # its VARMUL after every other routine, for the same reason
+        for curve in sim.CURVES:
+            if curve in sim.EDWARDS:
+                continue
+            tag = CURVE_TAGS[curve.index]
+            a.label("MODE_VARMUL_" + tag)
+            self.entries[(sim.MODES["MODE_VARMUL"], curve.index)] = "MODE_VARMUL_" + tag
+            pallas_varmul.job(a, tag)
+            pallas_varmul.varmul(a, curve)
         a.resolve()
         self.words = a.words
         self.labels = a.labels

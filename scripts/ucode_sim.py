@@ -396,6 +396,7 @@ class Curve:
         self.cols = comb_cols(cfg)
         self.zero = (0, 1)
         self.windows = SPREAD_GROUPS * ((blinded + 4 * SPREAD_GROUPS - 1) // (4 * SPREAD_GROUPS))
+        self.k_group = self.windows // SPREAD_GROUPS
         p = self.p
         assert (-self.g[0] ** 2 + self.g[1] ** 2 - 1 - self.d * self.g[0] ** 2 * self.g[1] ** 2) % p == 0
         for mod, pre in ((self.p, "p"), (self.l, "l")):
@@ -525,6 +526,10 @@ class Weierstrass:
         self.g = (cfg["gx"], cfg["gy"])
         self.blind_w = cfg["blind_w"]
         self.cols = comb_cols(cfg)
+        # No l chain, so the windows just cover k' and take their index from
+        # counter 2 alone
+        self.windows = (self.l.bit_length() + self.blind_w + 3) // 4
+        self.k_group = 0
         self.zero = None
         p = self.p
         assert (self.g[1] ** 2 - self.g[0] ** 3 - self.b) % p == 0
@@ -1155,7 +1160,7 @@ class Machine:
                 fl[f] = negate
                 self.digits[0] = 0
             else:
-                group = self.curve.windows // SPREAD_GROUPS if kind == DIG["DIG_K"] else self.l_group
+                group = self.curve.k_group if kind == DIG["DIG_K"] else self.l_group
                 index = (self.counters[0] & 15) * group + self.counters[2] + (imm & 0x7F)
                 if kind == DIG["DIG_K"]:
                     if not index < self.curve.windows:
@@ -1555,6 +1560,45 @@ class Checker:
                     if got != entry:
                         self.fail(mode, "%s entry %d differs" % (curve.name, n))
                         break
+
+    def check_sw_varmul(self, curve):
+        """VARMUL on a Weierstrass curve against affine arithmetic.
+
+        Every encoding case runs with a random scalar, and a valid point with
+        k = 0, 1, q - 1, q, a random 512-bit k and the all-ones 512-bit k of a
+        key slot. The masks take every value in turn. A rejected point must
+        set the verdict and give k P of the generator, which the context
+        then clears.
+        """
+        rng = self.rng
+        q = curve.l
+        cases = self.weierstrass_cases(curve)
+        scalars = [random_scalar(rng, rng.getrandbits(1)) for _ in cases]
+        valid = [case for case in cases if case[2] is not None]
+        for low, high in [(0, 0), (1, 0), (q - 1, 0), (q, 0), (rng.getrandbits(256), rng.getrandbits(256)),
+                          ((1 << 256) - 1, (1 << 256) - 1)]:
+            cases.append(rng.choice(valid))
+            scalars.append((low, high))
+        writes = None
+        for n, ((label, enc, pt), (low, high)) in enumerate(zip(cases, scalars)):
+            mask = (rng.getrandbits(29) << 3) | (n % VAR_ENTRIES)
+            job = Job(MODES["MODE_VARMUL"], curve.index, opl=[low], oph=[high], pt=enc, z=rng.getrandbits(256),
+                      rho=self.entropy(curve, 1), mask_word=mask)
+            machine = self.run("MODE_VARMUL", job, {})
+            if not machine:
+                continue
+            moved = [item for item in machine.rows if item[2]]
+            if writes is None:
+                writes = moved
+            elif moved != writes:
+                self.fail("MODE_VARMUL", "%s %s row sequence depends on the data" % (curve.name, label))
+            if machine.verdict != (pt is None):
+                self.fail("MODE_VARMUL", "%s %s verdict %d" % (curve.name, label, machine.verdict))
+            k = ((high << 256) + low) % q
+            expect = curve.encode(curve.mul(k, curve.g if pt is None else pt))
+            if machine.result != expect:
+                self.fail("MODE_VARMUL", "%s %s k=%x mask %d result %x expected %x" % (
+                    curve.name, label, k, mask & 7, machine.result, expect))
 
     def batch_ram(self, curve, encodings, scalars, num_slots):
         """Batch area as the intake leaves it, padding records included."""
@@ -2006,6 +2050,8 @@ class Checker:
                         self.check_batches(curve, big=run == 0)
                     elif mode == "MODE_PEDHASH":
                         self.check_pedhashes(curve)
+                    elif mode == "MODE_VARMUL" and isinstance(curve, Weierstrass):
+                        self.check_sw_varmul(curve)
                     else:
                         self.check_varmul(curve, mode)
             if isinstance(curve, Weierstrass) and (not only or "FORMULAS" in only):
