@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 9833;
+  localparam int unsigned UCODE_DEPTH = 9825;
   localparam int unsigned UCODE_AW = 14;
 
   // l windows per group of the VARMUL spread

@@ -14,6 +14,10 @@ multiples in Gray-code order with the signs of S_TB source 2.
 The windows run from the top, on loop counter 2 with the window index in the
 counter, since the k group of Pallas is zero. The top window takes its entry
 scaled by the random Z in place of four doublings of the identity.
+
+The second doubling of a window forms u = 3b Z^2 and each later one passes
+u' = 64 Y^6 u = 3b Z'^2 to the next, two products that the multiplier has
+room for. The doubling then starts from Y alone, which shortens the chain.
 """
 import sys
 
@@ -33,9 +37,10 @@ NEGATED = 15
 
 # Bank entries of the windows
 ACC = (0, 1, 2)
-DBL_TEMPS = ((3, 4, 5, 6), (12, 13, 14, 15))
+ENTRY_Y = 3
+U_TERMS = (4, 5)
+DBL_TEMPS = ((6, 7, 8, 9, 10), (11, 12, 13, 14, 15))
 ADD_TEMPS = (7, 8, 9, 10, 11)
-ENTRY_Y = 6
 ZETA = 15
 
 
@@ -83,6 +88,39 @@ def k_table(a):
         _store(a, CHAIN_B, KTBL + 4 * (step ^ (step >> 1)))
 
 
+def tracked_double(a, pt, temps, u, u_out=None, form_u=False):
+    """2 pt with u = 3b Z^2 given, or formed first, and 3b Z'^2 to u_out.
+
+    The formula is that of sw_dbl with 3b Z^2 taken from u.
+    """
+    g = _asm(a)
+    x, y, z = pt
+    ta, tb, tc, td, te = temps
+    if form_u:
+        a.mul(td, z, z)
+        g.times_b3(a, u, td)
+    a.mul(ta, y, y)
+    a.mul(tb, y, z)
+    a.mul(x, x, y)
+    a.add(tc, ta, ta)
+    a.add(tc, tc, tc)
+    a.add(tc, tc, tc)
+    a.mul(y, u, tc)
+    a.mul(z, tb, tc)
+    if u_out is not None:
+        a.mul(te, ta, tc)
+    a.add(tb, ta, u)
+    a.add(td, u, u)
+    a.add(td, td, u)
+    a.sub(ta, ta, td)
+    a.mul(tb, ta, tb)
+    a.mul(td, ta, x)
+    if u_out is not None:
+        a.mul(u_out, y, te)
+    a.add(y, y, tb)
+    a.add(x, td, td)
+
+
 def top_window(a):
     """Entry of window 103 scaled by the random Z, with counter 2 at zero."""
     g = _asm(a)
@@ -103,8 +141,10 @@ def window(a):
     EB = g.EB
     a.dig_k(0, 0)
     a.mrd("AM_SDIG", KTBL)
-    for n in range(4):
-        g.sw_dbl(a, ACC, DBL_TEMPS[n % 2])
+    g.sw_dbl(a, ACC, DBL_TEMPS[0][:4])
+    tracked_double(a, ACC, DBL_TEMPS[1], U_TERMS[0], U_TERMS[1], form_u=True)
+    tracked_double(a, ACC, DBL_TEMPS[0], U_TERMS[1], U_TERMS[0])
+    tracked_double(a, ACC, DBL_TEMPS[1], U_TERMS[0])
     a.swap()
     a.cneg(ENTRY_Y, EB(1), 0)
     g.sw_add(a, ACC, (EB(0), ENTRY_Y, EB(2)), ADD_TEMPS)
