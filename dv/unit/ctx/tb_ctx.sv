@@ -565,9 +565,9 @@ module tb_ctx;
     endcase
   endfunction
 
-  // Pallas runs every mode but VARMUL and BATCH so far
+  // Pallas runs every mode but BATCH so far
   function automatic bit curve_refused(input bdl_desc_t d);
-    return (d.curve == CURVE_PALLAS) && (d.mode inside {MODE_VARMUL, MODE_BATCH});
+    return (d.curve == CURVE_PALLAS) && (d.mode == MODE_BATCH);
   endfunction
 
   // Entropy words of a job, counted independently of the package function
