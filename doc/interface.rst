@@ -11,8 +11,8 @@ Badile-ECP interface datasheet
 
 Badile-ECP computes Pedersen commitments and twisted-Edwards scalar products
 on the Jubjub and Ed25519 curves, and the same products and commitments on
-Pallas, a short-Weierstrass curve, in every mode but VARMUL and BATCH
-(section 6.10). The host places 64-byte descriptors in one
+Pallas, a short-Weierstrass curve, in every mode but BATCH (section
+6.10). The host places 64-byte descriptors in one
 ring per context in system memory and writes a producer index. Each of the two
 contexts fetches its descriptors in ring order, reads the operands, runs the
 job on a fixed schedule and writes a 32-byte result and an 8-byte status word
@@ -278,7 +278,7 @@ A descriptor that fails any check below ends with status BAD_DESC. The engine
 writes that status word, advances CONS and fetches nothing else for it.
 
 * The mode is 0 to 8 and the curve is 0 to 2. Curve 2 (Pallas) is refused
-  in VARMUL and BATCH.
+  in BATCH.
 * COMMIT2 has base count 2, COMMITN has base count 1 to 8 and BATCH has base
   count 1 to 64.
 * PEDHASH has N from 1 to 1,512, commit byte 0 or 1, output byte 0 or 1,
@@ -668,17 +668,18 @@ A Pallas point is encoded as in the Zcash protocol specification: x in bits
 is at or above p and when x^3 + 5 is not a square. Since 5 is not a square
 mod p, no point has x = 0, so the identity's encoding and the encoding with
 x = 0 and bit 255 set are rejected by the second check. Every other point
-has order q, so there is no subgroup test. A rejected point ends VALIDATE
-and BUILD with INVALID, no alarm and the compute count of a valid point, and
-BUILD then leaves its slot EMPTY.
+has order q, so there is no subgroup test. A rejected point ends VALIDATE,
+BUILD and VARMUL with INVALID, no alarm and the compute count of a valid
+point. BUILD then leaves its slot EMPTY, and VARMUL writes no result.
 
-Pallas runs COMMIT2, COMMITN, BUILD, REDUCE, VALIDATE, HASH and PEDHASH
-with the rules of the other curves and q in place of l. The rules that
-differ are these:
+Pallas runs COMMIT2, COMMITN, VARMUL, BUILD, REDUCE, VALIDATE, HASH and
+PEDHASH with the rules of the other curves and q in place of l. The rules
+that differ are these:
 
 * The sum of a commitment may be the identity (for example v = r = 0), and
-  it is then written as 32 zero bytes with status OK. The u output of
-  PEDHASH is the affine x, which is 0 for the identity.
+  it is then written as 32 zero bytes with status OK. So is the VARMUL
+  product k P for k mod q = 0. The u output of PEDHASH is the affine x,
+  which is 0 for the identity.
 * BUILD accepts every point that decodes. The slot becomes READY for curve
   2, and a job of another curve that names it ends with SLOT, as a Pallas
   job does that names a slot of another curve.
@@ -690,8 +691,7 @@ differ are these:
   be 0. Every entry that BUILD writes must lie on the curve. A failed check
   is a fault (section 7.3).
 
-A descriptor with curve 2 in VARMUL or BATCH ends with BAD_DESC (section
-5.3). The compute count of each mode is a constant per base count, listed in
+A descriptor with curve 2 in BATCH ends with BAD_DESC (section 5.3). The compute count of each mode is a constant per base count, listed in
 the README, and REDUCE and HASH take the counts of the other curves.
 
 7. Errors, abort and alarm
@@ -901,7 +901,7 @@ COMMIT2   9         5         11
 HASH      1         1         1
 COMMITN   1 + 4n    1 + 2n    1 + 5n
 PEDHASH   1 + 4n    1 + 2n    1 + 5n
-VARMUL    6         4         refused
+VARMUL    6         4         7
 BUILD     2         2         2
 REDUCE    1         1         1
 VALIDATE  1         1         1
@@ -939,8 +939,8 @@ bits of l (q on Pallas)                253       252       255
 k' is below                            2^381     2^316     2^415
 comb columns C                         16        14        18
 comb bits n = 24C                      384       336       432
-VARMUL k windows W                     96        80        none
-VARMUL k-window bits 4W                384       320       none
+VARMUL k windows W                     96        80        104
+VARMUL k-window bits 4W                384       320       416
 l windows                              64        64        none
 =====================================  ========  ========  ========
 
@@ -1030,11 +1030,11 @@ starts at entry m and writes position g(i) at step i, so its row sequence is
 the same for every mask. The VARMUL mask copy carries one parity bit, checked
 like the slot masks.
 
-The l chain, which checks that lP is the identity, keeps the table of 0P to
-8P at scratch rows 80 to 115, read at the public digits of l. The
-decompressed x and y stay in scratch rows 116 to 119. Scratch row r of
-context c is table-RAM row 384 S + 128 c + r, with S the number of table
-slots (CONFIG[3:0]).
+On the Edwards curves the l chain, which checks that lP is the identity,
+keeps the table of 0P to 8P at scratch rows 80 to 115, read at the public
+digits of l. The decompressed x and y stay in scratch rows 116 to 119.
+Scratch row r of context c is table-RAM row 384 S + 128 c + r, with S the
+number of table slots (CONFIG[3:0]).
 
 The 64 l windows run in two parts. The first part is spread over the k chain
 in groups, where the l windows take multiplier slots that the k chain leaves
@@ -1049,6 +1049,13 @@ subgroup test is given in section 6.2.
 BUILD and VALIDATE run the l chain without a k chain. They share the table
 routine of VARMUL, so they also write the k table, with mask 0, and nothing
 reads it.
+
+On Pallas W is 104, and the entries are projective (X, Y, Z) with Z again in
+the fourth row. A negated entry has -Y. The walk starts from 8P less the sum
+of P, 2P and 4P, each negated where the matching bit of m is set, which gives
+entry m with a negation as the only select. 2P, 4P and 8P are kept in scratch
+rows 80 to 91. Pallas has no l chain, so its windows run alone, and the
+inversion and the encoding follow the last window.
 
 11.7 Protection and limits
 --------------------------
