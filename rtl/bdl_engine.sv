@@ -371,6 +371,7 @@ module bdl_engine
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (clear_i),
+      .curve_i   (run_curve_q),
       .phase_i   (phase_i),
       .req_i     (issue_mem),
       .write_i   (mem_write),

@@ -19,6 +19,7 @@ module bdl_memop
     input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                               clear_i,
+    input  curve_e                             curve_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the port alternates on phase bit 0
     input  phase_t                             phase_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -72,6 +73,7 @@ module bdl_memop
     logic [CoordIdxW-1:0] coord;
     logic                 zero_next;
     logic                 neg;
+    logic                 empty;
   } flight_t;
 
   // --------------------------------------------------------------------------
@@ -145,6 +147,7 @@ module bdl_memop
   logic [WindowW-1:0] window_q;
   logic [BoothW-1:0] booth_q;
   logic booth_load_q;
+  logic empty_q;
   logic job_go;
   logic cleanup_go;
   logic last_row;
@@ -158,6 +161,9 @@ module bdl_memop
   logic [3:0] booth_sum;
   logic [3:0] booth_abs;
   logic booth_neg;
+  logic booth_zero;
+  logic affine;
+  logic [3:0] entry_index;
   row_t entry_row;
 
   assign booth_sum = 4'({booth_q[3], 2'b00}) + 4'({booth_q[2], 1'b0}) + 4'(booth_q[1]) +
@@ -165,9 +171,15 @@ module bdl_memop
   assign booth_abs = booth_q[4] ? 4'd8 - booth_sum : booth_sum;
   assign booth_neg = booth_q[4] && (booth_sum != 4'd8);
 
+  // Pallas entries are affine and the identity has no affine form, so a zero
+  // digit reads entry 1 there and marks the lookup empty in coordinate 3.
+  assign booth_zero = (booth_q == '0) || (booth_q == '1);
+  assign affine = (curve_i == CURVE_PALLAS);
+  assign entry_index = booth_abs | {3'b000, booth_zero && affine};
+
   // Entry |d| starts 3 |d| - 2 rows after the scalar row
-  assign entry_row = (booth_abs == '0) ? IdentRow :
-      row_q + row_t'({booth_abs, 1'b0}) + row_t'(booth_abs) - row_t'(2);
+  assign entry_row = (booth_zero && !affine) ? IdentRow :
+      row_q + row_t'({entry_index, 1'b0}) + row_t'(entry_index) - row_t'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,6 +193,7 @@ module bdl_memop
       cleanup_q <= 1'b0;
       bdig_q    <= BDIG_NONE;
       window_q  <= '0;
+      empty_q   <= 1'b0;
     end else if (clear_i) begin
       left_q    <= '0;
       row_q     <= '0;
@@ -192,6 +205,7 @@ module bdl_memop
       cleanup_q <= 1'b1;
       bdig_q    <= BDIG_NONE;
       window_q  <= '0;
+      empty_q   <= 1'b0;
     end else if (req_i) begin
       left_q   <= issue_rows;
       row_q    <= issue_row;
@@ -202,9 +216,11 @@ module bdl_memop
       data_q   <= write_i ? wdata_i : '0;
       bdig_q   <= (!write_i && amode_i == AM_BDIG) ? BDIG_SCALAR : BDIG_NONE;
       window_q <= (!write_i && amode_i == AM_BDIG) ? window_i : '0;
+      empty_q  <= 1'b0;
     end else if (booth_load_q) begin
-      row_q  <= entry_row;
-      bdig_q <= BDIG_NONE;
+      row_q   <= entry_row;
+      bdig_q  <= BDIG_NONE;
+      empty_q <= booth_zero && affine;
     end else if (last_row) begin
       left_q   <= '0;
       row_q    <= '0;
@@ -214,6 +230,7 @@ module bdl_memop
       zero_q   <= 1'b0;
       data_q   <= '0;
       window_q <= '0;
+      empty_q  <= 1'b0;
     end else if (job_go && bdig_q == BDIG_SCALAR) begin
       left_q <= left_q - RowsW'(1);
       bdig_q <= BDIG_WAIT;
@@ -252,6 +269,7 @@ module bdl_memop
   logic zero_wr_q;
   logic zero_half_q;
   logic zero_neg_q;
+  logic zero_empty_q;
 
   always_comb begin
     flight_d = '0;
@@ -262,6 +280,7 @@ module bdl_memop
       flight_d.coord     = coord_q;
       flight_d.zero_next = zero_q && (left_q == RowsW'(1));
       flight_d.neg       = zero_q && (left_q == RowsW'(1)) && booth_neg;
+      flight_d.empty     = zero_q && (left_q == RowsW'(1)) && empty_q;
     end
   end
 
@@ -269,20 +288,23 @@ module bdl_memop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flight_q    <= '0;
-      zero_wr_q   <= 1'b0;
-      zero_half_q <= 1'b0;
-      zero_neg_q  <= 1'b0;
+      flight_q     <= '0;
+      zero_wr_q    <= 1'b0;
+      zero_half_q  <= 1'b0;
+      zero_neg_q   <= 1'b0;
+      zero_empty_q <= 1'b0;
     end else if (clear_i) begin
-      flight_q    <= '0;
-      zero_wr_q   <= 1'b0;
-      zero_half_q <= 1'b0;
-      zero_neg_q  <= 1'b0;
+      flight_q     <= '0;
+      zero_wr_q    <= 1'b0;
+      zero_half_q  <= 1'b0;
+      zero_neg_q   <= 1'b0;
+      zero_empty_q <= 1'b0;
     end else begin
-      flight_q    <= {flight_q[RAM_RD_LAT-2:0], flight_d};
-      zero_wr_q   <= arrive.valid && arrive.zero_next;
-      zero_half_q <= arrive.valid && arrive.half;
-      zero_neg_q  <= arrive.valid && arrive.neg;
+      flight_q     <= {flight_q[RAM_RD_LAT-2:0], flight_d};
+      zero_wr_q    <= arrive.valid && arrive.zero_next;
+      zero_half_q  <= arrive.valid && arrive.half;
+      zero_neg_q   <= arrive.valid && arrive.neg;
+      zero_empty_q <= arrive.valid && arrive.empty;
     end
   end
 
@@ -316,7 +338,8 @@ module bdl_memop
   // --------------------------------------------------------------------------
   // Rows arrive only in cycles of one parity, so the write of coordinate 3
   // in the cycle after the last row never meets a row write. It is zero for
-  // AM_COMB and the digit's sign for AM_BDIG.
+  // AM_COMB, and for AM_BDIG it holds the digit's sign in bit 0 and the empty
+  // mark of a zero digit on Pallas in bit 1.
   always_comb begin
     eb_we_o    = 1'b0;
     eb_half_o  = 1'b0;
@@ -331,7 +354,7 @@ module bdl_memop
       eb_we_o    = 1'b1;
       eb_half_o  = zero_half_q;
       eb_coord_o = CoordIdxW'(EB_COORDS - 1);
-      eb_data_o  = fe_t'(zero_neg_q);
+      eb_data_o  = fe_t'({zero_empty_q, zero_neg_q});
     end
   end
 
@@ -420,13 +443,27 @@ module bdl_memop
 
   a_entry_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      booth_load_q |-> !own_cycle && left_q == RowsW'(ENTRY_ROWS) && (booth_abs == '0 ||
+      booth_load_q |-> !own_cycle && left_q == RowsW'(ENTRY_ROWS) && ((booth_zero && !affine) ||
       (entry_row >= BatchBase && 32'(entry_row) + ENTRY_ROWS <= 32'(BatchBase) + BATCH_ROWS)))
   else $error("Booth entry row out of step or outside the batch area");
 
   a_booth_magnitude :
   assert property (@(posedge clk_i) disable iff (!rst_ni) booth_abs <= 4'd8)
   else $error("Booth digit magnitude above 8");
+
+  a_booth_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) booth_zero == (booth_abs == '0))
+  else $error("zero Booth digit decoded apart from its magnitude");
+
+  a_empty_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      booth_load_q && booth_zero && affine |-> entry_row == row_q + row_t'(1))
+  else $error("zero digit on Pallas does not read entry 1");
+
+  a_empty_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      empty_q |-> affine && booth_zero && left_q != '0 && !write_q && bdig_q == BDIG_NONE)
+  else $error("empty mark outside a Pallas zero digit");
 
   a_bdig_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -436,7 +473,7 @@ module bdl_memop
   a_last_row_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       last_row && !req_i && !clear_i |=> row_q == '0 && data_q == '0 && window_q == '0 &&
-      booth_q == '0 && bdig_q == BDIG_NONE)
+      booth_q == '0 && bdig_q == BDIG_NONE && !empty_q)
   else $error("memory-op latches hold data after the last row");
 
   a_row_range :
@@ -449,8 +486,8 @@ module bdl_memop
   a_zeroized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> (row_q == '0) && (data_q == '0) && (left_q == '0) && (flight_q == '0) &&
-      !zero_wr_q && !zero_neg_q && !eb_we_o && (booth_q == '0) && (window_q == '0) &&
-      !booth_load_q && (bdig_q == BDIG_NONE))
+      !zero_wr_q && !zero_neg_q && !zero_empty_q && !eb_we_o && (booth_q == '0) && (window_q == '0) &&
+      !booth_load_q && (bdig_q == BDIG_NONE) && !empty_q)
   else $error("memory-op latches hold data after clear");
 
   a_cleanup_read :

@@ -42,6 +42,7 @@ module tb_memop;
   logic clk_i = 1'b0;
   logic rst_ni = 1'b1;
   logic clear_i = 1'b0;
+  curve_e curve_i = CURVE_ED25519;
   phase_t phase_i = '0;
   logic req_i = 1'b0;
   logic write_i = 1'b0;
@@ -92,6 +93,7 @@ module tb_memop;
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (clear_i),
+      .curve_i   (curve_i),
       .phase_i   (phase_i),
       .req_i     (req_i),
       .write_i   (write_i),
@@ -172,6 +174,8 @@ module tb_memop;
   int unsigned bat_reads = 0;
   int unsigned bat_writes = 0;
   int unsigned sign_writes = 0;
+  int unsigned empty_writes = 0;
+  int unsigned empty_seen[curve_e];
 
   function automatic void error(input string msg);
     errors++;
@@ -243,16 +247,21 @@ module tb_memop;
     return BatchFirst + RecordRows * base;
   endfunction
 
-  // AM_BDIG: the scalar row, then the three rows of entry |d| or of the identity
+  // AM_BDIG: the scalar row, then the three rows of entry |d|. A zero digit
+  // reads the identity rows, or on Pallas entry 1 with the empty mark.
   function automatic void expect_bdig(input bit half);
     int unsigned record;
     int unsigned first;
     int digit;
+    bit empty;
     ram_expect_t entry;
     record = record_first(32'(batch_base_i) + 32'(param_i[8:7]));
     digit = booth_digit(ram_value(record + 1), 32'(window_i));
     digit_seen[digit] = digit_seen.exists(digit) ? digit_seen[digit] + 1 : 1;
+    empty = (digit == 0) && (curve_i == CURVE_PALLAS);
+    if (digit == 0) empty_seen[curve_i] = empty_seen.exists(curve_i) ? empty_seen[curve_i] + 1 : 1;
     first = (digit == 0) ? ScratchBase + 120 : record + 2 + 3 * ((digit < 0 ? -digit : digit) - 1);
+    if (empty) first = record + 2;
     entry = '{1'b0, 1'b0, record + 1, '0, half, 0, 1'b0, '0, 1'b1, 2};
     req_q.push_back(entry);
     for (int unsigned i = 0; i < 3; i++) begin
@@ -264,7 +273,7 @@ module tb_memop;
           half,
           i,
           i == 2,
-          fe_t'(digit < 0),
+          fe_t'({empty, digit < 0}),
           1'b0,
           (i == 0) ? 4 : 2
       };
@@ -425,6 +434,7 @@ module tb_memop;
           end
           if (eb_q[0].coord == 3 && eb_q[0].data == '0) zero_writes++;
           if (eb_q[0].coord == 3 && eb_q[0].data == fe_t'(1)) sign_writes++;
+          if (eb_q[0].coord == 3 && eb_q[0].data == fe_t'(2)) empty_writes++;
           void'(eb_q.pop_front());
         end
       end else if (eb_q.size() != 0 && eb_q[0].cycle == cycle) begin
@@ -677,8 +687,11 @@ module tb_memop;
     for (int unsigned r = 120; r < 123; r++) ram[ScratchBase+r] = random_fe();
   endtask
 
-  // Digits -8 to 8 at windows 0, 63 and between
-  task automatic check_digits();
+  // Digits -8 to 8 at windows 0, 63 and between, on the curve given
+  task automatic check_digits(input curve_e curve);
+    drain();
+    curve_i = curve;
+    digit_seen.delete();
     for (int unsigned pattern = 0; pattern < 32; pattern++) begin
       set_window(pattern, 0, pattern);
       issue_bdig(pattern, 0);
@@ -689,9 +702,15 @@ module tb_memop;
       if ($urandom_range(1) != 0) idle($urandom_range(3));
     end
     for (int d = -8; d <= 8; d++) begin
-      if (!digit_seen.exists(d)) error($sformatf("digit %0d never read", d));
+      if (!digit_seen.exists(d)) error($sformatf("digit %0d never read on curve %0d", d, curve));
     end
     drain();
+  endtask
+
+  // Curve of the next run of accesses, changed only while the unit is idle
+  task automatic pick_curve();
+    drain();
+    curve_i = curve_e'($urandom_range(2));
   endtask
 
   int unsigned seed = 1;
@@ -728,10 +747,13 @@ module tb_memop;
     issue(1'b1, AM_BAT);
     issue(1'b0, AM_COMB);
     drain();
-    check_digits();
+    check_digits(CURVE_ED25519);
+    check_digits(CURVE_JUBJUB);
+    check_digits(CURVE_PALLAS);
 
     // Random mix with random gaps and swaps
     for (int unsigned i = 0; i < NumAccesses; i++) begin
+      if (i % 250 == 0) pick_curve();
       write = ($urandom_range(99) < 30);
       mode  = amode_e'($urandom_range(5));
       if (write) begin
@@ -779,14 +801,23 @@ module tb_memop;
     drain();
     if (faults != 1) error("parity error on an identity row not reported once");
     bad_parity.delete();
+    curve_i = CURVE_PALLAS;
+    set_window(13, 12, 5'b11111);
+    bad_parity[record_first(13)+3] = 1'b1;
+    faults = 0;
+    issue_bdig(13, 12);
+    drain();
+    if (faults != 1) error("parity error on entry 1 of a zero digit not reported once");
+    bad_parity.delete();
 
     // Clear at each step of an AM_BDIG read, the digit register included
     for (int unsigned wait_cycles = 0; wait_cycles < 12; wait_cycles++) begin
-      set_window(20, 40, 5'b10001);
+      curve_i = curve_e'(wait_cycles % 3);
+      set_window(20, 40, (wait_cycles % 2 != 0) ? 5'b11111 : 5'b10001);
       issue_bdig(20, 40);
       idle(wait_cycles);
       clear();
-      if (dut.booth_q != '0 || dut.window_q != '0 || dut.row_q != '0) begin
+      if (dut.booth_q != '0 || dut.window_q != '0 || dut.row_q != '0 || dut.zero_empty_q) begin
         error("AM_BDIG latches survive clear");
       end
       drain();
@@ -822,8 +853,15 @@ module tb_memop;
              row_reads, row_writes, zero_writes, cleanup_reads, faults);
     $display("%0d AM_BAT reads, %0d AM_BAT writes, %0d AM_BDIG reads, %0d sign writes", bat_reads,
              bat_writes, bdig_reads, sign_writes);
+    $display("%0d empty marks, zero digits on Ed25519 %0d, Jubjub %0d, Pallas %0d", empty_writes,
+             empty_seen[CURVE_ED25519], empty_seen[CURVE_JUBJUB], empty_seen[CURVE_PALLAS]);
     foreach (digit_seen[d]) $display("digit %0d read %0d times", d, digit_seen[d]);
     if (sign_writes == 0) error("no negative digit seen");
+    if (empty_writes == 0) error("no empty mark seen");
+    foreach (empty_seen[c]) begin
+      if (empty_seen[c] == 0) error($sformatf("no zero digit on curve %0d", c));
+    end
+    if (empty_seen.size() != 3) error("zero digits not read on every curve");
     if (errors == 0) begin
       $display("PASS tb_memop");
       $finish;
