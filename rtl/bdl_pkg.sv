@@ -600,13 +600,13 @@ package bdl_pkg;
   endfunction
 
   // Modes that a curve runs, by the engine's mode. Pallas runs every mode
-  // but VARMUL and BATCH so far, and the ring refuses it in those two.
+  // but VARMUL so far, and the ring refuses it in that one.
   function automatic logic curve_mode_ok(input mode_e mode, input curve_e curve);
     unique case (curve)
       CURVE_ED25519, CURVE_JUBJUB: return 1'b1;
       CURVE_PALLAS:
       return mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE, MODE_BUILD, MODE_COMMIT2,
-                          MODE_COMMITN, MODE_PEDHASH, MODE_PEDHASH_U};
+                          MODE_COMMITN, MODE_PEDHASH, MODE_PEDHASH_U, MODE_BATCH};
       default: return 1'b0;
     endcase
   endfunction

@@ -6,7 +6,7 @@
 
 package bdl_ucode_pkg;
 
-  localparam int unsigned UCODE_DEPTH = 9234;
+  localparam int unsigned UCODE_DEPTH = 11185;
   localparam int unsigned UCODE_AW = 14;
 
   // l windows per group of the VARMUL spread
@@ -33,6 +33,7 @@ package bdl_ucode_pkg;
   localparam logic [UCODE_AW-1:0] ENTRY_VALIDATE_PALLAS = 14'd7579;
   localparam logic [UCODE_AW-1:0] ENTRY_BATCH_ED25519 = 14'd5271;
   localparam logic [UCODE_AW-1:0] ENTRY_BATCH_JUBJUB = 14'd5283;
+  localparam logic [UCODE_AW-1:0] ENTRY_BATCH_PALLAS = 14'd9234;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_ED25519 = 14'd7542;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_JUBJUB = 14'd7552;
   localparam logic [UCODE_AW-1:0] ENTRY_PEDHASH_PALLAS = 14'd8255;
@@ -80,6 +81,7 @@ package bdl_ucode_pkg;
           bdl_pkg::MODE_BUILD:     return ENTRY_BUILD_PALLAS;
           bdl_pkg::MODE_REDUCE:    return ENTRY_REDUCE_PALLAS;
           bdl_pkg::MODE_VALIDATE:  return ENTRY_VALIDATE_PALLAS;
+          bdl_pkg::MODE_BATCH:     return ENTRY_BATCH_PALLAS;
           bdl_pkg::MODE_PEDHASH:   return ENTRY_PEDHASH_PALLAS;
           bdl_pkg::MODE_PEDHASH_U: return ENTRY_PEDHASH_U_PALLAS;
           default:                 return ENTRY_NONE;

@@ -13,6 +13,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import ucode_sim as sim  # noqa: E402
 
 from ucode_batch_decomp import batch_decompress  # noqa: E402
+from ucode_pallas_batch import batch_routine_pa, batch_subroutines_pa  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 ADDR_W = 14
@@ -2615,6 +2616,16 @@ class Program:
         sw_release(a)
         sw_encode(a)
         sw_encode_u(a)
+
+        # its BATCH after every other routine, for the same reason
+        for curve in sim.CURVES:
+            if curve in sim.EDWARDS:
+                continue
+            tag = CURVE_TAGS[curve.index]
+            a.label("MODE_BATCH_" + tag)
+            self.entries[(sim.MODES["MODE_BATCH"], curve.index)] = "MODE_BATCH_" + tag
+            batch_routine_pa(a, tag)
+            batch_subroutines_pa(a, curve)
         a.resolve()
         self.words = a.words
         self.labels = a.labels

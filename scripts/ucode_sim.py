@@ -172,6 +172,7 @@ SRC_OPHI = PK.src["SRC_OPHI"]
 
 BATCH_COUNTS = (1, 2, 3, 4, 5, 8)
 BATCH_TIMED = (1, 2, 8, 16, 32, 64)
+BATCH_BUDGET = {("pallas", 64): 400000}
 BATCH_PHASES = {"batch_reduce": "reduction", "batch_decomp": "decompression", "batch_tables": "tables", "batch_fwd": "normalization",
                 "batch_main": "main loop", "batch_join": "finish"}
 FLAG_RES = 16
@@ -599,6 +600,8 @@ class Weierstrass:
 
     def neg(self, pt):
         return None if pt is None else (pt[0], (-pt[1]) % self.p)
+
+    batch_decode = decode
 
     def comb_row(self, pt):
         """Slot rows of an affine comb entry: x, y and a copy of x."""
@@ -1220,7 +1223,9 @@ class Machine:
             self.bank[mul["dst"]] = product
 
     def booth_read(self, param):
-        """Scalar row of the base, then entry |d| of window [loop 0] or the identity rows."""
+        """Scalar row of the base, then entry |d| of window [loop 0] or the identity
+        rows. On a Weierstrass curve a zero digit reads entry 1, marked empty in
+        bit 1 of coordinate 3."""
         base = self.batch_base_of(param)
         w = self.counters[0]
         if not 0 <= w < 64:
@@ -1229,8 +1234,9 @@ class Machine:
         if srow not in self.ram:
             raise SimError("read of unwritten row %d" % srow)
         d = booth_digit(self.ram[srow], w)
-        if d:
-            row = self.record_row(base, 2 + 3 * (abs(d) - 1))
+        empty = d == 0 and isinstance(self.curve, Weierstrass)
+        if d or empty:
+            row = self.record_row(base, 2 + 3 * (max(abs(d), 1) - 1))
         else:
             row = self.scratch(BATCH_IDENT)
         self.rows.append((srow, 1, 0))
@@ -1240,7 +1246,7 @@ class Machine:
             if row + c not in self.ram:
                 raise SimError("read of unwritten row %d" % (row + c))
             half[c] = self.ram[row + c]
-        half[3] = int(d < 0)
+        half[3] = int(d < 0) | int(empty) << 1
 
     def run(self, entry, limit=3000000):
         pc = entry
@@ -1592,10 +1598,11 @@ class Checker:
             return machine
         if machine.first_index != 127:
             self.fail(name, "%s first index %d without a rejected base" % (what, machine.first_index))
-        total = (0, 1)
+        total = curve.zero
         for pt, c in zip(points, scalars):
             total = curve.add(total, curve.mul(c % curve.l, pt))
-        mismatch = curve.mul(8, total) != (0, 1)
+        cofactor = 1 if isinstance(curve, Weierstrass) else 8
+        mismatch = curve.mul(cofactor, total) != curve.zero
         if machine.mismatch != mismatch:
             self.fail(name, "%s mismatch %d expected %d" % (what, machine.mismatch, mismatch))
         if machine.result != curve.encode(total):
@@ -1612,8 +1619,7 @@ class Checker:
         names = {index: label for label, index in self.program.labels.items()}
         starts = {}
         for target, start, _, depth in machine.profile:
-            phase = BATCH_PHASES.get(names[target].rsplit("_", 1)[0] if names[target].startswith(
-                "batch_decomp") else names[target])
+            phase = BATCH_PHASES.get(re.sub(r"_(ed|jj|pa)$", "", names[target]))
             if depth == 1 and phase and phase not in starts:
                 starts[phase] = start
         order = sorted(starts, key=starts.get)
@@ -1649,6 +1655,8 @@ class Checker:
             for i in range(min(n, len(special))):
                 c[(i * 7) % n] = special[i]
             cases.append(("random", [curve.encode(pt) for pt in pts], c))
+        if isinstance(curve, Weierstrass):
+            return cases + self.weierstrass_batch_cases(curve, valid, related, big)
 
         # a torsion component, scalar l + 1, and a related sum with torsion
         n = 4
@@ -1687,14 +1695,69 @@ class Checker:
             cases.append(("related", encs, c))
         return cases
 
+    def weierstrass_batch_cases(self, curve, valid, related, big):
+        """BATCH cases of a Weierstrass curve beyond those of every curve: zero
+        digits in every window at every position of a group, the four rejects,
+        and the larger counts."""
+        rng = self.rng
+        l, p = curve.l, curve.p
+        cases = []
+
+        # base i clears the five bits of window w when w + i / 4 is even
+        def sparse(i):
+            c = rng.getrandbits(curve.l.bit_length() - 2)
+            for w in range(64):
+                if (w + i // 4) % 2 == 0:
+                    c &= ~(0x1F << (4 * w) >> 1)
+            return c
+        r = [rng.randrange(1, l) for _ in range(8)]
+        c = [sparse(i) for i in range(8)]
+        cases.append(("random, zero digits", [curve.encode(curve.mul(ri, curve.g)) for ri in r], list(c)))
+        rest = sum(ci * ri for ci, ri in zip(c[:7], r[:7])) % l
+        c[7] = (-rest * pow(r[7], -1, l)) % l
+        cases.append(("related, zero digits", [curve.encode(curve.mul(ri, curve.g)) for ri in r], c))
+
+        # rejected bases at the first, a middle and the last index
+        while True:
+            square = rng.randrange(p)
+            if curve.y_of(square) is None:
+                break
+        bad = [("x>=p", (p + rng.randrange((1 << 255) - p)) | (rng.getrandbits(1) << 255)),
+               ("non-square", square | (rng.getrandbits(1) << 255)), ("identity", 0), ("x=0 sign", 1 << 255)]
+        for k, (why, enc) in enumerate(bad):
+            for n in (1, 5, 8):
+                for index in sorted({0, n // 2, n - 1}):
+                    encs = [curve.encode(pt) for pt in valid(n)]
+                    encs[index] = enc
+                    if index < n - 1 and n > 4:
+                        encs[n - 1] = bad[(k + 1) % len(bad)][1]
+                    cases.append(("reject %s at %d" % (why, index), encs,
+                                  [rng.getrandbits(256) for _ in range(n)]))
+        for n in (16, 32):
+            pts, c = related(n)
+            cases.append(("related", [curve.encode(pt) for pt in pts], c))
+        if big:
+            pts, c = related(64)
+            c[63] = c[63] % l
+            cases.append(("related", [curve.encode(pt) for pt in pts], c))
+        return cases
+
     def check_batches(self, curve, big):
         digits = set()
+        empty = set()
         for label, encodings, scalars in self.batch_cases(curve, BATCH_COUNTS, big):
-            for c in scalars:
+            for i, c in enumerate(scalars):
                 digits.update(booth_digit(c % curve.l, w) for w in range(64))
-            self.check_batch(curve, encodings, scalars, label)
+                empty.update((w, i % 4) for w in range(64) if booth_digit(c % curve.l, w) == 0)
+            machine = self.check_batch(curve, encodings, scalars, label)
+            budget = BATCH_BUDGET.get((curve.name, len(encodings)))
+            count = self.count("MODE_BATCH_%d" % len(encodings), curve.index)
+            if machine and budget and count > budget:
+                self.fail("MODE_BATCH", "%s n=%d count %d above %d" % (curve.name, len(encodings), count, budget))
         if digits != set(range(-8, 9)):
             self.fail("MODE_BATCH", "%s digits %s not covered" % (curve.name, sorted(digits)))
+        if isinstance(curve, Weierstrass) and len(empty) != 4 * 64:
+            self.fail("MODE_BATCH", "%s zero digits in %d of the 256 windows and positions" % (curve.name, len(empty)))
 
     def ped_pool(self, curve):
         """Eight generator slots with random masks, and the RAM that holds them."""
