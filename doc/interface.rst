@@ -11,8 +11,8 @@ Badile-ECP interface datasheet
 
 Badile-ECP computes Pedersen commitments and twisted-Edwards scalar products
 on the Jubjub and Ed25519 curves, and the same products and commitments on
-Pallas, a short-Weierstrass curve, in every mode but VARMUL and BATCH
-(section 6.10). The host places 64-byte descriptors in one
+Pallas, a short-Weierstrass curve, in every mode but VARMUL (section
+6.10). The host places 64-byte descriptors in one
 ring per context in system memory and writes a producer index. Each of the two
 contexts fetches its descriptors in ring order, reads the operands, runs the
 job on a fixed schedule and writes a 32-byte result and an 8-byte status word
@@ -278,7 +278,7 @@ A descriptor that fails any check below ends with status BAD_DESC. The engine
 writes that status word, advances CONS and fetches nothing else for it.
 
 * The mode is 0 to 8 and the curve is 0 to 2. Curve 2 (Pallas) is refused
-  in VARMUL and BATCH.
+  in VARMUL.
 * COMMIT2 has base count 2, COMMITN has base count 1 to 8 and BATCH has base
   count 1 to 64.
 * PEDHASH has N from 1 to 1,512, commit byte 0 or 1, output byte 0 or 1,
@@ -478,13 +478,22 @@ computes on groups of four bases and fills the missing records of the last
 group itself with the generator and scalar 0. The counts are listed in the
 README.
 
+On Pallas the group has prime order q and cofactor 1, so the status is OK
+when S itself is the identity, whose result is 32 zero bytes, and MISMATCH
+when it is not. A base is decoded by the rules of section 6.10 and is
+rejected when x is at or above p or x^3 + 5 is not a square, which covers
+x = 0 and the identity's encoding. There is no test of 8P_i. A rejected
+base is replaced by the generator and ends the job with INVALID and the
+lowest rejected index, as on the other curves.
+
 The records and the tables of a batch lie in a batch area of 1,664 table-RAM
 rows after the scratch rows of both contexts, starting at row 384 N + 256 with
 N the number of table slots. Record i takes the 26 rows from 26 i on: the
 encoding of P_i in row 0, c_i in row 1 (c_i mod l once the compute phase has
 reduced it) and the entries e P_i for e = 1 to 8 in rows 2 + 3 (e - 1) to
 4 + 3 (e - 1), in affine-Niels form in the order of section 6.3 once the
-tables are normalized. Each row carries parity like every table-RAM row, and
+tables are normalized. On Pallas the three rows of an entry hold the affine
+x, y and x again, as its comb entries do. Each row carries parity like every table-RAM row, and
 a parity error in a row of the area is a fault of the reading context (section
 7.3). The area holds public values only and is not cleared.
 
@@ -672,8 +681,8 @@ has order q, so there is no subgroup test. A rejected point ends VALIDATE
 and BUILD with INVALID, no alarm and the compute count of a valid point, and
 BUILD then leaves its slot EMPTY.
 
-Pallas runs COMMIT2, COMMITN, BUILD, REDUCE, VALIDATE, HASH and PEDHASH
-with the rules of the other curves and q in place of l. The rules that
+Pallas runs COMMIT2, COMMITN, BUILD, REDUCE, VALIDATE, HASH, PEDHASH and
+BATCH with the rules of the other curves and q in place of l. The rules that
 differ are these:
 
 * The sum of a commitment may be the identity (for example v = r = 0), and
@@ -689,9 +698,11 @@ differ are these:
   result must lie on the curve, and if Z = 0, X and the affine x and y must
   be 0. Every entry that BUILD writes must lie on the curve. A failed check
   is a fault (section 7.3).
+* The verdict of BATCH is taken on S, not on 8S, and every normalized
+  entry of its tables must lie on the curve, a failed entry being a fault
+  (section 7.3).
 
-A descriptor with curve 2 in VARMUL or BATCH ends with BAD_DESC (section
-5.3). The compute count of each mode is a constant per base count, listed in
+A descriptor with curve 2 in VARMUL ends with BAD_DESC (section 5.3). The compute count of each mode is a constant per base count, listed in
 the README, and REDUCE and HASH take the counts of the other curves.
 
 7. Errors, abort and alarm
