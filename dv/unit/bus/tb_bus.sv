@@ -1233,11 +1233,17 @@ module tb_bus;
     desc_raw_t raw;
     exp_t e;
     int rules;
-    mode_e pallas_refused[2] = '{MODE_VARMUL, MODE_BATCH};
-    mode_e pallas_taken[7] = '{
-        MODE_REDUCE, MODE_VALIDATE, MODE_HASH, MODE_BUILD, MODE_COMMIT2, MODE_COMMITN, MODE_PEDHASH
+    mode_e pallas_taken[8] = '{
+        MODE_REDUCE,
+        MODE_VALIDATE,
+        MODE_HASH,
+        MODE_BUILD,
+        MODE_COMMIT2,
+        MODE_COMMITN,
+        MODE_PEDHASH,
+        MODE_BATCH
     };
-    rules = 39;
+    rules = 38;
     for (int rule = 0; rule < rules; rule++) begin
       unique case (rule)
         0: begin
@@ -1382,21 +1388,21 @@ module tb_bus;
           make_job(1, MODE_BATCH, raw, e);
           raw = set_byte(raw, 48 + $urandom_range(15), 8'h04);
         end
-        // Pallas in every mode that refuses it, and curves above 2
-        34, 35: begin
-          make_job(1, pallas_refused[rule-34], raw, e);
+        // Pallas in the mode that refuses it, and curves above 2
+        34: begin
+          make_job(1, MODE_VARMUL, raw, e);
           raw = set_byte(raw, 1, 8'd2);
         end
-        36: begin
-          make_job(1, pallas_taken[$urandom_range(6)], raw, e);
+        35: begin
+          make_job(1, pallas_taken[$urandom_range(7)], raw, e);
           raw = set_byte(raw, 1, 8'd3);
         end
-        37: begin
-          make_job(1, pallas_taken[$urandom_range(6)], raw, e);
+        36: begin
+          make_job(1, pallas_taken[$urandom_range(7)], raw, e);
           raw = set_byte(raw, 1, 8'h02 | (8'h04 << $urandom_range(5)));
         end
-        38: begin
-          make_job(1, pallas_taken[$urandom_range(6)], raw, e);
+        37: begin
+          make_job(1, pallas_taken[$urandom_range(7)], raw, e);
           raw = set_byte(raw, 1, 8'hff);
         end
         default: begin
@@ -1409,7 +1415,7 @@ module tb_bus;
 
       // A legal neighbour: Pallas in a mode that takes it
       if (rule >= 34) begin
-        make_job(1, pallas_taken[rule%7], raw, e);
+        make_job(1, pallas_taken[rule%8], raw, e);
         raw = set_byte(raw, 1, 8'd2);
         push_job(1, raw, e);
         continue;

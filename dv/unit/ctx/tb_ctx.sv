@@ -565,9 +565,9 @@ module tb_ctx;
     endcase
   endfunction
 
-  // Pallas runs every mode but VARMUL and BATCH so far
+  // Pallas runs every mode but VARMUL so far
   function automatic bit curve_refused(input bdl_desc_t d);
-    return (d.curve == CURVE_PALLAS) && (d.mode inside {MODE_VARMUL, MODE_BATCH});
+    return (d.curve == CURVE_PALLAS) && (d.mode == MODE_VARMUL);
   endfunction
 
   // Entropy words of a job, counted independently of the package function
@@ -1236,7 +1236,7 @@ module tb_ctx;
     int scalars;
     int bits;
     int curves;
-    curves         = (mode inside {MODE_VARMUL, MODE_BATCH}) ? 2 : 3;
+    curves         = (mode == MODE_VARMUL) ? 2 : 3;
     job_desc       = '0;
     job_desc.mode  = mode;
     job_desc.curve = curve_e'($urandom_range(0, curves - 1));
@@ -1468,7 +1468,7 @@ module tb_ctx;
     };
     for (int c = 0; c < 3; c++) begin
       foreach (modes[m]) begin
-        if (c == 2 && (modes[m] inside {MODE_VARMUL, MODE_BATCH})) continue;
+        if (c == 2 && modes[m] == MODE_VARMUL) continue;
         for (int n = 1; n <= ((modes[m] == MODE_COMMITN) ? 8 : 1); n++) begin
           random_job(modes[m]);
           job_desc.curve = curve_e'(c);
