@@ -596,14 +596,11 @@ package bdl_pkg;
     endcase
   endfunction
 
-  // Modes that a curve runs, by the engine's mode. Pallas runs every mode
-  // but BATCH so far, and the ring refuses it in BATCH.
+  // Modes that a curve runs, by the engine's mode. Every curve runs every
+  // mode, and the unused curve code is refused.
   function automatic logic curve_mode_ok(input mode_e mode, input curve_e curve);
     unique case (curve)
-      CURVE_ED25519, CURVE_JUBJUB: return 1'b1;
-      CURVE_PALLAS:
-      return mode inside {MODE_REDUCE, MODE_HASH, MODE_VALIDATE, MODE_BUILD, MODE_COMMIT2,
-                          MODE_COMMITN, MODE_VARMUL, MODE_PEDHASH, MODE_PEDHASH_U};
+      CURVE_ED25519, CURVE_JUBJUB, CURVE_PALLAS: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction

@@ -14,6 +14,7 @@ import ucode_sim as sim  # noqa: E402
 
 import ucode_pallas_varmul as pallas_varmul  # noqa: E402
 from ucode_batch_decomp import batch_decompress  # noqa: E402
+from ucode_pallas_batch import batch_routine_pa, batch_subroutines_pa  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 ADDR_W = 14
@@ -2617,7 +2618,7 @@ class Program:
         sw_encode(a)
         sw_encode_u(a)
 
-        # its VARMUL after every other routine, for the same reason
+        # its VARMUL and BATCH after every other routine, for the same reason
         for curve in sim.CURVES:
             if curve in sim.EDWARDS:
                 continue
@@ -2626,6 +2627,10 @@ class Program:
             self.entries[(sim.MODES["MODE_VARMUL"], curve.index)] = "MODE_VARMUL_" + tag
             pallas_varmul.job(a, tag)
             pallas_varmul.varmul(a, curve)
+            a.label("MODE_BATCH_" + tag)
+            self.entries[(sim.MODES["MODE_BATCH"], curve.index)] = "MODE_BATCH_" + tag
+            batch_routine_pa(a, tag)
+            batch_subroutines_pa(a, curve)
         a.resolve()
         self.words = a.words
         self.labels = a.labels
