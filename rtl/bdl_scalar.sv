@@ -247,7 +247,9 @@ module bdl_scalar
   scalar_t [MAX_BASES-1:0] scalar_q;
   word_t resolve_data;
 
-  // The top word is narrower than WORD_W, so the resolve writes bit by bit
+  // The top word is narrower than WORD_W, so the resolve writes bit by bit.
+  // The register loop stays outside the bit loop, because a register index
+  // inside it elaborates into a write of all eight registers for every bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scalar_q <= '0;
@@ -257,10 +259,12 @@ module bdl_scalar
       if (we_i) begin
         scalar_q[wr_idx_i] <= SCALAR_W'(wr_data_i);
       end
-      if (resolve_step) begin
-        for (int unsigned i = 0; i < SCALAR_W; i++) begin
-          if (resolve_word == WordIdxW'(i / WORD_W)) begin
-            scalar_q[blind_idx_q][i] <= resolve_data[i%WORD_W];
+      for (int unsigned b = 0; b < MAX_BASES; b++) begin
+        if (resolve_step && (blind_idx_q == ScalarIdxW'(b))) begin
+          for (int unsigned i = 0; i < SCALAR_W; i++) begin
+            if (resolve_word == WordIdxW'(i / WORD_W)) begin
+              scalar_q[b][i] <= resolve_data[i%WORD_W];
+            end
           end
         end
       end
