@@ -1218,8 +1218,11 @@ corrupts data or hangs a job in normal operation.
   `make gate` run the synthesized two-slot netlist without timing.
 - The model of the `zero_eng` proof grew with the three curves and the
   wider scalar unit, and the proof took about 57 minutes in the `.ci/run`
-  of release 1.4.2 on a loaded eight-core machine (55 s in release 1.4.1),
-  so a two-core `.ci/run` may exceed its limit. No two-core run was made.
+  of release 1.4.2 on a loaded eight-core machine (55 s in release 1.4.1).
+  The scalar unit now writes its blinding resolve with a constant register
+  index and the proof cuts the constant tables (`dv/formal/README.rst`,
+  section 3.2), and `taskset -c 6 make formal-zero_eng` took 44 s on one
+  core, against 2,242 s before. No two-core `.ci/run` was made.
 - The formal proofs leave out the following (`dv/formal/README.rst`,
   sections 2.5 and 3.4). Ring order is proved as safety only, so that every
   descriptor is eventually fetched and answered rests on the tests. The
