@@ -1008,12 +1008,12 @@ package bdl_ref_pallas_pkg;
   endfunction
 
   // The job model on Pallas: REDUCE and HASH mod q, VALIDATE by the
-  // decompression rules, BAD_DESC in VARMUL and BATCH and for a curve past
+  // decompression rules, BAD_DESC in VARMUL and for a curve past
   // Pallas, and the Edwards curves as before
   function automatic int unsigned pallas_check_job_model();
     /*verilator no_inline_task*/
     int unsigned errors = 0;
-    mode_e refused[2] = '{MODE_VARMUL, MODE_BATCH};
+    mode_e refused[1] = '{MODE_VARMUL};
     fe_t invalid[4] = '{'0, PALLAS_P, fe_t'(1) << 255, pallas_non_square_enc()};
     bdl_desc_t desc = '0;
     opnd_t opnd = '0;

@@ -151,11 +151,11 @@ package bdl_ref_pkg;
   endfunction
 
   // Curve byte of a descriptor that the ring refuses in its mode: a value
-  // past Pallas, or Pallas in VARMUL or BATCH
+  // past Pallas, or Pallas in VARMUL
   function automatic logic curve_refused(input logic [7:0] curve, input mode_e mode);
     /*verilator no_inline_task*/
     if (curve > 8'(CURVE_PALLAS)) return 1'b1;
-    return curve == 8'(CURVE_PALLAS) && mode inside {MODE_VARMUL, MODE_BATCH};
+    return curve == 8'(CURVE_PALLAS) && mode == MODE_VARMUL;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -2189,7 +2189,8 @@ package bdl_ref_pkg;
   endfunction
 
   // Outcome of a batch on n records: descriptor checks, the first rejected
-  // base, then S = sum (c_i mod l) P_i and the verdict on 8 S
+  // base, then S = sum (c_i mod l) P_i and the verdict on 8 S, or on S for
+  // Pallas
   function automatic batch_expect_t expect_batch(input bdl_desc_t desc,
                                                  input batch_records_t recs);
     /*verilator no_inline_task*/
@@ -2200,6 +2201,8 @@ package bdl_ref_pkg;
     batch_points_t base;
     decoded_t dec;
     point_t sum;
+    pallas_decoded_t pallas_dec;
+    pallas_pt_t pallas_sum;
 
     res.code = ST_OK;
     res.has_result = 1'b0;
@@ -2211,6 +2214,24 @@ package bdl_ref_pkg;
         desc.key_sel[0].en || desc.key_sel[1].en || desc.opnd_addr[2:0] != '0 ||
         desc.status_addr[2:0] != '0 || desc.result_addr[4:0] != '0) begin
       res.code = ST_BAD_DESC;
+      return res;
+    end
+
+    // Pallas bases and sum
+    if (c == CURVE_PALLAS) begin
+      pallas_sum = pallas_identity();
+      for (int unsigned i = 0; i < n; i++) begin
+        pallas_dec = pallas_decode(recs[i].enc);
+        if (pallas_dec.verdict != PALLAS_DEC_OK) begin
+          res.code  = ST_INVALID;
+          res.index = 8'(i);
+          return res;
+        end
+        pallas_sum = pallas_add(pallas_sum, pallas_mul_mod(recs[i].scalar, pallas_dec.pt));
+      end
+      res.has_result = 1'b1;
+      res.result = pallas_encode(pallas_sum);
+      res.code = pallas_sum.identity ? ST_OK : ST_MISMATCH;
       return res;
     end
 

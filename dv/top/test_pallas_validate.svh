@@ -83,7 +83,7 @@
         if (queue_jobs[k][i].sw.code == ST_BAD_DESC) refused++;
       end
     end
-    if (refused != 2 * 9) fail($sformatf("%0d descriptors refused, expected 18", refused));
+    if (refused != 2 * 8) fail($sformatf("%0d descriptors refused, expected 16", refused));
     for (int k = 0; k < 2; k++) begin
       foreach (queue_jobs[k][i]) begin
         if (queue_jobs[k][i].desc.curve == CURVE_PALLAS &&
