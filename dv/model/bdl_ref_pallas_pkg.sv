@@ -1008,12 +1008,12 @@ package bdl_ref_pallas_pkg;
   endfunction
 
   // The job model on Pallas: REDUCE and HASH mod q, VALIDATE by the
-  // decompression rules, BAD_DESC in VARMUL and BATCH and for a curve past
-  // Pallas, and the Edwards curves as before
+  // decompression rules, BAD_DESC in VARMUL and for a curve past Pallas,
+  // and the Edwards curves as before
   function automatic int unsigned pallas_check_job_model();
     /*verilator no_inline_task*/
     int unsigned errors = 0;
-    mode_e refused[2] = '{MODE_VARMUL, MODE_BATCH};
+    mode_e refused[1] = '{MODE_VARMUL};
     fe_t invalid[4] = '{'0, PALLAS_P, fe_t'(1) << 255, pallas_non_square_enc()};
     bdl_desc_t desc = '0;
     opnd_t opnd = '0;
@@ -1473,6 +1473,221 @@ package bdl_ref_pallas_pkg;
   endfunction
 
   // --------------------------------------------------------------------------
+  // BATCH job model
+  // --------------------------------------------------------------------------
+  // A batch descriptor on Pallas of n records
+  function automatic bdl_desc_t pallas_batch_desc(input int unsigned n);
+    /*verilator no_inline_task*/
+    bdl_desc_t desc = '0;
+    desc.mode = MODE_BATCH;
+    desc.curve = CURVE_PALLAS;
+    desc.num_bases = base_idx_t'(n);
+    return desc;
+  endfunction
+
+  // The job model of BATCH on Pallas against the standalone model and the
+  // Booth walk: random sums, sums that cancel, corner scalars, every
+  // rejection at the first, a middle and the last index, and the refused
+  // shapes
+  function automatic int unsigned pallas_check_batch_model();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    int unsigned n;
+    int unsigned at;
+    fe_t corner[6] = '{'0, PALLAS_Q - fe_t'(1), PALLAS_Q, PALLAS_Q + fe_t'(1), '1, fe_t'(1)};
+    fe_t rejected[6] = '{PALLAS_P, {1'b1, PALLAS_P[254:0] + 255'd1}, {1'b0, {255{1'b1}}},
+                          fe_t'(1) << 255, '0, pallas_non_square_enc()};
+    bdl_desc_t desc;
+    batch_records_t recs = '{default: '0};
+    batch_scalars_t c;
+    batch_scalars_t enc;
+    pallas_points_t base;
+    batch_expect_t res;
+    pallas_batch_expect_t alone;
+    pallas_pt_t pt;
+
+    // Random records, and the same closed by a last record c_n P_n = -S
+    for (int round = 0; round < 3; round++) begin
+      n = (round == 0) ? 1 : (round == 1) ? 5 : 9;
+      for (int unsigned i = 0; i < n; i++) begin
+        base[i] = (i == 0) ? pallas_generator() : pallas_rand_point();
+        enc[i] = pallas_encode(base[i]);
+        c[i] = (i < 6 && round == 2) ? corner[i] : rand_fe();
+        recs[i] = '{scalar: c[i], enc: enc[i]};
+      end
+      res = expect_batch(pallas_batch_desc(n), recs);
+      alone = pallas_batch(n, c, enc);
+      pt = pallas_batch_walk(n, c, base);
+      if (res.code != alone.code || res.result != alone.result || !res.has_result ||
+          res.result != pallas_encode(pt) || (res.code == ST_OK) != pt.identity) begin
+        $display("MODEL Pallas: BATCH of %0d gives code %h and %h, the walk %h", n, res.code,
+                 res.result, pallas_encode(pt));
+        errors++;
+      end
+
+      // T of the first n - 1 records, then T (q - 1) as the last record
+      alone = pallas_batch(n - 1, c, enc);
+      recs[n-1] = alone.result == '0 ? '{scalar: PALLAS_Q, enc: enc[n-1]} :
+          '{scalar: PALLAS_Q - fe_t'(1), enc: alone.result};
+      res = expect_batch(pallas_batch_desc(n), recs);
+      if (res.code != ST_OK || !res.has_result || res.result != '0) begin
+        $display("MODEL Pallas: BATCH of %0d closed to the identity gives code %h and %h", n,
+                 res.code, res.result);
+        errors++;
+      end
+    end
+
+    // c and q - c on one point, all scalars 0, and c = q
+    pt = pallas_rand_point();
+    c[0] = rand_fe();
+    recs[0] = '{scalar: c[0], enc: pallas_encode(pt)};
+    recs[1] = '{scalar: PALLAS_Q - pallas_s_reduce(c[0]), enc: pallas_encode(pt)};
+    recs[2] = '{scalar: '0, enc: pallas_encode(pallas_rand_point())};
+    recs[3] = '{scalar: PALLAS_Q, enc: pallas_encode(pallas_generator())};
+    res = expect_batch(pallas_batch_desc(4), recs);
+    if (res.code != ST_OK || !res.has_result || res.result != '0) begin
+      $display("MODEL Pallas: c P + (q - c) P + 0 Q + q G gives code %h and %h", res.code,
+               res.result);
+      errors++;
+    end
+
+    // Each rejection at the first, a middle and the last index, with a
+    // later rejection of another kind that must not count
+    for (int kind = 0; kind < 6; kind++) begin
+      for (int place = 0; place < 3; place++) begin
+        n = 7;
+        at = (place == 0) ? 0 : (place == 1) ? 3 : n - 1;
+        for (int unsigned i = 0; i < n; i++) begin
+          recs[i] = '{scalar: rand_fe(), enc: pallas_encode(pallas_rand_point())};
+        end
+        recs[at].enc = rejected[kind];
+        if (at + 1 < n) recs[at+1].enc = rejected[(kind+1)%6];
+        res = expect_batch(pallas_batch_desc(n), recs);
+        if (res.code != ST_INVALID || res.index != 8'(at) || res.has_result) begin
+          $display("MODEL Pallas: rejection %0d at %0d gives code %h index %0d", kind, at,
+                   res.code, res.index);
+          errors++;
+        end
+      end
+    end
+
+    // Refused shapes
+    for (int shape = 0; shape < 4; shape++) begin
+      desc = pallas_batch_desc((shape == 0) ? 0 : (shape == 1) ? BATCH_MAX + 1 : 4);
+      if (shape == 2) desc.key_sel[0] = '{en: 1'b1, slot: 3'd0, scalar: 3'd0};
+      if (shape == 3) desc.result_addr = 64'd8;
+      if (expect_batch(desc, recs).code != ST_BAD_DESC) begin
+        $display("MODEL Pallas: refused BATCH shape %0d is taken", shape);
+        errors++;
+      end
+    end
+    if (curve_refused(8'(CURVE_PALLAS), MODE_BATCH) || !curve_refused(8'd3, MODE_BATCH)) begin
+      $display("MODEL Pallas: the curve rule of BATCH is wrong");
+      errors++;
+    end
+    return errors;
+  endfunction
+
+  // Records of the vector file where a batch applies: a valid encoding times
+  // q is the identity, a rejected encoding at index 1 gives INVALID there, a
+  // mul record is a batch of one and an add record of two points a batch of
+  // two with scalars 1
+  function automatic int unsigned pallas_check_batch_vectors(input string path);
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    int unsigned checked = 0;
+    int unsigned line_no = 0;
+    pallas_words_t words;
+    batch_records_t recs = '{default: '0};
+    batch_expect_t res;
+    string line;
+    fe_t enc[3];
+    fe_t k;
+    logic [2:0] ok;
+    logic parsed;
+    int fd;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("MODEL cannot open %s", path);
+      return 1;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      line_no++;
+      if (line.len() > 0 && line[0] == "#") continue;
+      words = pallas_split(line, parsed);
+      if (!parsed || words.size() < 3) continue;
+      ok = '1;
+      res = '{code: ST_NONE, has_result: 1'b0, result: '0, index: '0};
+      if (words[0] == "valid") begin
+        enc[0] = pallas_hex_enc(words[1], ok[0]);
+        recs[0] = '{scalar: PALLAS_Q, enc: enc[0]};
+        res = expect_batch(pallas_batch_desc(1), recs);
+        if (ok[0] && (res.code != ST_OK || res.result != '0)) begin
+          $display("MODEL %s line %0d: q P in a batch gives code %h", path, line_no, res.code);
+          errors++;
+        end
+        checked++;
+      end else if (words[0] == "invalid") begin
+        enc[0] = pallas_hex_enc(words[1], ok[0]);
+        recs[0] = '{scalar: rand_fe(), enc: pallas_encode(pallas_rand_point())};
+        recs[1] = '{scalar: rand_fe(), enc: enc[0]};
+        recs[2] = '{scalar: rand_fe(), enc: '0};
+        res = expect_batch(pallas_batch_desc(3), recs);
+        if (ok[0] && (res.code != ST_INVALID || res.index != 8'd1 || res.has_result)) begin
+          $display("MODEL %s line %0d: a rejected base gives code %h index %0d", path, line_no,
+                   res.code, res.index);
+          errors++;
+        end
+        checked++;
+      end else if (words[0] == "mul" && words.size() == 4) begin
+        k = fe_t'(pallas_hex(words[1], 64, ok[0]));
+        enc[0] = pallas_hex_enc(words[2], ok[1]);
+        enc[1] = pallas_hex_enc(words[3], ok[2]);
+        if (ok == '1 && pallas_decode(enc[0]).verdict == PALLAS_DEC_OK) begin
+          recs[0] = '{scalar: k, enc: enc[0]};
+          res = expect_batch(pallas_batch_desc(1), recs);
+          if (res.result != enc[1] || !res.has_result ||
+              res.code != ((enc[1] == '0) ? ST_OK : ST_MISMATCH)) begin
+            $display("MODEL %s line %0d: a batch of one gives code %h and %h", path, line_no,
+                     res.code, res.result);
+            errors++;
+          end
+          checked++;
+        end
+      end else if (words[0] == "add" && words.size() == 4) begin
+        for (int i = 0; i < 3; i++) enc[i] = pallas_hex_enc(words[1+i], ok[i]);
+        if (ok == '1 && pallas_decode(enc[0]).verdict == PALLAS_DEC_OK &&
+            pallas_decode(enc[1]).verdict == PALLAS_DEC_OK) begin
+          recs[0] = '{scalar: fe_t'(1), enc: enc[0]};
+          recs[1] = '{scalar: fe_t'(1) + PALLAS_Q, enc: enc[1]};
+          res = expect_batch(pallas_batch_desc(2), recs);
+          if (res.result != enc[2] || !res.has_result ||
+              res.code != ((enc[2] == '0) ? ST_OK : ST_MISMATCH)) begin
+            $display("MODEL %s line %0d: a batch of two gives code %h and %h", path, line_no,
+                     res.code, res.result);
+            errors++;
+          end
+          checked++;
+        end
+      end
+      if (ok != '1) begin
+        $display("MODEL %s line %0d: a field does not parse", path, line_no);
+        errors++;
+      end
+    end
+    $fclose(fd);
+    if (checked == 0) begin
+      $display("MODEL %s holds no record that a batch applies to", path);
+      errors++;
+    end
+    $display("MODEL %0d Pallas records of %s checked as batches", checked, path);
+    return errors;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Self-check
   // --------------------------------------------------------------------------
   // Stops the run before a test trusts a wrong constant
@@ -1499,8 +1714,11 @@ package bdl_ref_pallas_pkg;
       $fatal(1, "MODEL Pallas encoding and job check failed with %0d errors", errors);
     end
     $display("MODEL Pallas encodings and jobs checked");
+    errors = pallas_check_batch_model();
+    if (errors != 0) $fatal(1, "MODEL Pallas BATCH check failed with %0d errors", errors);
+    $display("MODEL Pallas BATCH job model checked");
     void'($value$plusargs("pallas_vectors=%s", path));
-    errors = pallas_check_vectors(path);
+    errors = pallas_check_vectors(path) + pallas_check_batch_vectors(path);
     if (errors != 0) $fatal(1, "MODEL Pallas vector check failed with %0d errors", errors);
     $display("MODEL Pallas vectors checked");
   endtask

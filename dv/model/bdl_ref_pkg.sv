@@ -151,10 +151,11 @@ package bdl_ref_pkg;
   endfunction
 
   // Curve byte of a descriptor that the ring refuses in its mode: a value
-  // past Pallas, or Pallas in VARMUL or BATCH
+  // past Pallas, or Pallas in VARMUL
   function automatic logic curve_refused(input logic [7:0] curve, input mode_e mode);
     /*verilator no_inline_task*/
     if (curve > 8'(CURVE_PALLAS)) return 1'b1;
+    if (mode == MODE_BATCH) return 1'b0;
     return curve == 8'(CURVE_PALLAS) && mode inside {MODE_VARMUL, MODE_BATCH};
   endfunction
 
@@ -2188,6 +2189,50 @@ package bdl_ref_pkg;
     return acc;
   endfunction
 
+  // Sum of k_i P_i on Pallas by one shared double-and-add over the bits of
+  // every k_i
+  function automatic pallas_pt_t pallas_batch_sum(input int unsigned n, input batch_scalars_t k,
+                                                  input pallas_pt_t base[BATCH_MAX]);
+    /*verilator no_inline_task*/
+    pallas_pt_t acc = pallas_identity();
+    for (int b = FE_W - 1; b >= 0; b--) begin
+      acc = pallas_dbl(acc);
+      for (int unsigned i = 0; i < n; i++) begin
+        if (k[i][b]) acc = pallas_add(acc, base[i]);
+      end
+    end
+    return acc;
+  endfunction
+
+  // Pallas batch on n checked records: the first base that does not decode
+  // (x at or above p, a non-square, the identity's encoding), then
+  // S = sum (c_i mod q) P_i, OK when S is the identity. The cofactor is 1.
+  function automatic batch_expect_t pallas_expect_batch(input int unsigned n,
+                                                        input batch_records_t recs);
+    /*verilator no_inline_task*/
+    batch_expect_t res = '{code: ST_OK, has_result: 1'b0, result: '0, index: '0};
+    batch_scalars_t k;
+    pallas_pt_t base[BATCH_MAX];
+    pallas_decoded_t dec;
+    pallas_pt_t sum;
+
+    for (int unsigned i = 0; i < n; i++) begin
+      dec = pallas_decode(recs[i].enc);
+      if (dec.verdict != PALLAS_DEC_OK) begin
+        res.code  = ST_INVALID;
+        res.index = 8'(i);
+        return res;
+      end
+      base[i] = dec.pt;
+      k[i] = pallas_s_reduce(recs[i].scalar);
+    end
+    sum = pallas_batch_sum(n, k, base);
+    res.has_result = 1'b1;
+    res.result = pallas_encode(sum);
+    res.code = sum.identity ? ST_OK : ST_MISMATCH;
+    return res;
+  endfunction
+
   // Outcome of a batch on n records: descriptor checks, the first rejected
   // base, then S = sum (c_i mod l) P_i and the verdict on 8 S
   function automatic batch_expect_t expect_batch(input bdl_desc_t desc,
@@ -2214,6 +2259,8 @@ package bdl_ref_pkg;
       return res;
     end
 
+    if (c == CURVE_PALLAS) return pallas_expect_batch(n, recs);
+
     // Bases
     for (int unsigned i = 0; i < n; i++) begin
       dec = batch_decode(c, recs[i].enc);
@@ -2233,10 +2280,12 @@ package bdl_ref_pkg;
     return res;
   endfunction
 
-  // Encoding of a point on the curve, whatever its order
+  // Encoding of a point on the curve, whatever its order; the Pallas
+  // identity is 32 zero bytes
   function automatic logic enc_on_curve(input curve_e c, input fe_t enc);
     /*verilator no_inline_task*/
     decode_e verdict = batch_decode(c, enc).verdict;
+    if (c == CURVE_PALLAS) return pallas_decodes(pallas_decode(enc).verdict);
     return verdict == DEC_OK || verdict == DEC_SMALL_ORDER;
   endfunction
 
