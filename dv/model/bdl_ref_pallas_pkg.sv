@@ -1553,12 +1553,13 @@ package bdl_ref_pallas_pkg;
 
     // Each rejection at the first, a middle and the last index, with a
     // later rejection of another kind that must not count
+    pt = pallas_rand_point();
     for (int kind = 0; kind < 6; kind++) begin
       for (int place = 0; place < 3; place++) begin
         n = 7;
         at = (place == 0) ? 0 : (place == 1) ? 3 : n - 1;
         for (int unsigned i = 0; i < n; i++) begin
-          recs[i] = '{scalar: rand_fe(), enc: pallas_encode(pallas_rand_point())};
+          recs[i] = '{scalar: rand_fe(), enc: pallas_encode((i % 2 == 0) ? pt : pallas_neg(pt))};
         end
         recs[at].enc = rejected[kind];
         if (at + 1 < n) recs[at+1].enc = rejected[(kind+1)%6];
@@ -1588,10 +1589,10 @@ package bdl_ref_pallas_pkg;
     return errors;
   endfunction
 
-  // Records of the vector file where a batch applies: a valid encoding times
-  // q is the identity, a rejected encoding at index 1 gives INVALID there, a
-  // mul record is a batch of one and an add record of two points a batch of
-  // two with scalars 1
+  // Records of the vector file where a batch applies: a valid encoding and
+  // its negation sum to the identity, a rejected encoding at index 1 gives
+  // INVALID there, a mul record is a batch of one and an add record of two
+  // points a batch of two with scalars 1 and q + 1
   function automatic int unsigned pallas_check_batch_vectors(input string path);
     /*verilator no_inline_task*/
     int unsigned errors = 0;
@@ -1623,16 +1624,17 @@ package bdl_ref_pallas_pkg;
       res = '{code: ST_NONE, has_result: 1'b0, result: '0, index: '0};
       if (words[0] == "valid") begin
         enc[0] = pallas_hex_enc(words[1], ok[0]);
-        recs[0] = '{scalar: PALLAS_Q, enc: enc[0]};
-        res = expect_batch(pallas_batch_desc(1), recs);
-        if (ok[0] && (res.code != ST_OK || res.result != '0)) begin
-          $display("MODEL %s line %0d: q P in a batch gives code %h", path, line_no, res.code);
+        recs[0] = '{scalar: fe_t'(1), enc: enc[0]};
+        recs[1] = '{scalar: PALLAS_Q + fe_t'(1), enc: enc[0] ^ (fe_t'(1) << 255)};
+        res = expect_batch(pallas_batch_desc(2), recs);
+        if (ok[0] && (res.code != ST_OK || res.result != '0 || !res.has_result)) begin
+          $display("MODEL %s line %0d: P - P in a batch gives code %h", path, line_no, res.code);
           errors++;
         end
         checked++;
       end else if (words[0] == "invalid") begin
         enc[0] = pallas_hex_enc(words[1], ok[0]);
-        recs[0] = '{scalar: rand_fe(), enc: pallas_encode(pallas_rand_point())};
+        recs[0] = '{scalar: rand_fe(), enc: pallas_encode(pallas_generator())};
         recs[1] = '{scalar: rand_fe(), enc: enc[0]};
         recs[2] = '{scalar: rand_fe(), enc: '0};
         res = expect_batch(pallas_batch_desc(3), recs);

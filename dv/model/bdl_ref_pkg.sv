@@ -2195,7 +2195,16 @@ package bdl_ref_pkg;
                                                   input pallas_pt_t base[BATCH_MAX]);
     /*verilator no_inline_task*/
     pallas_pt_t acc = pallas_identity();
-    for (int b = FE_W - 1; b >= 0; b--) begin
+    int top = -1;
+    for (int unsigned i = 0; i < n; i++) begin
+      for (int b = FE_W - 1; b > top; b--) begin
+        if (k[i][b]) begin
+          top = b;
+          break;
+        end
+      end
+    end
+    for (int b = top; b >= 0; b--) begin
       acc = pallas_dbl(acc);
       for (int unsigned i = 0; i < n; i++) begin
         if (k[i][b]) acc = pallas_add(acc, base[i]);

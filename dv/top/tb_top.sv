@@ -2325,6 +2325,7 @@ module tb_top;
   `include "test_pallas_pedhash.svh"
   `include "test_pallas_fault.svh"
   `include "test_pallas_abort.svh"
+  `include "test_pallas_batch.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2401,6 +2402,9 @@ module tb_top;
       "pallas_pedhash":   test_pallas_pedhash();
       "pallas_fault":     test_pallas_fault();
       "pallas_abort":     test_pallas_abort();
+      "pallas_batch":     test_pallas_batch();
+      "pallas_batch_claims": test_pallas_batch_claims();
+      "pallas_batch_abort": test_pallas_batch_abort();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

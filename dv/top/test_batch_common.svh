@@ -62,18 +62,41 @@
     j.recs[i] = '{scalar: scalar, enc: enc};
   endfunction
 
+  // Pallas batches take 400,000 compute cycles for 64 bases
+  localparam longint PallasBatchCycleLimit = 400000;
+
+  // Encoding of a random point of the job's curve, in the subgroup on the
+  // Edwards curves
+  static function automatic fe_t batch_rand_enc(input curve_e curve);
+    if (curve == CURVE_PALLAS) return pallas_encode(pallas_rand_point());
+    return compress(rand_point(curve));
+  endfunction
+
   // Subgroup points and 256-bit scalars from record first on
   static function automatic void batch_fill_random(inout job_t j, input int first = 0);
     for (int i = first; i < int'(j.desc.num_bases); i++) begin
-      batch_set(j, i, compress(rand_point(j.desc.curve)), rand_fe());
+      batch_set(j, i, batch_rand_enc(j.desc.curve), rand_fe());
     end
   endfunction
 
   // Multiples 1 P to n P of one random point, for records that no result
   // check reads
   static function automatic void batch_fill_multiples(inout job_t j);
-    point_t base = rand_point(j.desc.curve);
-    point_t pt = base;
+    point_t base;
+    point_t pt;
+    pallas_pt_t pallas_base;
+    pallas_pt_t pallas_multiple;
+    if (j.desc.curve == CURVE_PALLAS) begin
+      pallas_base = pallas_rand_point();
+      pallas_multiple = pallas_base;
+      for (int i = 0; i < int'(j.desc.num_bases); i++) begin
+        batch_set(j, i, pallas_encode(pallas_multiple), rand_fe());
+        pallas_multiple = pallas_add(pallas_multiple, pallas_base);
+      end
+      return;
+    end
+    base = rand_point(j.desc.curve);
+    pt = base;
     for (int i = 0; i < int'(j.desc.num_bases); i++) begin
       batch_set(j, i, compress(pt), rand_fe());
       pt = pt_add(j.desc.curve, pt, base);
@@ -88,6 +111,13 @@
     batch_scalars_t k;
     batch_points_t base;
     point_t sum;
+    batch_expect_t first;
+    if (c == CURVE_PALLAS) begin
+      first = pallas_expect_batch(n - 1, j.recs);
+      if (first.result == '0) batch_set(j, n - 1, batch_rand_enc(c), PALLAS_Q);
+      else batch_set(j, n - 1, first.result, PALLAS_Q - fe_t'(1));
+      return;
+    end
     for (int i = 0; i < n - 1; i++) begin
       base[i] = batch_decode(c, j.recs[i].enc).pt;
       k[i] = reduce_scalar(c, j.recs[i].scalar);
@@ -105,15 +135,17 @@
   endtask
 
   static task automatic batch_result_checks(input job_t j);
+    longint limit;
     if (j.sw.code inside {ST_OK, ST_MISMATCH}) begin
       if (!enc_on_curve(j.desc.curve, j.result)) begin
         fail($sformatf("%s result %h is not on the curve", cycle_key(j), j.result));
       end
     end
     // Every check of the test runs before a count above the limit ends it
-    if (j.sw.code inside {ST_OK, ST_MISMATCH, ST_INVALID} && j.sw.cycles > BatchCycleLimit) begin
+    limit = (j.desc.curve == CURVE_PALLAS) ? PallasBatchCycleLimit : BatchCycleLimit;
+    if (j.sw.code inside {ST_OK, ST_MISMATCH, ST_INVALID} && j.sw.cycles > limit) begin
       target_missed($sformatf("%s took %0d compute cycles, more than %0d", cycle_key(j),
-                              j.sw.cycles, BatchCycleLimit));
+                              j.sw.cycles, limit));
     end
   endtask
 
