@@ -204,6 +204,7 @@ module bdl_cover
   int unsigned cov_len_mod3;
   int unsigned cov_len_mod8;
   pallas_job_e cov_pallas;
+  logic       cov_pallas_identity;
 
   // ==========================================================================
   // Covergroups
@@ -482,6 +483,27 @@ module bdl_cover
     x_ctx_job: cross cp_ctx, cp_job;
   endgroup
 
+  // Pallas BATCH outcomes in each context, a sum written as the identity
+  // and a batch accepted while the other context held a batch
+  covergroup cg_pallas_batch;
+    cp_code: coverpoint cov_code {
+      bins ok = {ST_OK};
+      bins mismatch = {ST_MISMATCH};
+      bins invalid = {ST_INVALID};
+    }
+    cp_ctx: coverpoint cov_ctx {
+      bins ctx0 = {1'b0};
+      bins ctx1 = {1'b1};
+    }
+    x_ctx_code: cross cp_ctx, cp_code;
+    cp_identity: coverpoint cov_pallas_identity {
+      bins identity = {1'b1};
+    }
+    cp_wait: coverpoint cov_wait {
+      bins waited = {1'b1};
+    }
+  endgroup
+
   cg_mode_curve  mode_curve_cov = new;
   cg_status_code status_code_cov = new;
   cg_abort_state abort_state_cov = new;
@@ -499,6 +521,7 @@ module bdl_cover
   cg_hash_busy   hash_busy_cov = new;
   cg_pedhash     pedhash_cov = new;
   cg_pallas      pallas_cov = new;
+  cg_pallas_batch pallas_batch_cov = new;
 
   // ==========================================================================
   // Sampling
@@ -538,6 +561,11 @@ module bdl_cover
         pallas_cov.sample();
       end
       if (mode == MODE_HASH) hash_cancels[k] = '0;
+      if (mode == MODE_BATCH && code inside {ST_OK, ST_MISMATCH, ST_INVALID}) begin
+        cov_pallas_identity = code == ST_OK && result_zero[k];
+        cov_wait = batch_waited[k];
+        pallas_batch_cov.sample();
+      end
     end
     if (code == ST_BAD_DESC || raw[15:8] > 8'd1) return;
 

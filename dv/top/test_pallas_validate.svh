@@ -24,8 +24,8 @@
   // --------------------------------------------------------------------------
   // Refused descriptors
   // --------------------------------------------------------------------------
-  // Pallas in the modes that it does not run, curve 3 and curve bytes past
-  // it, in both contexts, among jobs that run. The Pallas COMMIT2, COMMITN
+  // Pallas in the modes that it does not run, a Pallas BATCH of 65 bases,
+  // curve 3 and curve bytes past it, in both contexts, among jobs that run. The Pallas COMMIT2, COMMITN
   // and PEDHASH name EMPTY slots and end with SLOT, and the Pallas BUILD
   // runs.
   static task automatic pallas_refused();
@@ -50,7 +50,7 @@
       queue_jobs[k].push_back(job_point(k, MODE_VARMUL, CURVE_PALLAS, pallas_encode(pt), rand_fe()));
       queue_jobs[k].push_back(job_build(k, CURVE_PALLAS, 5 + k, pallas_encode(pt)));
       queue_jobs[k].push_back(job_reduce(k, CURVE_PALLAS, rand_wide()));
-      j = job_batch(k, CURVE_PALLAS, 4);
+      j = job_batch(k, CURVE_PALLAS, BATCH_MAX + 1);
       for (int i = 0; i < 4; i++) batch_set(j, i, pallas_encode(pallas_rand_point()), rand_fe());
       queue_jobs[k].push_back(j);
       j = job_ped(k, CURVE_PALLAS, PED_SEG_BITS, 1'b0, 1'b0, slot_list(0));
