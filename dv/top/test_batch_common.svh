@@ -62,7 +62,7 @@
     j.recs[i] = '{scalar: scalar, enc: enc};
   endfunction
 
-  // Pallas batches take 400,000 compute cycles for 64 bases
+  // Compute count budget of a Pallas batch of 64 bases
   localparam longint PallasBatchCycleLimit = 400000;
 
   // Encoding of a random point of the job's curve, in the subgroup on the
