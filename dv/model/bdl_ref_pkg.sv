@@ -150,12 +150,11 @@ package bdl_ref_pkg;
     return '{x: '0, y: fe_t'(1)};
   endfunction
 
-  // Curve byte of a descriptor that the ring refuses in its mode: a value
-  // past Pallas, or Pallas in VARMUL
+  // Curve byte of a descriptor that the ring refuses in its mode. Every
+  // mode runs on the three curves, so only a value past Pallas is refused.
   function automatic logic curve_refused(input logic [7:0] curve, input mode_e mode);
     /*verilator no_inline_task*/
-    if (curve > 8'(CURVE_PALLAS)) return 1'b1;
-    return curve == 8'(CURVE_PALLAS) && mode == MODE_VARMUL;
+    return curve > 8'(CURVE_PALLAS);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -2188,6 +2187,59 @@ package bdl_ref_pkg;
     return acc;
   endfunction
 
+  // Sum of k_i P_i on Pallas by one shared double-and-add over the bits of
+  // every k_i
+  function automatic pallas_pt_t pallas_batch_sum(input int unsigned n, input batch_scalars_t k,
+                                                  input pallas_pt_t base[BATCH_MAX]);
+    /*verilator no_inline_task*/
+    pallas_pt_t acc = pallas_identity();
+    int top = -1;
+    for (int unsigned i = 0; i < n; i++) begin
+      for (int b = FE_W - 1; b > top; b--) begin
+        if (k[i][b]) begin
+          top = b;
+          break;
+        end
+      end
+    end
+    for (int b = top; b >= 0; b--) begin
+      acc = pallas_dbl(acc);
+      for (int unsigned i = 0; i < n; i++) begin
+        if (k[i][b]) acc = pallas_add(acc, base[i]);
+      end
+    end
+    return acc;
+  endfunction
+
+  // Pallas batch on n checked records: the first base that does not decode
+  // (x at or above p, a non-square, the identity's encoding), then
+  // S = sum (c_i mod q) P_i, OK when S is the identity. The cofactor is 1.
+  function automatic batch_expect_t pallas_expect_batch(input int unsigned n,
+                                                        input batch_records_t recs);
+    /*verilator no_inline_task*/
+    batch_expect_t res = '{code: ST_OK, has_result: 1'b0, result: '0, index: '0};
+    batch_scalars_t k;
+    pallas_pt_t base[BATCH_MAX];
+    pallas_decoded_t dec;
+    pallas_pt_t sum;
+
+    for (int unsigned i = 0; i < n; i++) begin
+      dec = pallas_decode(recs[i].enc);
+      if (dec.verdict != PALLAS_DEC_OK) begin
+        res.code  = ST_INVALID;
+        res.index = 8'(i);
+        return res;
+      end
+      base[i] = dec.pt;
+      k[i] = pallas_s_reduce(recs[i].scalar);
+    end
+    sum = pallas_batch_sum(n, k, base);
+    res.has_result = 1'b1;
+    res.result = pallas_encode(sum);
+    res.code = sum.identity ? ST_OK : ST_MISMATCH;
+    return res;
+  endfunction
+
   // Outcome of a batch on n records: descriptor checks, the first rejected
   // base, then S = sum (c_i mod l) P_i and the verdict on 8 S, or on S for
   // Pallas
@@ -2201,8 +2253,6 @@ package bdl_ref_pkg;
     batch_points_t base;
     decoded_t dec;
     point_t sum;
-    pallas_decoded_t pallas_dec;
-    pallas_pt_t pallas_sum;
 
     res.code = ST_OK;
     res.has_result = 1'b0;
@@ -2217,23 +2267,7 @@ package bdl_ref_pkg;
       return res;
     end
 
-    // Pallas bases and sum
-    if (c == CURVE_PALLAS) begin
-      pallas_sum = pallas_identity();
-      for (int unsigned i = 0; i < n; i++) begin
-        pallas_dec = pallas_decode(recs[i].enc);
-        if (pallas_dec.verdict != PALLAS_DEC_OK) begin
-          res.code  = ST_INVALID;
-          res.index = 8'(i);
-          return res;
-        end
-        pallas_sum = pallas_add(pallas_sum, pallas_mul_mod(recs[i].scalar, pallas_dec.pt));
-      end
-      res.has_result = 1'b1;
-      res.result = pallas_encode(pallas_sum);
-      res.code = pallas_sum.identity ? ST_OK : ST_MISMATCH;
-      return res;
-    end
+    if (c == CURVE_PALLAS) return pallas_expect_batch(n, recs);
 
     // Bases
     for (int unsigned i = 0; i < n; i++) begin
@@ -2254,10 +2288,12 @@ package bdl_ref_pkg;
     return res;
   endfunction
 
-  // Encoding of a point on the curve, whatever its order
+  // Encoding of a point on the curve, whatever its order; the Pallas
+  // identity is 32 zero bytes
   function automatic logic enc_on_curve(input curve_e c, input fe_t enc);
     /*verilator no_inline_task*/
     decode_e verdict = batch_decode(c, enc).verdict;
+    if (c == CURVE_PALLAS) return pallas_decodes(pallas_decode(enc).verdict);
     return verdict == DEC_OK || verdict == DEC_SMALL_ORDER;
   endfunction
 
