@@ -18,11 +18,11 @@ package bdl_ref_pallas_pkg;
   localparam int unsigned PALLAS_BLINDED_BITS  = PALLAS_Q_BITS + PALLAS_BLIND_W;
   localparam int unsigned PALLAS_COMB_COLS     = 18;
   localparam int unsigned PALLAS_SCALAR_W      = COMB_TEETH * COMB_TABLES * PALLAS_COMB_COLS;
-  localparam int unsigned PALLAS_VAR_DIGIT_W   = 5;
-  localparam int unsigned PALLAS_VAR_WINDOWS   = 83;
+  localparam int unsigned PALLAS_VAR_DIGIT_W   = 4;
+  localparam int unsigned PALLAS_VAR_WINDOWS   = 104;
   localparam int unsigned PALLAS_VAR_BITS      = PALLAS_VAR_DIGIT_W * PALLAS_VAR_WINDOWS;
-  localparam int unsigned PALLAS_VAR_ENTRIES   = 16;
-  localparam int unsigned PALLAS_VAR_MASK_W    = 4;
+  localparam int unsigned PALLAS_VAR_ENTRIES   = 8;
+  localparam int unsigned PALLAS_VAR_MASK_W    = 3;
   localparam int unsigned PALLAS_BATCH_ENTRIES = 8;
   localparam int unsigned PALLAS_BOOTH_WINDOWS = 64;
 
@@ -286,7 +286,7 @@ package bdl_ref_pallas_pkg;
   // --------------------------------------------------------------------------
   // VARMUL odd digits
   // --------------------------------------------------------------------------
-  // Digits b with n = 5W: s = sum (2 b_i - 1) 2^i, window j = 2 b[5j+:5] - 31
+  // Digits b with n = 4W: s = sum (2 b_i - 1) 2^i, window j = 2 b[4j+:4] - 15
   function automatic pallas_scalar_t pallas_var_recode(input pallas_scalar_t s);
     /*verilator no_inline_task*/
     pallas_scalar_t b = s >> 1;
@@ -302,7 +302,7 @@ package bdl_ref_pallas_pkg;
     /*verilator no_inline_task*/
     logic [PALLAS_VAR_DIGIT_W-1:0] nib = b[PALLAS_VAR_DIGIT_W*j+:PALLAS_VAR_DIGIT_W];
     pallas_var_digit_t res;
-    res.digit = (PALLAS_VAR_DIGIT_W + 1)'(2 * int'(nib) - 31);
+    res.digit = (PALLAS_VAR_DIGIT_W + 1)'(2 * int'(nib) - int'(2 * PALLAS_VAR_ENTRIES - 1));
     res.neg   = !nib[PALLAS_VAR_DIGIT_W-1];
     res.index = res.neg ? ~nib[PALLAS_VAR_MASK_W-1:0] : nib[PALLAS_VAR_MASK_W-1:0];
     res.pos   = res.index ^ mask;
@@ -329,7 +329,7 @@ package bdl_ref_pallas_pkg;
     return entries;
   endfunction
 
-  // Windows from the top, five doublings and one addition each
+  // Windows from the top, four doublings and one addition each
   function automatic pallas_pt_t pallas_var_mul(input pallas_var_table_t entries,
                                                 input logic [PALLAS_VAR_MASK_W-1:0] mask,
                                                 input pallas_scalar_t s);
@@ -1008,12 +1008,12 @@ package bdl_ref_pallas_pkg;
   endfunction
 
   // The job model on Pallas: REDUCE and HASH mod q, VALIDATE by the
-  // decompression rules, BAD_DESC in VARMUL and BATCH and for a curve past
-  // Pallas, and the Edwards curves as before
+  // decompression rules, BAD_DESC in BATCH and for a curve past Pallas, and
+  // the Edwards curves as before
   function automatic int unsigned pallas_check_job_model();
     /*verilator no_inline_task*/
     int unsigned errors = 0;
-    mode_e refused[2] = '{MODE_VARMUL, MODE_BATCH};
+    mode_e refused[1] = '{MODE_BATCH};
     fe_t invalid[4] = '{'0, PALLAS_P, fe_t'(1) << 255, pallas_non_square_enc()};
     bdl_desc_t desc = '0;
     opnd_t opnd = '0;
@@ -1108,9 +1108,199 @@ package bdl_ref_pallas_pkg;
       errors++;
     end
     errors += pallas_check_slot_jobs();
+    errors += pallas_check_varmul_jobs();
     return errors;
   endfunction
 
+
+  // --------------------------------------------------------------------------
+  // VARMUL jobs
+  // --------------------------------------------------------------------------
+  function automatic bdl_desc_t pallas_varmul_desc();
+    /*verilator no_inline_task*/
+    bdl_desc_t desc = '0;
+    desc.mode = MODE_VARMUL;
+    desc.curve = CURVE_PALLAS;
+    return desc;
+  endfunction
+
+  // The job model's VARMUL of one encoding and a 256-bit k
+  function automatic job_expect_t pallas_varmul_job(input fe_t enc, input fe_t k);
+    /*verilator no_inline_task*/
+    opnd_t opnd = '0;
+    key_t [7:0] keys = '0;
+    slot_model_t [7:0] slots = '0;
+    opnd[255:0] = enc;
+    opnd[511:256] = k;
+    return expect_job(pallas_varmul_desc(), opnd, keys, '0, slots, MAX_SLOTS);
+  endfunction
+
+  // k-table rows of a Pallas VARMUL by the window digits of this package
+  function automatic row_seq_t pallas_varmul_rows(input pallas_scalar_t s,
+                                                  input logic [PALLAS_VAR_MASK_W-1:0] mask,
+                                                  input logic ctx);
+    /*verilator no_inline_task*/
+    row_seq_t rows;
+    row_t base = scratch_base(MAX_SLOTS, ctx);
+    pallas_var_digit_t digit;
+    for (int j = PALLAS_VAR_WINDOWS - 1; j >= 0; j--) begin
+      digit = pallas_var_digit(s, j, mask);
+      for (int unsigned coord = 0; coord < VAR_ROWS; coord++) begin
+        rows.push_back(base + row_t'(VAR_ROWS * int'(digit.pos) + coord));
+      end
+    end
+    return rows;
+  endfunction
+
+  // VARMUL on Pallas in the job model: the window count, k P by the group
+  // law and by the window walk, corner scalars, a key-slot k, the rejected
+  // encodings, the entropy words and the predicted k-table rows
+  function automatic int unsigned pallas_check_varmul_jobs();
+    /*verilator no_inline_task*/
+    int unsigned errors = 0;
+    fe_t high = fe_t'(1) << 255;
+    fe_t invalid[7] = '{'0, high, PALLAS_P, PALLAS_P | high, PALLAS_P + fe_t'(1), high - fe_t'(1),
+                        pallas_non_square_enc()};
+    fe_t corners[6] = '{'0, fe_t'(1), PALLAS_Q - fe_t'(1), PALLAS_Q, PALLAS_Q + fe_t'(1), '1};
+    pallas_pt_t h = pallas_rand_point();
+    fe_t enc = pallas_encode(h);
+    fe_t k = rand_fe();
+    bdl_desc_t desc = pallas_varmul_desc();
+    opnd_t opnd = '0;
+    key_t [7:0] keys = '0;
+    slot_model_t [7:0] slots = '0;
+    job_expect_t res;
+    entropy_seq_t words;
+    pallas_rho_t rho = '0;
+    logic [PALLAS_VAR_MASK_W-1:0] mask = PALLAS_VAR_MASK_W'($urandom());
+    row_seq_t rows;
+    row_seq_t want;
+    var_digit_t digit;
+    pallas_var_digit_t own;
+    pallas_scalar_t s;
+
+    // Window geometry: 104 windows of 4 bits cover k' < 2^415
+    if (var_window_count(CURVE_PALLAS) != PALLAS_VAR_WINDOWS || PALLAS_VAR_WINDOWS != 104 ||
+        PALLAS_VAR_MASK_W != VAR_MASK_W || PALLAS_VAR_ENTRIES != VAR_ENTRIES) begin
+      $display("MODEL Pallas: VARMUL has %0d windows in the job model, %0d here, %s",
+               var_window_count(CURVE_PALLAS), PALLAS_VAR_WINDOWS,
+               "or its k table differs from the Edwards one");
+      errors++;
+    end
+    if (var_windows(CFG, CURVE_PALLAS) != PALLAS_VAR_WINDOWS) begin
+      $display("MODEL Pallas: the package gives VARMUL %0d windows, the recoding needs %0d",
+               var_windows(CFG, CURVE_PALLAS), PALLAS_VAR_WINDOWS);
+      errors++;
+    end
+    if (curve_refused(8'(CURVE_PALLAS), MODE_VARMUL)) begin
+      $display("MODEL Pallas: VARMUL is refused");
+      errors++;
+    end
+
+    // k P by the group law and by the window walk
+    res = pallas_varmul_job(enc, k);
+    s = pallas_blind(k, pallas_rho_t'(rand_wide()));
+    if (res.code != ST_OK || !res.has_result || res.result != pallas_varmul(enc, k).result ||
+        res.result != pallas_encode(pallas_var_mul(pallas_var_table(h, mask), mask, s))) begin
+      $display("MODEL Pallas: VARMUL job gives code %h and %s", res.code,
+               pallas_enc_text(res.result));
+      errors++;
+    end
+
+    // Corner scalars: 0 and q give 32 zero bytes, q - 1 gives -P
+    foreach (corners[i]) begin
+      res = pallas_varmul_job(enc, corners[i]);
+      if (res.code != ST_OK || !res.has_result ||
+          res.result != pallas_encode(pallas_mul_mod(corners[i], h))) begin
+        $display("MODEL Pallas: VARMUL by %h gives code %h and %s", corners[i], res.code,
+                 pallas_enc_text(res.result));
+        errors++;
+      end
+    end
+    if (pallas_varmul_job(enc, '0).result != '0 || pallas_varmul_job(enc, PALLAS_Q).result != '0 ||
+        pallas_varmul_job(enc, PALLAS_Q - fe_t'(1)).result != (enc ^ high) ||
+        pallas_varmul_job(enc, fe_t'(1)).result != enc) begin
+      $display("MODEL Pallas: VARMUL by 0, q, q - 1 or 1 misses the identity, -P or P");
+      errors++;
+    end
+
+    // k from a key slot, reduced from 512 bits, and a key not valid
+    keys[2] = '1;
+    desc.key_sel[0] = '{en: 1'b1, slot: 3'd2, scalar: 3'd0};
+    opnd[255:0] = enc;
+    opnd[511:256] = k;
+    res = expect_job(desc, opnd, keys, 8'h04, slots, MAX_SLOTS);
+    if (res.code != ST_OK || res.result != pallas_encode(pallas_mul_mod(pallas_reduce_wide('1), h)))
+    begin
+      $display("MODEL Pallas: VARMUL with the all-ones key gives code %h and %s", res.code,
+               pallas_enc_text(res.result));
+      errors++;
+    end
+    if (expect_job(desc, opnd, keys, 8'h00, slots, MAX_SLOTS).code != ST_KEY) begin
+      $display("MODEL Pallas: VARMUL with a key slot not valid is not KEY");
+      errors++;
+    end
+    desc.key_sel[0].scalar = 3'd1;
+    if (expect_job(desc, opnd, keys, 8'h04, slots, MAX_SLOTS).code != ST_BAD_DESC) begin
+      $display("MODEL Pallas: VARMUL with a key select of scalar 1 is not BAD_DESC");
+      errors++;
+    end
+
+    // Rejected encodings
+    foreach (invalid[i]) begin
+      res = pallas_varmul_job(invalid[i], k);
+      if (res.code != ST_INVALID || res.has_result) begin
+        $display("MODEL Pallas: VARMUL of %h gives code %h", invalid[i], res.code);
+        errors++;
+      end
+    end
+
+    // Entropy words: Z, five rho words and the mask word
+    if (spec_entropy_words(MODE_VARMUL, CURVE_PALLAS, 1) != 7 ||
+        int'(entropy_words(CFG, MODE_VARMUL, CURVE_PALLAS, '0)) != 7) begin
+      $display("MODEL Pallas: VARMUL takes %0d entropy words, the package says %0d, not 7",
+               spec_entropy_words(MODE_VARMUL, CURVE_PALLAS, 1),
+               entropy_words(CFG, MODE_VARMUL, CURVE_PALLAS, '0));
+      errors++;
+    end
+
+    // Digits and k-table rows of the job model against this package's
+    words.push_back($urandom());
+    for (int q = 0; q < int'(PALLAS_BLIND_W) / 32; q++) begin
+      words.push_back($urandom());
+      rho[32*q+:32] = words[$];
+    end
+    words.push_back({29'($urandom()), mask});
+    desc = pallas_varmul_desc();
+    opnd[511:256] = k;
+    s = pallas_blind(k, rho);
+    for (int j = 0; j < PALLAS_VAR_WINDOWS; j++) begin
+      digit = var_digit(CURVE_PALLAS, scalar_t'(s), j, mask);
+      own = pallas_var_digit(s, j, mask);
+      if (digit.digit != own.digit || digit.neg != own.neg || digit.index != own.index ||
+          digit.pos != own.pos) begin
+        $display("MODEL Pallas: window %0d of the job model's recoding differs", j);
+        errors++;
+      end
+    end
+    rows = job_lookup_rows(desc, opnd, keys, words, '0, MAX_SLOTS, 1'b1);
+    want = pallas_varmul_rows(s, mask, 1'b1);
+    if (rows.size() != VAR_ROWS * PALLAS_VAR_WINDOWS || rows.size() != want.size()) begin
+      $display("MODEL Pallas: %0d predicted k-table rows, %0d by the window digits", rows.size(),
+               want.size());
+      errors++;
+    end else begin
+      foreach (rows[i]) begin
+        if (rows[i] != want[i]) begin
+          $display("MODEL Pallas: predicted k-table row %0d is %0d, by the window digits %0d", i,
+                   rows[i], want[i]);
+          errors++;
+          break;
+        end
+      end
+    end
+    return errors;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Vector file
@@ -1266,6 +1456,7 @@ package bdl_ref_pallas_pkg;
     pallas_decoded_t dec[2];
     pallas_pt_t want;
     pallas_expect_t res;
+    job_expect_t job;
     fe_t corners[6];
     string names[5] = '{"p", "q", "b", "gx", "gy"};
 
@@ -1327,8 +1518,9 @@ package bdl_ref_pallas_pkg;
         if (dec[0].verdict != ((reason == "x_ge_p") ? PALLAS_DEC_X_RANGE :
                                (reason == "nonsquare") ? PALLAS_DEC_NON_SQUARE :
                                PALLAS_DEC_IDENTITY) ||
-            pallas_validate(enc[0]) != ST_INVALID || pallas_varmul(enc[0], fe_t'(1)).has_result)
-        begin
+            pallas_validate(enc[0]) != ST_INVALID || pallas_varmul(enc[0], fe_t'(1)).has_result ||
+            pallas_varmul_job(enc[0], fe_t'(1)).code != ST_INVALID ||
+            pallas_varmul_job(enc[0], fe_t'(1)).has_result) begin
           $display("MODEL %s: invalid encoding (%s) decodes with verdict %0d", where, reason,
                    dec[0].verdict);
           errors++;
@@ -1391,6 +1583,13 @@ package bdl_ref_pallas_pkg;
             (res.code != ST_OK || !res.has_result || res.result != enc[1])) begin
           $display("MODEL %s: VARMUL gives code %h and %s", where, res.code,
                    pallas_enc_text(res.result));
+          errors++;
+        end
+        job = pallas_varmul_job(enc[0], k);
+        if (dec[0].verdict == PALLAS_DEC_OK &&
+            (job.code != ST_OK || !job.has_result || job.result != enc[1])) begin
+          $display("MODEL %s: the job model's VARMUL gives code %h and %s", where, job.code,
+                   pallas_enc_text(job.result));
           errors++;
         end
         corners = '{'0, fe_t'(1), PALLAS_Q - fe_t'(1), PALLAS_Q, PALLAS_Q + fe_t'(1), '1};

@@ -151,11 +151,11 @@ package bdl_ref_pkg;
   endfunction
 
   // Curve byte of a descriptor that the ring refuses in its mode: a value
-  // past Pallas, or Pallas in VARMUL or BATCH
+  // past Pallas, or Pallas in BATCH
   function automatic logic curve_refused(input logic [7:0] curve, input mode_e mode);
     /*verilator no_inline_task*/
     if (curve > 8'(CURVE_PALLAS)) return 1'b1;
-    return curve == 8'(CURVE_PALLAS) && mode inside {MODE_VARMUL, MODE_BATCH};
+    return curve == 8'(CURVE_PALLAS) && mode == MODE_BATCH;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -1251,6 +1251,23 @@ package bdl_ref_pkg;
     return res;
   endfunction
 
+  // k P of a decoded Pallas point, the identity as 32 zero bytes; an x at or
+  // above p or a non-square x^3 + 5 gives INVALID
+  function automatic job_expect_t expect_pallas_varmul(input bdl_desc_t desc, input opnd_t opnd,
+                                                       input key_t [7:0] keys);
+    /*verilator no_inline_task*/
+    job_expect_t res = '{code: ST_OK, has_result: 1'b0, result: '0};
+    pallas_decoded_t dec = pallas_decode(opnd_fe(opnd, 0));
+    if (dec.verdict != PALLAS_DEC_OK) begin
+      res.code = ST_INVALID;
+      return res;
+    end
+    res.has_result = 1'b1;
+    res.result = pallas_encode(pallas_mul_mod(pallas_reduce_wide(job_scalar(desc, opnd, 0, keys)),
+                                              dec.pt));
+    return res;
+  endfunction
+
   function automatic job_expect_t expect_job(
       input bdl_desc_t desc, input opnd_t opnd, input key_t [7:0] keys, input logic [7:0] key_valid,
       input slot_model_t [7:0] slots, input int unsigned num_slots);
@@ -1357,6 +1374,7 @@ package bdl_ref_pkg;
         res.result = compress(acc);
       end
       MODE_VARMUL: begin
+        if (c == CURVE_PALLAS) return expect_pallas_varmul(desc, opnd, keys);
         dec = decompress(c, opnd_fe(opnd, 0));
         if (dec.verdict != DEC_OK) begin
           res.code = ST_INVALID;
@@ -1731,8 +1749,10 @@ package bdl_ref_pkg;
   // --------------------------------------------------------------------------
   // VARMUL odd digits
   // --------------------------------------------------------------------------
+  // Pallas has no l chain, so its W is the least that covers k'
   function automatic int unsigned var_window_count(input curve_e c);
     /*verilator no_inline_task*/
+    if (c == CURVE_PALLAS) return (bit_length(PALLAS_Q) + int'(CFG.curve[c].blind_w) + 3) / 4;
     return var_windows(CFG, c);
   endfunction
 
