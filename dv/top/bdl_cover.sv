@@ -506,7 +506,7 @@ module bdl_cover
   function automatic pallas_job_e pallas_job(input mode_e mode, input status_e code,
                                              input logic u_out);
     if (code == ST_BAD_DESC) begin
-      return (mode inside {MODE_VARMUL, MODE_BATCH}) ? PALLAS_REFUSED : PALLAS_OTHER;
+      return (mode == MODE_BATCH) ? PALLAS_REFUSED : PALLAS_OTHER;
     end
     if (code == ST_SLOT) return PALLAS_SLOT;
     if (code == ST_OK && mode == MODE_REDUCE) return PALLAS_REDUCE;

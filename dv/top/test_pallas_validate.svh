@@ -24,7 +24,7 @@
   // --------------------------------------------------------------------------
   // Refused descriptors
   // --------------------------------------------------------------------------
-  // Pallas in the modes that it does not run, curve 3 and curve bytes past
+  // Pallas in the mode that it does not run, curve 3 and curve bytes past
   // it, in both contexts, among jobs that run. The Pallas COMMIT2, COMMITN
   // and PEDHASH name EMPTY slots and end with SLOT, and the Pallas BUILD
   // runs.
@@ -47,7 +47,6 @@
       queue_jobs[k].push_back(pallas_validate_job(k, pallas_encode(pt)));
       queue_jobs[k].push_back(job_commitn(k, CURVE_PALLAS, 8, slot_list(0, 1, 2, 3, 4, 5, 6, 7),
                                           s));
-      queue_jobs[k].push_back(job_point(k, MODE_VARMUL, CURVE_PALLAS, pallas_encode(pt), rand_fe()));
       queue_jobs[k].push_back(job_build(k, CURVE_PALLAS, 5 + k, pallas_encode(pt)));
       queue_jobs[k].push_back(job_reduce(k, CURVE_PALLAS, rand_wide()));
       j = job_batch(k, CURVE_PALLAS, 4);
@@ -83,7 +82,7 @@
         if (queue_jobs[k][i].sw.code == ST_BAD_DESC) refused++;
       end
     end
-    if (refused != 2 * 9) fail($sformatf("%0d descriptors refused, expected 18", refused));
+    if (refused != 2 * 8) fail($sformatf("%0d descriptors refused, expected 16", refused));
     for (int k = 0; k < 2; k++) begin
       foreach (queue_jobs[k][i]) begin
         if (queue_jobs[k][i].desc.curve == CURVE_PALLAS &&
