@@ -115,7 +115,6 @@ module tb_blind_stats;
         count_lookup(a, t, j, pallas_comb_lookup_digits(b, t, j, cols, '0));
       end
     end
-    if (width != PALLAS_BLIND_W) return;
     b = pallas_var_recode(s);
     for (int unsigned j = 0; j < PALLAS_VAR_WINDOWS; j++) begin
       digit = pallas_var_digit_of(b, j, '0);
@@ -215,7 +214,7 @@ module tb_blind_stats;
       end
       default: begin
         cols = pallas_comb_cols(128);
-        windows = 0;
+        windows = PALLAS_VAR_WINDOWS;
         digit_values = DIGIT_VALUES;
       end
     endcase
@@ -283,9 +282,10 @@ module tb_blind_stats;
       errors++;
     end
 
-    // A 128-bit rho on Pallas must show the bias of DR28, or the check is blind
+    // A 128-bit rho on Pallas must show the bias of DR28 in both recodings,
+    // or the check is blind
     run_curve("Pallas, 128-bit rho", KIND_PALLAS_128, comb_worst, digit_worst);
-    if (comb_worst.score <= BOUND) begin
+    if (comb_worst.score <= BOUND || digit_worst.score <= BOUND) begin
       $display("STATS Pallas: the bias of a 128-bit rho stays below the bound");
       errors++;
     end
