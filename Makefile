@@ -158,7 +158,7 @@ synth-mul:
 
 GATE_F        := dv/gate/files.f
 GATE_TOP      := tb_gate
-GATE_TESTS    := reset commit2_ed25519 batch4 hash2 notecommit commit2_pallas
+GATE_TESTS    := reset commit2_ed25519 batch4 hash2 notecommit commit2_pallas varmul_pallas
 GATE_SYN_JOBS ?= 4
 GATE_SYN_OUT  := $(BUILD)/synth/$(PNR_TOP)
 GATE_NETLIST  := $(GATE_SYN_OUT)/$(PNR_TOP).v

@@ -283,6 +283,15 @@ module tb_gate;
     return j;
   endfunction
 
+  function automatic job_t job_varmul(input int k, input fe_t enc, input fe_t scalar,
+                                      input curve_e curve);
+    job_t j = new_job(k, MODE_VARMUL);
+    j.desc.curve = curve;
+    j.opnd[255:0] = enc;
+    j.opnd[511:256] = scalar;
+    return j;
+  endfunction
+
   // Four records fill the 256-byte operand block, record i at byte 64 i
   function automatic job_t job_batch(input int k, input curve_e curve, input batch_records_t recs);
     job_t j = new_job(k, MODE_BATCH);
@@ -1018,6 +1027,27 @@ module tb_gate;
     end
   endtask
 
+  // A pair of Pallas jobs that ended OK: the first with the vector's
+  // product, the second with a valid encoding, and equal counts
+  task automatic check_pallas_pair(input job_t vector_job, input job_t random_job,
+                                   input fe_t product);
+    string name = vector_job.desc.mode.name();
+    if (vector_job.sw.code != ST_OK || random_job.sw.code != ST_OK) begin
+      fail($sformatf("%s ended %s and %s", name, vector_job.sw.code.name(),
+                     random_job.sw.code.name()));
+    end
+    if (vector_job.result != product) begin
+      fail($sformatf("%s gave %h, the vector's product is %h", name, vector_job.result, product));
+    end
+    if (!pallas_decodes(pallas_decode(random_job.result).verdict)) begin
+      fail($sformatf("%s result %h is not a valid encoding", name, random_job.result));
+    end
+    if (vector_job.sw.cycles != random_job.sw.cycles) begin
+      fail($sformatf("%s counts differ: %0d and %0d", name, vector_job.sw.cycles,
+                     random_job.sw.cycles));
+    end
+  endtask
+
   task automatic test_commit2_pallas();
     pallas_pt_t point;
     fe_t a;
@@ -1053,22 +1083,32 @@ module tb_gate;
     vector_job = job_commit2(0, a, '0, CURVE_PALLAS);
     random_job = job_commit2(1, rand_fe(), rand_fe(), CURVE_PALLAS);
     run_pair(vector_job, random_job, 40_000);
-    if (vector_job.sw.code != ST_OK || random_job.sw.code != ST_OK) begin
-      fail($sformatf(
-           "COMMIT2 ended %s and %s", vector_job.sw.code.name(), random_job.sw.code.name()));
-    end
-    if (vector_job.result != product) begin
-      fail($sformatf("COMMIT2 gave %h, the vector's product is %h", vector_job.result, product));
-    end
-    if (!pallas_decodes(pallas_decode(random_job.result).verdict)) begin
-      fail($sformatf("commitment %h is not a valid encoding", random_job.result));
-    end
-    if (vector_job.sw.cycles != random_job.sw.cycles) begin
-      fail($sformatf(
-           "COMMIT2 counts differ: %0d and %0d", vector_job.sw.cycles, random_job.sw.cycles));
-    end
+    check_pallas_pair(vector_job, random_job, product);
     measured("commit2_pallas_pair_cycles", cycle - start);
     measured("commit2_pallas_compute_cycles", vector_job.sw.cycles);
+    if (alarm !== 1'b0) fail("alarm raised");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // varmul_pallas: VARMUL of G against a vector and of a random point
+  // --------------------------------------------------------------------------
+  task automatic test_varmul_pallas();
+    fe_t a;
+    fe_t product;
+    job_t vector_job, random_job;
+    longint unsigned start;
+
+    // Context 0: a G must be the vector's product. Context 1: a random point
+    // and scalar, checked by the model alone. Random stalls on every channel.
+    pallas_generator_vector(a, product);
+    u_mem.set_stalls(20, 20, 20, 20, 20);
+    start = cycle;
+    vector_job = job_varmul(0, pallas_encode(pallas_generator()), a, CURVE_PALLAS);
+    random_job = job_varmul(1, pallas_encode(pallas_rand_point()), rand_fe(), CURVE_PALLAS);
+    run_pair(vector_job, random_job, 120_000);
+    check_pallas_pair(vector_job, random_job, product);
+    measured("varmul_pallas_pair_cycles", cycle - start);
+    measured("varmul_pallas_compute_cycles", vector_job.sw.cycles);
     if (alarm !== 1'b0) fail("alarm raised");
   endtask
 
@@ -1115,6 +1155,7 @@ module tb_gate;
         "hash2":           test_hash2();
         "notecommit":      test_notecommit();
         "commit2_pallas":  test_commit2_pallas();
+        "varmul_pallas":   test_varmul_pallas();
         default:           fail($sformatf("unknown test %s", test_name));
       endcase
     end
