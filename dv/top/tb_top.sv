@@ -2325,6 +2325,8 @@ module tb_top;
   `include "test_pallas_pedhash.svh"
   `include "test_pallas_fault.svh"
   `include "test_pallas_abort.svh"
+  `include "test_pallas_varmul.svh"
+  `include "test_pallas_varmul_abort.svh"
 
   // --------------------------------------------------------------------------
   // Dispatch
@@ -2401,6 +2403,10 @@ module tb_top;
       "pallas_pedhash":   test_pallas_pedhash();
       "pallas_fault":     test_pallas_fault();
       "pallas_abort":     test_pallas_abort();
+      "pallas_varmul":    test_pallas_varmul();
+      "pallas_varmul_rows": test_pallas_varmul_rows();
+      "pallas_varmul_abort": test_pallas_varmul_abort();
+      "pallas_varmul_fault": test_pallas_varmul_fault();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask

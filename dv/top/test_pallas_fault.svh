@@ -92,27 +92,22 @@
     return candidates[$urandom_range(0, candidates.size() - 1)];
   endfunction
 
-  // A Pallas COMMIT2 of context 0 whose product number index is zeroed, with
-  // a Jubjub COMMIT2 of context 1 accepted before the product and ending
-  // after it. Context 0 must end with FAULT, the alarm and the cause of
-  // context 0, and no result write. Context 1 ends with the model's result,
-  // and after the alarm is cleared a clean Pallas COMMIT2 does too.
-  static task automatic pallas_zero_case(input int unsigned index, input longint offset,
-                                         input string label);
+  // A Pallas job j of context 0 whose product number index is zeroed, with
+  // the job other of context 1 accepted before the product and ending after
+  // it. Context 0 must end with FAULT, the alarm and the cause of context 0,
+  // and no result write. Context 1 ends with the model's result, the READY
+  // slots stay READY, and after the alarm is cleared j runs clean.
+  static task automatic pallas_zero_job(input job_t j, input job_t other, input int unsigned index,
+                                        input longint offset, input string label);
     longint unsigned last_accept[2] = '{desc_accept[0], desc_accept[1]};
     int unsigned aw_first = aw_log.size();
     job_expect_t model;
     logic [31:0] value;
-    fe_t [7:0] s;
-    job_t j;
-    job_t other;
+    job_t clean = j;
 
-    for (int i = 0; i < 2; i++) s[i] = rand_fe();
     key_write(0, rand_wide());
-    j = pallas_commit2(0, 4, 5, rand_fe(), rand_fe());
     j.custom_expect = 1'b1;
     j.exp = '{code: ST_FAULT, has_result: 1'b0, result: '0};
-    other = job_commit(1, CURVE_JUBJUB, 2, slot_list(2, 2), s);
 
     product_log_start(index);
     submit(j);
@@ -163,19 +158,27 @@
     if (status_done[1] <= product_zero_cycle) begin
       fail($sformatf("%s: context 1 ended before the zeroed product", label));
     end
-    check_slot_state(4, SLOT_READY);
-    check_slot_state(5, SLOT_READY);
+    for (int i = 0; i < MAX_SLOTS; i++) if (slots[i].ready) check_slot_state(i, SLOT_READY);
     check_slot_curves();
 
     clear_alarm();
     expect_alarm(1'b0);
     reg_expect(REG_ALARM, 32'd0);
     reg_write(REG_IRQ_STATUS, 32'h1f);
-    j = pallas_commit2(0, 4, 5, rand_fe(), rand_fe());
-    run_job(j);
-    if (j.sw.code != ST_OK) fail($sformatf("%s: clean COMMIT2 ended with %s", label,
-                                           j.sw.code.name()));
+    clean.desc.tag = 16'($urandom());
+    run_job(clean);
+    if (clean.sw.code != ST_OK) fail($sformatf("%s: clean %s ended with %s", label,
+                                               clean.desc.mode.name(), clean.sw.code.name()));
     expect_alarm(1'b0);
+  endtask
+
+  // A Pallas COMMIT2 beside a Jubjub COMMIT2
+  static task automatic pallas_zero_case(input int unsigned index, input longint offset,
+                                         input string label);
+    fe_t [7:0] s;
+    for (int i = 0; i < 2; i++) s[i] = rand_fe();
+    pallas_zero_job(pallas_commit2(0, 4, 5, rand_fe(), rand_fe()),
+                    job_commit(1, CURVE_JUBJUB, 2, slot_list(2, 2), s), index, offset, label);
   endtask
 
   // --------------------------------------------------------------------------
