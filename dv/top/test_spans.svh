@@ -107,6 +107,12 @@
     return j;
   endfunction
 
+  // The first job of a loop with Pallas jobs, so that a Pallas VARMUL runs
+  // across the first measured span
+  static function automatic job_t background_pallas_varmul();
+    return job_point(1, MODE_VARMUL, CURVE_PALLAS, pallas_encode(pallas_rand_point()), rand_fe());
+  endfunction
+
   // VARMUL, COMMIT2, COMMITN, REDUCE, HASH and PEDHASH in turn, on the two
   // slots of the curve; the HASH goes to a scalar or to a key slot, and r of
   // a PEDHASH comes from memory or from that key slot
@@ -159,7 +165,9 @@
         while (ring.size() < BackgroundDepth) begin
           // With the Pallas jobs on, every other job of a loop is one,
           // starting with the first
-          if (background_pallas && !background_ped_only && background_index % 2 == 0) begin
+          if (background_pallas && !background_ped_only && background_index == 0) begin
+            j = background_pallas_varmul();
+          end else if (background_pallas && !background_ped_only && background_index % 2 == 0) begin
             j = background_pallas_job(background_pallas_step);
             background_pallas_step++;
           end else begin
@@ -375,6 +383,9 @@
                name, pallas_jobs, text, pallas_spans, measured_accepts.size());
       if (pallas_jobs == 0) begin
         fail($sformatf("%s: no Pallas background job inside a measured span", name));
+      end
+      if (!pallas_modes.exists(MODE_VARMUL.name())) begin
+        fail($sformatf("%s: no Pallas VARMUL inside a measured span", name));
       end
     end
     if (gap_max > BackgroundGapMax) begin
