@@ -79,6 +79,18 @@ module bdl_cover
     PALLAS_OTHER
   } pallas_job_e;
 
+  typedef enum logic [2:0] {
+    PALLAS_VARMUL_OK,
+    PALLAS_VARMUL_IDENTITY,
+    PALLAS_VARMUL_X_RANGE,
+    PALLAS_VARMUL_X_ZERO,
+    PALLAS_VARMUL_X_ZERO_SIGN,
+    PALLAS_VARMUL_NON_SQUARE,
+    PALLAS_VARMUL_OTHER
+  } pallas_varmul_e;
+
+  localparam fe_t PallasP = BDL_CFG_DEFAULT.curve[CURVE_PALLAS].p.modulus;
+
   // ==========================================================================
   // Register snooping
   // ==========================================================================
@@ -117,6 +129,9 @@ module bdl_cover
   logic [ 1:0] rd_error     [16];
   logic [63:0] status_data  [2];
   logic        result_zero  [2];
+  logic [63:0] rd_addr      [16][$];
+  fe_t         opnd_point   [2];
+  pallas_varmul_e cov_pallas_varmul;
 
   function automatic logic [63:0] desc_addr(input int k, input int unsigned dword);
     return desc_raw[k][64*dword+:64];
@@ -482,6 +497,25 @@ module bdl_cover
     x_ctx_job: cross cp_ctx, cp_job;
   endgroup
 
+  // Pallas VARMUL in each context: OK with a point and with the identity,
+  // and INVALID for x at or above p, x = 0 with and without bit 255 and a
+  // non-square x^3 + 5
+  covergroup cg_pallas_varmul;
+    cp_outcome: coverpoint cov_pallas_varmul {
+      bins ok = {PALLAS_VARMUL_OK};
+      bins identity = {PALLAS_VARMUL_IDENTITY};
+      bins x_range = {PALLAS_VARMUL_X_RANGE};
+      bins x_zero = {PALLAS_VARMUL_X_ZERO};
+      bins x_zero_sign = {PALLAS_VARMUL_X_ZERO_SIGN};
+      bins non_square = {PALLAS_VARMUL_NON_SQUARE};
+    }
+    cp_ctx: coverpoint cov_ctx {
+      bins ctx0 = {1'b0};
+      bins ctx1 = {1'b1};
+    }
+    x_ctx_outcome: cross cp_ctx, cp_outcome;
+  endgroup
+
   cg_mode_curve  mode_curve_cov = new;
   cg_status_code status_code_cov = new;
   cg_abort_state abort_state_cov = new;
@@ -499,6 +533,7 @@ module bdl_cover
   cg_hash_busy   hash_busy_cov = new;
   cg_pedhash     pedhash_cov = new;
   cg_pallas      pallas_cov = new;
+  cg_pallas_varmul pallas_varmul_cov = new;
 
   // ==========================================================================
   // Sampling
@@ -521,6 +556,17 @@ module bdl_cover
     return PALLAS_OTHER;
   endfunction
 
+  // The point operand of a Pallas VARMUL of context k decides the reason of
+  // an INVALID, since x below p with x = 0 or a non-square are the others
+  function automatic pallas_varmul_e pallas_varmul_outcome(input int k, input status_e code);
+    fe_t x = {1'b0, opnd_point[k][254:0]};
+    if (code == ST_OK) return result_zero[k] ? PALLAS_VARMUL_IDENTITY : PALLAS_VARMUL_OK;
+    if (code != ST_INVALID) return PALLAS_VARMUL_OTHER;
+    if (x >= PallasP) return PALLAS_VARMUL_X_RANGE;
+    if (x == '0) return opnd_point[k][255] ? PALLAS_VARMUL_X_ZERO_SIGN : PALLAS_VARMUL_X_ZERO;
+    return PALLAS_VARMUL_NON_SQUARE;
+  endfunction
+
   task automatic job_done(input int k, input status_e code);
     desc_raw_t raw = desc_raw[k];
     mode_e mode = mode_e'(raw[7:0]);
@@ -538,6 +584,10 @@ module bdl_cover
         pallas_cov.sample();
       end
       if (mode == MODE_HASH) hash_cancels[k] = '0;
+      if (mode == MODE_VARMUL) begin
+        cov_pallas_varmul = pallas_varmul_outcome(k, code);
+        if (cov_pallas_varmul != PALLAS_VARMUL_OTHER) pallas_varmul_cov.sample();
+      end
     end
     if (code == ST_BAD_DESC || raw[15:8] > 8'd1) return;
 
@@ -594,6 +644,12 @@ module bdl_cover
         key_select_cov.sample();
       end
     end
+  endtask
+
+  // Bytes 0 to 31 of the operands, placed by the address of the beat
+  task automatic opnd_beat(input logic ctx, input logic [63:0] addr, input logic [63:0] data);
+    logic [63:0] offset = addr - desc_raw[ctx][192+:64];
+    if (offset < 64'd32) opnd_point[ctx][64*int'(offset[4:3])+:64] = data;
   endtask
 
   task automatic bus_error(input xfer_e kind, input logic [1:0] resp);
@@ -671,6 +727,7 @@ module bdl_cover
     alarm_q = 1'b0;
     for (int id = 0; id < 16; id++) begin
       rd_tags[id].delete();
+      rd_addr[id].delete();
       wr_tags[id].delete();
       rd_beat[id]  = 0;
       rd_error[id] = AXI_RESP_OKAY;
@@ -729,6 +786,7 @@ module bdl_cover
       if (axi_req_i.ar_valid && axi_rsp_i.ar_ready) begin
         t = classify_read(axi_req_i.ar.addr);
         rd_tags[axi_req_i.ar.id].push_back(t);
+        rd_addr[axi_req_i.ar.id].push_back(axi_req_i.ar.addr);
         if (t.kind == XFER_DESC) begin
           entries = 64'(1) << ring_log2[t.ctx];
           if (axi_req_i.ar.addr == ring_base[t.ctx] &&
@@ -746,7 +804,11 @@ module bdl_cover
         if (t.kind == XFER_DESC && rd_beat[axi_rsp_i.r_id] < DESC_BEATS) begin
           desc_raw[t.ctx][64*rd_beat[axi_rsp_i.r_id]+:64] = axi_rsp_i.r_data;
         end
-        if (t.kind == XFER_OPND) opnd_seen[t.ctx]++;
+        if (t.kind == XFER_OPND) begin
+          opnd_seen[t.ctx]++;
+          opnd_beat(t.ctx, rd_addr[axi_rsp_i.r_id][0] + 64'(8 * rd_beat[axi_rsp_i.r_id]),
+                    axi_rsp_i.r_data);
+        end
         rd_beat[axi_rsp_i.r_id]++;
         if (axi_rsp_i.r_last) begin
           bus_error(t.kind, rd_error[axi_rsp_i.r_id]);
@@ -774,6 +836,7 @@ module bdl_cover
           end
           if (t.kind == XFER_DESC) desc_dropped[t.ctx] = 1'b0;
           void'(rd_tags[axi_rsp_i.r_id].pop_front());
+          void'(rd_addr[axi_rsp_i.r_id].pop_front());
           rd_beat[axi_rsp_i.r_id]  = 0;
           rd_error[axi_rsp_i.r_id] = AXI_RESP_OKAY;
         end
