@@ -96,7 +96,7 @@
     end
     pallas_run_words();
     pallas_check_points();
-    pallas_both_contexts('{"VARMUL_CURVE_PALLAS_1"});
+    pallas_both_contexts('{cycle_key(pv_job(0, '0, '0))});
 
     // k = 0 and q give 32 zero bytes, k = 1 gives P and q - 1 gives -P
     for (int k = 0; k < 2; k++) begin

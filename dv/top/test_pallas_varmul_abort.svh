@@ -22,7 +22,7 @@
   // Descriptor read or operand read held on its read data, a Pallas VARMUL
   // of the other context running
   static task automatic pva_abort_read(input int k, input bit operands);
-    string name = $sformatf("pallas_varmul_%s_ctx%0d", operands ? "operands" : "fetch", k);
+    string name = $sformatf("pallas_varmul_%s", operands ? "operands" : "fetch");
     longint unsigned last_accept = desc_accept[k];
     int first_ar = ar_log.size();
     job_t j, other;
@@ -75,7 +75,7 @@
   // The result burst held on WREADY when the abort comes. The beat already
   // offered lands as offered, and the later beats carry no strobe.
   static task automatic pva_abort_result(input int k);
-    string name = $sformatf("pallas_varmul_result_ctx%0d", k);
+    string name = "pallas_varmul_result";
     job_t j = pv_job(k, pv_rand_enc(), rand_fe());
     u_mem.set_holds(0, 0, 1, 0, 0);
     submit(j);
