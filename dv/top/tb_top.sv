@@ -2326,6 +2326,7 @@ module tb_top;
   `include "test_pallas_fault.svh"
   `include "test_pallas_abort.svh"
   `include "test_pallas_varmul.svh"
+  `include "test_pallas_varmul_abort.svh"
   `include "test_pallas_batch.svh"
 
   // --------------------------------------------------------------------------
@@ -2404,6 +2405,9 @@ module tb_top;
       "pallas_fault":     test_pallas_fault();
       "pallas_abort":     test_pallas_abort();
       "pallas_varmul":    test_pallas_varmul();
+      "pallas_varmul_rows": test_pallas_varmul_rows();
+      "pallas_varmul_abort": test_pallas_varmul_abort();
+      "pallas_varmul_fault": test_pallas_varmul_fault();
       "pallas_batch":     test_pallas_batch();
       "pallas_batch_claims": test_pallas_batch_claims();
       "pallas_batch_abort": test_pallas_batch_abort();

@@ -24,8 +24,8 @@
   // --------------------------------------------------------------------------
   // Refused descriptors
   // --------------------------------------------------------------------------
-  // Pallas in the modes that it does not run, a Pallas BATCH of 65 bases,
-  // curve 3 and curve bytes past it, in both contexts, among jobs that run. The Pallas COMMIT2, COMMITN
+  // A Pallas BATCH of 65 bases, curve 3 and curve bytes past it, in both
+  // contexts, among jobs that run. The Pallas COMMIT2, COMMITN
   // and PEDHASH name EMPTY slots and end with SLOT, and the Pallas BUILD
   // runs.
   static task automatic pallas_refused();
@@ -47,7 +47,6 @@
       queue_jobs[k].push_back(pallas_validate_job(k, pallas_encode(pt)));
       queue_jobs[k].push_back(job_commitn(k, CURVE_PALLAS, 8, slot_list(0, 1, 2, 3, 4, 5, 6, 7),
                                           s));
-      queue_jobs[k].push_back(job_point(k, MODE_VARMUL, CURVE_PALLAS, pallas_encode(pt), rand_fe()));
       queue_jobs[k].push_back(job_build(k, CURVE_PALLAS, 5 + k, pallas_encode(pt)));
       queue_jobs[k].push_back(job_reduce(k, CURVE_PALLAS, rand_wide()));
       j = job_batch(k, CURVE_PALLAS, BATCH_MAX + 1);
