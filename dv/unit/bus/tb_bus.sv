@@ -665,9 +665,8 @@ module tb_bus;
         bad = 1'b1;
       end
     endcase
-    // Curves 0 to 2, Pallas in every mode but VARMUL and BATCH
+    // Curves 0 to 2, each in every mode
     if (b[1] > 8'd2) bad = 1'b1;
-    if ((b[1] == 8'd2) && (mode inside {2, 6})) bad = 1'b1;
     if ((b[6] != 0) || (b[7] != 0)) bad = 1'b1;
     for (int k = 0; k < 8; k++) if ((k < used) && (int'(b[8+k]) >= int'(Cfg.num_slots))) bad = 1'b1;
     if ((mode == 3) && (int'(b[3]) >= int'(Cfg.num_slots))) bad = 1'b1;
@@ -1233,7 +1232,8 @@ module tb_bus;
     desc_raw_t raw;
     exp_t e;
     int rules;
-    mode_e pallas_taken[8] = '{
+    mode_e pallas_taken[9] = '{
+        MODE_VARMUL,
         MODE_REDUCE,
         MODE_VALIDATE,
         MODE_HASH,
@@ -1256,7 +1256,7 @@ module tb_bus;
         end
         2: begin
           make_job(1, MODE_VARMUL, raw, e);
-          raw = set_byte(raw, 1, 8'd2);
+          raw = set_byte(raw, 1, 8'd4);
         end
         3: begin
           make_job(1, MODE_COMMIT2, raw, e);
@@ -1388,21 +1388,21 @@ module tb_bus;
           make_job(1, MODE_BATCH, raw, e);
           raw = set_byte(raw, 48 + $urandom_range(15), 8'h04);
         end
-        // Pallas in the mode that refuses it, and curves above 2
+        // Curves above 2
         34: begin
           make_job(1, MODE_VARMUL, raw, e);
-          raw = set_byte(raw, 1, 8'd2);
+          raw = set_byte(raw, 1, 8'd3);
         end
         35: begin
-          make_job(1, pallas_taken[$urandom_range(7)], raw, e);
+          make_job(1, pallas_taken[$urandom_range(8)], raw, e);
           raw = set_byte(raw, 1, 8'd3);
         end
         36: begin
-          make_job(1, pallas_taken[$urandom_range(7)], raw, e);
+          make_job(1, pallas_taken[$urandom_range(8)], raw, e);
           raw = set_byte(raw, 1, 8'h02 | (8'h04 << $urandom_range(5)));
         end
         37: begin
-          make_job(1, pallas_taken[$urandom_range(7)], raw, e);
+          make_job(1, pallas_taken[$urandom_range(8)], raw, e);
           raw = set_byte(raw, 1, 8'hff);
         end
         default: begin
@@ -1415,7 +1415,7 @@ module tb_bus;
 
       // A legal neighbour: Pallas in a mode that takes it
       if (rule >= 34) begin
-        make_job(1, pallas_taken[rule%8], raw, e);
+        make_job(1, pallas_taken[rule%9], raw, e);
         raw = set_byte(raw, 1, 8'd2);
         push_job(1, raw, e);
         continue;
