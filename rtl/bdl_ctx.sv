@@ -567,6 +567,14 @@ module bdl_ctx
   logic ped_decode;
   fe_t [MAX_BASES-1:0] ped_lanes;
 
+  // A HASH to memory copies the digest into the operand lanes in every
+  // fetch cycle, so the last copy is the one of the cycle that moves to the
+  // alignment. The move depends on late ports, which missed the layout's
+  // setup through the 512 lane enables.
+  logic digest_load;
+
+  assign digest_load = hash & ~job_key_sel[1].en & (state_q == CTX_FETCH);
+
   // The key copies are taken in every start cycle, not only in one that
   // starts the job. The claim response arrives too late in the cycle for
   // their enables, and a start that fails wipes them in its clearing cycles.
@@ -589,7 +597,7 @@ module bdl_ctx
       .opnd_i         (opnd_i),
       .records_done_i (records_done),
       .key_data_i     (key_data_i),
-      .digest_load_i  (hash & (state_q == CTX_FETCH) & (state_d == CTX_ALIGN)),
+      .digest_load_i  (digest_load),
       .digest_i       (hash_digest_i),
       .lanes_load_i   (ped_decode),
       .lanes_i        (ped_lanes),

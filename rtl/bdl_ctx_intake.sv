@@ -345,8 +345,15 @@ module bdl_ctx_intake
   assign row_write   = fetch_i & batch & own_cycle & row_valid_q;
   assign pad_write   = fetch_i & batch & own_cycle & ~row_valid_q & pad_left;
 
-  // Padding encoding: the compressed generator, sign of x in bit 255
-  assign pad_enc     = {curve_cfg(Cfg, curve_i).gx[0], curve_cfg(Cfg, curve_i).gy[FE_W-2:0]};
+  // Padding encoding: the compressed generator, y with the sign of x on an
+  // Edwards curve and x with the parity of y on Pallas
+  always_comb begin
+    if (curve_cfg(Cfg, curve_i).form == FORM_WEIERSTRASS) begin
+      pad_enc = {curve_cfg(Cfg, curve_i).gy[0], curve_cfg(Cfg, curve_i).gx[FE_W-2:0]};
+    end else begin
+      pad_enc = {curve_cfg(Cfg, curve_i).gx[0], curve_cfg(Cfg, curve_i).gy[FE_W-2:0]};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
