@@ -44,7 +44,7 @@ COPIED = ("rtl", "dv", "scripts", "tools", "syn", "Makefile")
 PROOF_PREFIX = "eqy:"
 # Signals of a module that are no cut point of its equivalence runs, and
 # modules that its runs read whole instead of boxing them
-NO_CUT = {"bdl_mont_mul": ["operand_q", "total", "u_*"]}
+NO_CUT = {"bdl_mont_mul": ["operand_q", "total", "u_*"], "bdl_scalar": ["step_majority"]}
 UNBOXED = {"bdl_mont_mul": ["bdl_csa_tree", "bdl_mont_resolve"]}
 MAX_WAIVERS = 2
 SETTLED = {"KILLED", "PROVED", "WAIVED"}
@@ -328,7 +328,10 @@ def proof_config(base, work, top, mutated):
     # partitioning turns into a free input on each side, and a boxed
     # adder tree keeps the port widths of its defaults. The trees are read
     # whole, and their wires, the operand register and the final sum are no
-    # cut points, which leaves 33 partitions.
+    # cut points, which leaves 33 partitions. The top bit of the scalar
+    # unit's digit-step majority is dropped by the carry shift, and as a
+    # partition of its own it fails even with the unit unmutated, so it
+    # folds into the carry's partition instead.
     nomatch = ["g_*"] + NO_CUT.get(top, [])
     partitions = ("[match *]\n" + "".join("gold-nomatch %s\n" % name for name in nomatch) +
                   "\n[collect *]\njoin *\n")
