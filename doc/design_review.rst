@@ -763,9 +763,9 @@ same form.
 
 A third curve, Pallas, in every job mode was reviewed before design work by
 a reviewer who had only the requirements and the plan. Three findings, DR28
-to DR30, are listed below in the same form. Release 1.4.2 builds Pallas in
-every mode but VARMUL and BATCH, and the rows name the tests that cover each
-finding in those modes.
+to DR30, are listed below in the same form. Release 1.4.2 built Pallas in
+every mode but VARMUL and BATCH, and release 1.5 adds those two. The rows
+name the tests that cover each finding.
 
 .. list-table::
    :header-rows: 1
@@ -788,8 +788,9 @@ finding in those modes.
      - model test ``blind_stats`` (every comb index bit and VARMUL digit of
        four keys over 10,000 blindings, and a control run with a 128-bit rho
        that must show the bias), unit test ``scalar`` (k' = k + rho q with
-       160-bit rho, 18 comb columns), top-level test ``pallas_commit`` (five
-       entropy words a scalar)
+       160-bit rho, 18 comb columns, 104 VARMUL windows of 4 bits),
+       top-level tests ``pallas_commit`` (five entropy words a scalar) and
+       ``pallas_varmul`` (seven entropy words a VARMUL)
    * - DR29
      - A fault that zeroes one product of the final inversion gives
        Z^-1 = 0 and x = y = 0. The projective result still passes
@@ -802,8 +803,11 @@ finding in those modes.
        the curve. A BUILD entry gets no exemption.
      - top-level test ``pallas_fault`` (one product of a Pallas COMMIT2
        zeroed in the final inversion, and one in the comb, each ending FAULT
-       with the alarm and no result write), ``pallas_commit`` and
-       ``pallas_pedhash`` (identity sums written as 32 zero bytes with OK)
+       with the alarm and no result write), ``pallas_varmul_fault`` (one
+       product of a Pallas VARMUL's final inversion zeroed while the other
+       context runs a Jubjub VARMUL), ``pallas_commit``, ``pallas_pedhash``,
+       ``pallas_varmul`` (k = 0 and k = q) and ``pallas_batch`` (identity
+       sums written as 32 zero bytes with OK)
    * - DR30
      - Ed25519's l = 2^252 + delta with delta about 2^124.4, so rho delta
        below 2^252.4 wraps only about 1.3 times. Bit 251 of k' is set in
