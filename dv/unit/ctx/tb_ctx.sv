@@ -851,7 +851,11 @@ module tb_ctx;
         if (i < n) begin
           for (int w = 0; w < 4; w++) expected[64*w+:64] = job_beats[8*i+4*half+w];
         end else begin
-          expected = (half == 0) ? {curve.gx[0], curve.gy[254:0]} : '0;
+          // The generator's encoding: y and the sign of x on the Edwards
+          // curves, x and the parity of y on Pallas
+          if (half != 0) expected = '0;
+          else if (curve.form == FORM_WEIERSTRASS) expected = {curve.gy[0], curve.gx[254:0]};
+          else expected = {curve.gx[0], curve.gy[254:0]};
         end
         if (!batch_rows.exists(int'(BatchBase) + 26 * i + half))
           fail($sformatf("batch of %0d: row of base %0d half %0d missing", n, i, half));
