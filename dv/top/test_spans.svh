@@ -284,6 +284,7 @@
     int unsigned     pallas_jobs = 0;
     int unsigned     pallas_spans = 0;
     int unsigned     pallas_modes[string];
+    mode_e           varmul_mode = MODE_VARMUL;
     bit              overlap;
     string           text = "";
 
@@ -384,7 +385,7 @@
       if (pallas_jobs == 0) begin
         fail($sformatf("%s: no Pallas background job inside a measured span", name));
       end
-      if (!pallas_modes.exists(MODE_VARMUL.name())) begin
+      if (!pallas_modes.exists(varmul_mode.name())) begin
         fail($sformatf("%s: no Pallas VARMUL inside a measured span", name));
       end
     end
