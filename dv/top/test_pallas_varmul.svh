@@ -117,12 +117,13 @@
   endtask
 
   // Pallas VARMUL in one context while the other runs Edwards jobs: the
-  // counts of both contexts equal those of the queues above
+  // counts of both contexts equal those of the queues above. Each context
+  // also takes the x = 0 encoding that it did not take there.
   static task automatic pv_beside_edwards();
     for (int k = 0; k < 2; k++) begin
       clear_queues();
       queue_jobs[k].push_back(pv_job(k, pv_rand_enc(), rand_fe()));
-      queue_jobs[k].push_back(pv_job(k, pallas_non_square_enc(), rand_fe()));
+      queue_jobs[k].push_back(pv_job(k, (k == 0) ? fe_t'(1) << 255 : '0, rand_fe()));
       pallas_edwards_load(1 - k);
       run_queued();
     end
