@@ -870,3 +870,62 @@ below. They are listed in the same form as the review findings.
      - found by the warning of ``make synth`` on the tree before the fix,
        ``frf`` unit test after it; no synthesis of the fixed tree was run
 
+
+13. Findings of release 1.5
+===========================
+
+The tests, layouts and proofs of release 1.5, which adds VARMUL and BATCH
+on Pallas, found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV1
+     - The context filled the padding records of a BATCH with y and the
+       sign of x of the generator, the Edwards encoding. On Pallas that
+       word does not decode, so a Pallas BATCH of one base with scalar q
+       ended INVALID instead of OK.
+     - high
+     - The padding takes x and the parity of y of the generator on a
+       short-Weierstrass curve.
+     - top-level tests ``pallas_batch`` (n = 1, 3, 5 among others) and
+       ``pallas_batch_claims``, ``ctx`` unit test (padding rows of every
+       curve)
+   * - RV2
+     - The context missed its layout by 0.220 ns at the slow corner, from
+       the port ``key_busy_i`` through the next-state decode to the enables
+       of the 512 lane flops that take a HASH digest, behind hold buffers
+       on their data pins.
+     - medium
+     - A HASH to memory copies the digest in every cycle of its fetch
+       state, so the enable is decoded from registers only. The last copy
+       is the one of the cycle that leaves the fetch state, as before.
+     - ``make pnr PNR_UNITS=ctx``, top-level tests ``hash_model_ed``,
+       ``hash_keys``, ``hash_span``
+   * - RV3
+     - The engine's zeroization proof took about 30 to 57 minutes, because
+       the blinding resolve wrote each of the 432 scalar bits through the
+       register index, which elaborated into a write of all eight scalar
+       registers per bit (7.6 million wire bits in the proof model).
+     - medium
+     - The loop over the registers stands outside the loop over the bits,
+       with the same writes in the same order, and the proof gives the
+       constant tables a free value in every cycle.
+     - ``make formal`` (``zero_eng`` in 44 s on one core), unit test
+       ``scalar``, ``python3 scripts/formal_faults.py zero_eng``
+   * - RV4
+     - The planted copy of the engine proof's environment without the
+       multiplier rule no longer fails, because the register bank takes its
+       write enables from its own record of the products in flight, which
+       the kill clears (finding RI6).
+     - low
+     - None. The rule stays in the environment, and the fault script
+       expects that copy to pass, so a proof that comes to depend on the
+       rule is reported.
+     - ``python3 scripts/formal_faults.py zero_eng``

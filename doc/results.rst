@@ -6,7 +6,7 @@
 Badile-ECP results datasheet
 #############################
 
-This datasheet gives the measured figures of release 1.4.2 of the block, its
+This datasheet gives the measured figures of release 1.5 of the block, its
 cycle counts, synthesis, layout, gate-level tests and verification, and its
 known issues. Each figure names the make target or script command that
 measured it. The cycle targets are those of the interface datasheet
@@ -395,8 +395,7 @@ segment scalars, the comb and the final inversion (tests ``ped_errors`` and
 1.5 Pallas
 ----------
 
-Pallas runs BUILD, COMMIT2, COMMITN, REDUCE, VALIDATE, HASH and PEDHASH.
-The figures below are the ``MEASURED`` lines of ``make test
+Pallas runs every mode. The figures below are the ``MEASURED`` lines of ``make test
 ONLY=top_pallas_commit,top_pallas_pedhash,top_pallas_scalar,top_pallas_validate``,
 and the model prints the same counts. Every count showed zero spread over
 the data, both contexts and the other context's load, and the PEDHASH
@@ -432,7 +431,101 @@ the other curves (58 for REDUCE, 108 for a one-block HASH to a scalar).
      -
 
 A Pallas COMMIT2 column takes 462 cycles for its 104 products, against 416
-at the slot bound. VARMUL and BATCH on Pallas are not built (section 6).
+at the slot bound.
+
+Release 1.5 adds VARMUL and BATCH on Pallas. The figures below are the
+``MEASURED`` lines of ``make test
+ONLY=top_pallas_varmul,top_pallas_varmul_rows,top_pallas_varmul_abort,top_pallas_batch,top_pallas_batch_claims,top_pallas_batch_abort``
+on the release tree, and ``python3 scripts/gen_ucode.py --check`` gives the
+same counts one cycle lower, because it counts to the last write landed.
+Every count showed zero spread over the data and both contexts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Cycles
+     - Budget
+   * - VARMUL compute count
+     - 39,627
+     -
+   * - VARMUL span, idle, context 0 / context 1
+     - 39,662 / 39,663
+     - at most 46,000
+   * - abort of a Pallas VARMUL in each phase, to idle
+     - 15 to 23
+     - at most 64
+   * - BATCH compute count, n = 1 to 4 / 5 to 8 / 16
+     - 51,877 / 74,533 / 119,845
+     -
+   * - BATCH compute count, n = 64 (``gen_ucode.py --check``, not run at the
+       top level)
+     - 391,716
+     - at most 400,000
+   * - abort of a Pallas BATCH in each phase, to idle
+     - 16 to 23
+     - at most 64
+
+The microcode check prints the phases of a Pallas BATCH below
+(``python3 scripts/gen_ucode.py --check --only MODE_BATCH``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Reduction
+     - Decompression
+     - Tables
+     - Normalization
+     - Main loop
+     - Finish
+     - Total
+   * - 1
+     - 67
+     - 6,048
+     - 1,170
+     - 5,838
+     - 33,941
+     - 4,812
+     - 51,876
+   * - 8
+     - 127
+     - 12,092
+     - 2,338
+     - 7,014
+     - 48,149
+     - 4,812
+     - 74,532
+   * - 16
+     - 247
+     - 24,180
+     - 4,674
+     - 9,366
+     - 76,565
+     - 4,812
+     - 119,844
+   * - 32
+     - 487
+     - 48,356
+     - 9,346
+     - 14,070
+     - 133,397
+     - 4,812
+     - 210,468
+   * - 64
+     - 967
+     - 96,708
+     - 18,690
+     - 23,478
+     - 247,061
+     - 4,812
+     - 391,716
+
+The 64-base Pallas BATCH runs at the top level with ``make sim-run
+TEST_F=dv/top/files.f TEST_TOP=tb_top TEST_OBJ=build/test/top_tb_top
+TEST_ARGS="+test=pallas_batch +batch_long=1"``, outside CI. It has not been
+run, so the 64-base count rests on the microcode simulator, whose counts for
+n = 1 to 16 the top-level tests confirm.
 
 1.6 Routines and schedules
 --------------------------
@@ -481,7 +574,7 @@ blinding in the scalar unit.
    * - VARMUL
      - 35,421
      - 34,290
-     - not built
+     - 39,627
    * - VALIDATE
      - 20,310
      - 21,762
@@ -1432,7 +1525,7 @@ and under random backpressure:
 - ``pallas_validate``: valid points and every rejected encoding (x = p, x
   above p with and without bit 255, x = 0 with bit 255, the identity,
   non-squares), one VALIDATE count for all, and the descriptors refused
-  (Pallas VARMUL and BATCH, curve 3 and above).
+  (a Pallas BATCH of 65 bases, curve 3 and above).
 - ``pallas_commit``: BUILD of Pallas slots, COMMIT2 and COMMITN with corner
   scalars and key slots, identity sums (v = r = 0, a and q - a on one slot
   named twice), the homomorphism, slots of other curves in both directions,
@@ -1798,16 +1891,25 @@ corrupts data or hangs a job in normal operation.
   timing of the N magnitudes of release 1.4 needed. A mask per segment with
   the last segment's count would save about 420 flops a context, and was
   not built.
-- VARMUL and BATCH are not built on Pallas, and a Pallas descriptor in
-  either mode ends BAD_DESC. The architecture's Pallas VARMUL (83 signed
-  windows of 5 bits over a masked table of 16 odd multiples, at most 46,000
-  cycles) and BATCH (affine tables, at most 400,000 cycles for 64 bases)
-  are therefore not measured, the gate-level test runs a Pallas BUILD and
-  COMMIT2 but no VARMUL, and the rule that q times a validated point is the
-  identity is checked in the model and by COMMIT2 with scalar q, not by a
-  VARMUL. The scalar unit already holds Pallas's window count, and the
-  microcode holds the Pallas formulas, inversion and decompression that
-  both modes need.
+- A Pallas BATCH of 64 bases takes 391,716 cycles by the microcode
+  simulator, 8,284 below its budget of 400,000, against the architecture's
+  estimate of about 357,000. Its main loop takes about 55.5 cycles a mixed
+  addition against 44 for the products, because each accumulator waits for
+  its own addition, and its normalization takes 23,478 cycles against about
+  16,000. A zero Booth digit reads entry 1P and five selects turn the
+  addition into one with the identity, which costs the products of a full
+  addition. The 64-base run at the top level is outside CI (section 1.5).
+- Release 1.5 found that the context filled the padding records of a Pallas
+  BATCH with the Edwards form of the generator's encoding, which does not
+  decode on Pallas, so a Pallas BATCH with n not a multiple of four ended
+  INVALID. The microcode check models the padding itself and did not see
+  it. Test ``pallas_batch`` found it, and the fix is in the RTL
+  (``doc/design_review.rst``, section 13).
+- The rule that q times a validated point is the identity is checked at the
+  top level by a Pallas VARMUL with k = q, which writes 32 zero bytes, and
+  by k = q - 1, which gives -P. A Pallas VARMUL reads scratch row 0 once on
+  its own after the k-table walk, outside a four-row lookup, which the rows
+  test prints but does not fail.
 - A Pallas COMMIT2 column takes 462 cycles for its 104 products against
   416 at the slot bound, so COMMIT2 takes 13,283 cycles against the
   architecture's estimate of about 14,000 for the span, inside its budget of
