@@ -1190,46 +1190,46 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
    * - ctx
-     - a45198db97
-     - 233,793
-     - 2,955,973
+     - 9da83d0a11
+     - 230,510
+     - 2,941,870
      - 51%
-     - +0.006
-     - +0.208
-     - +0.698
-     - +0.194
-     - +0.262
-     - +0.006
+     - -0.144
+     - +0.162
+     - +0.662
+     - +0.113
+     - -0.144
+     - +0.019
      - 0
      - 0
      - yes
-     - pass
+     - FAIL
    * - rom
-     - f70846f25f
-     - 120,006
-     - 1,033,036
-     - 48%
-     - +0.617
-     - +0.642
-     - +3.201
-     - +0.271
-     - +0.617
-     - +0.617
+     - 7e7c066ff3
+     - 160,250
+     - 1,384,286
+     - 49%
+     - +0.522
+     - +0.848
+     - +3.139
+     - +0.354
+     - +0.522
+     - +0.522
      - 0
      - 0
      - yes
      - pass
    * - bus
-     - f70846f25f
-     - 17,142
-     - 269,239
-     - 51%
-     - +0.528
-     - +0.222
-     - +1.080
-     - +0.196
-     - +1.507
-     - +0.528
+     - 7e7c066ff3
+     - 17,501
+     - 270,478
+     - 52%
+     - +0.519
+     - +0.301
+     - +1.065
+     - +0.197
+     - +1.413
+     - +0.519
      - 0
      - 0
      - yes
@@ -1250,16 +1250,16 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
    * - csr
-     - 2f62a5ed4f
-     - 2,501
-     - 31,396
+     - 7e7c066ff3
+     - 2,453
+     - 31,480
      - 60%
-     - +1.591
-     - +0.216
-     - +3.292
+     - +1.753
+     - +0.249
+     - +3.343
      - +0.181
-     - +3.062
-     - +1.591
+     - +3.201
+     - +1.753
      - 0
      - 0
      - yes
@@ -1310,16 +1310,16 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
    * - glue
-     - f70846f25f
-     - 101
-     - 922
+     - 7e7c066ff3
+     - 100
+     - 927
      - 4%
-     - +0.635
-     - +0.473
-     - +1.728
-     - +0.201
-     - +0.635
-     - +0.635
+     - +0.677
+     - +0.464
+     - +1.749
+     - +0.196
+     - +0.677
+     - +0.677
      - 0
      - 0
      - yes
@@ -1340,32 +1340,41 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
 
-Every unit passes. Release 1.4.2 changed seven units, and each was laid out
-again by ``make pnr PNR_UNITS=<unit>`` with two to five cores on a shared
-8-core machine: the multiplier (six moduli), the context (three curves, the
-wider scalar unit, the Tonelli-Shanks tables of Pallas and the copies of
-findings RP2 and RP3), the ROM (the Pallas routines, 9,234 words), the table
-unit (slot states of three curves), the bus (the curve rules of the ring),
-the register port (SLOT_CURVE and VERSION), the scheduler (the wider
-modulus select and the moved split of RP1) and the glue (the curve rule of
-the hand-off check). The key slots, fault unit, reset synchronizer and hash
-unit keep their layouts of earlier releases. The commits named in the table
-differ from the final one outside the unit's RTL, but for the context: its
-final RTL passes the curve constants to a function as an argument (finding
-RP4), which synthesis reads as the same logic, and it was not laid out
-again.
+Every unit passes but the context, which misses by 0.144 ns at the slow
+corner (section 6). Release 1.5 changed five units, each laid out again by
+``make pnr PNR_UNITS=<unit>`` with three or four cores on a shared 8-core
+machine: the context (the window digits of Pallas VARMUL, the empty Booth
+entry of Pallas BATCH, the padding encoding of RV1 and the digest copy of
+RV2), the ROM (the Pallas VARMUL and BATCH routines, 11,776 words), the bus
+and the glue (the curve rule of the ring and the hand-off check, which now
+takes every mode on Pallas) and the register port (VERSION). The other
+units keep their layouts of earlier releases, whose RTL release 1.5 does
+not change.
 
-The multiplier's first layout (16582fa) missed by 0.01 ns on its response
-output, whose registers sit behind the block's deepest clock tree (RP1).
-With the split moved by 0.25 ns it passes by 0.111 ns, against 0.030 ns in
-release 1.4.1. The context was laid out three times. The RTL before the
-copies of RP2 passed by 0.006 ns (2f62a5e, 237,684 cells), from the
-micro-op word through the fanout of the operand select. With the copies of
-RP2 it missed by 0.43 ns (e71a53f) on the key pick (RP3), and with the
+In release 1.5 the context was laid out five times. The final RTL of
+release 1.4.2 (d30e218) passed by 0.006 ns, as its earlier layout had. A
+flat select of the operand slices moved every register path to ``mul_o``
+to at least +0.178 ns, but the unit then missed by 0.156 ns from the claim
+response into the lane enables, and kept copies of the entry-buffer half
+on top of it missed by 0.459 ns on ``mul_o``, so neither change was kept.
+The release RTL first missed by 0.220 ns (7e7c066) from ``key_busy_i``
+through the next-state decode to the enables of the HASH digest copy
+(RV2), and with that path fixed it misses by 0.144 ns (9da83d0) from the
+scheduler's ``issue_i``, behind two hold-delay cells that the hold repair
+put on the input net, to the ALU's stage register. The worst path moves
+between these runs with every small change of the RTL, and clock insertion
+delays varied from 1.21 to 1.59 ns among them.
+
+In release 1.4.2 the multiplier's first layout (16582fa) missed by 0.01 ns
+on its response output, whose registers sit behind the block's deepest clock
+tree (RP1). With the split moved by 0.25 ns it passes by 0.111 ns, against
+0.030 ns in release 1.4.1. The context was laid out three times. The RTL
+before the copies of RP2 passed by 0.006 ns (2f62a5e, 237,684 cells), from
+the micro-op word through the fanout of the operand select. With the copies
+of RP2 it missed by 0.43 ns (e71a53f) on the key pick (RP3), and with the
 copies of RP3 it passes by 0.006 ns (a45198d), its worst path now running
 from an operand lane register through one weak inverter to ``mul_o``. That
-is the least setup slack of any unit, and two attempts at more margin were
-made in this release (section 6). The table lists the final layouts.
+was the least setup slack of any unit then.
 
 In release 1.1.2 the first layout of the context missed by 0.09 ns on
 ``mul_o`` and by 0.06 ns on the key select, and both splits then moved 0.25
@@ -1958,28 +1967,44 @@ corrupts data or hangs a job in normal operation.
   units, but no run lays out the top-level nets, the clock distribution to
   the unit ports or a floorplan of the units, so the budget's wire
   allowance (0.5 ns) and its equal clock arrival at every unit are
-  assumptions. The least setup slacks of the units are +0.006 ns
-  (context), +0.040 ns (table unit) and +0.077 ns (scheduler), and several
-  hold slacks are below the 0.2 ns repair margin (the least is +0.160 ns),
-  though none is negative. Two splits of the budget moved 0.25 ns toward
+  assumptions. The least setup slacks of the units that pass are +0.040 ns
+  (table unit) and +0.077 ns (scheduler), and several hold slacks are below
+  the 0.2 ns repair margin (the least is +0.113 ns, the context's at the
+  fast corner), though none is negative. Two splits of the budget moved 0.25 ns toward
   the context after its first layout of release 1.1.2 missed, and one
   moved 0.25 ns from the scheduler to the multiplier's response in release
   1.4.2 (section 3.3).
-- The context passes its layout by only 0.006 ns at the slow corner. The
-  layout before the copies of finding RP2 also passed by 0.006 ns on
-  another path, and the copies moved the worst path to the key pick (RP3),
-  which the copies of RP3 fixed. The final path runs from an operand lane
-  register through a weak inverter of the size the router chose to
-  ``mul_o``, and no further attempt was made in this release. The final RTL
-  of the context differs from the laid-out one by finding RP4, which
-  changes no logic in synthesis but was not laid out again.
+- The context misses its layout by 0.144 ns at the slow corner
+  (``make pnr PNR_UNITS=ctx`` at 9da83d0, whose context RTL is that of the
+  release), so release 1.5 does not pass ``make pnr``. The worst path runs
+  from the scheduler's ``issue_i`` through two hold-delay cells, which the
+  hold repair put on the input net, and the fanout of the issue gate to the
+  ALU's stage register, which holds zero whenever no operation is in
+  flight. Two layouts of the release RTL were made (section 3.3), and the
+  first missed by 0.220 ns on another input path, which the RTL now avoids
+  (RV2). Two earlier attempts at more margin on the operand path to
+  ``mul_o`` missed too. A stage register that loads its operands with the
+  registered micro-op and takes the issue only in a valid bit would take
+  the issue off the wide enable, and was not built.
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   ``make gate`` run the synthesized two-slot netlist without timing.
-- The model of the ``zero_eng`` proof grew with the three curves and the
-  wider scalar unit, and the proof took about 57 minutes in the ``.ci/run``
-  of release 1.4.2 on a loaded eight-core machine (55 s in release 1.4.1),
-  so a two-core ``.ci/run`` may exceed its limit. No two-core run was made.
+- The planted copy of the ``zero_eng`` environment without the multiplier
+  rule passes its proof, so that rule no longer carries the proof
+  (finding RV4). The rule stays, and ``scripts/formal_faults.py`` reports a
+  copy that passes where it should fail and one that fails where it should
+  pass. The proof now takes 44 s on one core (``dv/formal/README.rst``,
+  section 3.2), against about 30 to 57 minutes in release 1.4.2.
+- No two-core ``.ci/run`` of release 1.5 was made. A partial run of the
+  release 1.4.2 tree on two cores of the shared 8-core machine (``taskset
+  -c 0,1``, ``JOBS=2``, load average 7 to 13 from other work) took 60 s
+  for ``make lint``, 4 s for ``make elab`` and 6,203 s for ``make
+  coverage``, and was stopped in ``make test``. On a loaded two-core
+  machine ``make coverage`` alone therefore takes about 100 minutes, and a
+  whole ``.ci/run`` would pass the 100-minute aim and likely the 120-minute
+  limit. The top-level tests run once under Verilator for coverage and
+  once in the simulator, and release 1.5 adds seven Pallas tests of one to
+  three minutes each.
 - The formal proofs leave out the following (``dv/formal/README.rst``,
   sections 2.5 and 3.4). Ring order is proved as safety only, so that every
   descriptor is eventually fetched and answered rests on the tests. The

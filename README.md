@@ -46,33 +46,32 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.4.2 of the block, and the VERSION register reads
-0x0001_0402. The minor number counts new job modes, and the patch number
-releases that fix or verify without one. Release 1.4 added the windowed
-Pedersen hash PEDHASH, and release 1.4.1 mended the findings of its review
-(`doc/design_review.rst`, section 10). Release 1.4.2 adds Pallas, the
+This is release 1.5 of the block, and the VERSION register reads
+0x0001_0500. The minor number counts new job modes, and the patch number
+releases that fix or verify without one. Release 1.4.2 added Pallas, the
 short-Weierstrass curve of Zcash's Orchard protocol, as curve value 2 in
-every job mode but VARMUL and BATCH, which refuse it as a bad descriptor.
-The multipliers and the ALU take six moduli, the slots hold tables of three
-curves, and the scalar unit blinds with up to 160 bits of rho. Its features
-are listed below.
+seven job modes, and release 1.5 completes it with VARMUL and BATCH, so
+every mode runs on every curve. The multipliers and the ALU take six
+moduli, the slots hold tables of three curves, and the scalar unit blinds
+with up to 160 bits of rho. Its features are listed below.
 
 - Job modes on every curve: two-base value commitment (COMMIT2), vector
   commitment over one to eight resident bases with shared doublings
   (COMMITN), variable-base multiplication of a compressed point with
   validation (VARMUL), comb-slot build from a compressed base (BUILD), wide
   reduction of a 512-bit value (REDUCE) and point validation (VALIDATE).
-  VARMUL is not built on Pallas yet.
-- Pallas (y^2 = x^3 + 5, prime order q, cofactor 1) in COMMIT2, COMMITN,
-  BUILD, REDUCE, VALIDATE, HASH and PEDHASH, with the Zcash encoding (x with
-  the parity of y in bit 255, the identity as 32 zero bytes). Points are
-  projective and use the complete a = 0 formulas of Renes, Costello and
-  Batina (12, 11 and 8 products), comb entries are affine, rho has 160 bits
-  and the comb 18 columns. Decompression rejects x at or above p and
-  non-squares, which covers the identity's encoding. Every result is
-  checked by Y^2 Z = X^3 + 5 Z^3 and Y != 0, and then on the affine curve
-  or, when Z = 0, by X = x = y = 0, so an identity result writes 32 zero
-  bytes with status OK.
+- Pallas (y^2 = x^3 + 5, prime order q, cofactor 1) in every mode, with the
+  Zcash encoding (x with the parity of y in bit 255, the identity as 32 zero
+  bytes). Points are projective and use the complete a = 0 formulas of
+  Renes, Costello and Batina (12, 11 and 8 products), comb entries are
+  affine, rho has 160 bits and the comb 18 columns. VARMUL runs 104 signed
+  odd windows of 4 bits over a masked table of P to 15P by full additions,
+  and BATCH keeps affine tables of 1P to 8P, with status OK when the sum S
+  is the identity and MISMATCH when it is not. Decompression rejects x at or
+  above p and non-squares, which covers the identity's encoding. Every
+  result is checked by Y^2 Z = X^3 + 5 Z^3 and Y != 0, and then on the
+  affine curve or, when Z = 0, by X = x = y = 0, so an identity result
+  writes 32 zero bytes with status OK.
 - Hash to scalar (HASH): the BLAKE2b-512 digest of an optional 32- or
   64-byte key prefix and a message of up to 65,535 bytes, with a 16-byte
   personalization in the parameter block (as RedJubjub's H* and Sapling's
