@@ -163,8 +163,10 @@ running jobs.
 | abort of a Pallas COMMIT2, BUILD or PEDHASH, to idle | at most 64 | 15 to 24 | `make test ONLY=top_pallas_abort` |
 | Pallas COMMIT2 span, 30 % stalls, other context running jobs | at most 15,000 | 13,381 | `make test ONLY=top_pallas_commit` |
 | Pallas PEDHASH compute count, n = S + c bases | COMMITN's count for n plus 300 | COMMITN's count for n | `make test ONLY=top_pallas_pedhash` |
-| Pallas VARMUL | at most 46,000 | not built | |
-| Pallas BATCH, 64 bases | at most 400,000 | not built | |
+| Pallas VARMUL span, idle | at most 46,000 | 39,663 | `make test ONLY=top_pallas_varmul_rows` |
+| abort of a Pallas VARMUL in each phase, to idle | at most 64 | 15 to 23 | `make test ONLY=top_pallas_varmul_abort` |
+| Pallas BATCH compute count, 64 bases | at most 400,000 | 391,717 | `make sim-run ... TEST_ARGS="+test=pallas_batch +batch_long=1"` (`doc/results.rst`, section 1.5) |
+| abort of a Pallas BATCH in each phase, to idle | at most 64 | 16 to 23 | `make test ONLY=top_pallas_batch_abort` |
 | BATCH compute count, 64 bases, Ed25519 | about 250,000, limit 300,000 | 261,274 | `make test ONLY=top_batch_model_ed` |
 | BATCH compute count, 64 bases, Jubjub | about 275,000, limit 300,000 | 297,209 | `make test ONLY=top_batch_model_jj` |
 | HASH of one block to a scalar, compute count | at most 150 | 108 | `make test ONLY=top_hash_model_ed,top_hash_model_jj` |
@@ -177,9 +179,9 @@ running jobs.
 | PEDHASH idle span, Ed25519, S = 8, c = 0, context 1 | at most the count plus 250 | 30,801 (count 30,630) | `make test ONLY=top_ped_span` |
 | worst setup slack, 8-slot top, 80 MHz, slow corner | at least 0 | +0.711 ns | `make synth` |
 | worst setup slack, one multiplier alone | at least 0 | +1.885 ns | `make synth-mul` |
-| least setup slack of the layout units, slow corner (context) | at least 0 | +0.006 ns | `make pnr` |
-| least hold slack of the layout units | at least 0 | +0.160 ns | `make pnr` |
-| gate-level tests of the two-slot netlist | every test passes | 6 of 6 | `make gate` |
+| least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.144 ns | `make pnr PNR_UNITS=ctx` |
+| least hold slack of the layout units | at least 0 | +0.113 ns | `make pnr` |
+| gate-level tests of the two-slot netlist (release 1.4.2; not run on release 1.5) | every test passes | 6 of 6 | `make gate` |
 | RTL lines covered (release 1.4.1) | at least 90 % | 99.8 % | `make coverage` |
 | RTL branches covered (release 1.4.1) | at least 90 % | 99.9 % | `make coverage` |
 | cover bins hit (release 1.4.1) | every bin | 263 of 263 | `make coverage` |
@@ -216,7 +218,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 101 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 107 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, each unit timed alone and the paths between units in the whole netlist, with a report of slack, cells and area per unit; fails while either misses the clock |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (`doc/results.rst`, section 3) |
