@@ -680,10 +680,10 @@ the top's netlist, with wires from that unit's own area, and the paths
 between units in the whole netlist, and fails on the lesser of the two
 slacks. It prints the slack of the whole netlist as well. The slacks below
 are those of the netlist with ideal clocks, from one run of ``make synth
-JOBS=2`` on the RTL of commit a45198d of release 1.4.2, on a machine that
-ran other work on its other cores. The final RTL differs from it by finding
-RP4 (``doc/design_review.rst``, section 12), which changes no logic in
-synthesis and was not synthesized again.
+JOBS=2`` on the RTL of release 1.5 (commit ca259f1), on a machine that ran
+other work on its other cores. Release 1.4.2 gave +0.711 ns between units,
++1.570 ns inside them, +0.449 ns on the whole netlist, 1,042,307 cells,
+70,569 registers and 17.76 mm2 (commit a45198d).
 
 .. list-table::
    :header-rows: 1
@@ -692,25 +692,25 @@ synthesis and was not synthesized again.
      - Value
      - Target
    * - Worst setup slack (``make synth``, lesser of the two below)
-     - +0.711 ns
+     - +1.406 ns
      - at least 0
    * - inside units, each timed alone
-     - +1.570 ns (multiplier, reduced word to settled word)
+     - +1.406 ns (multiplier, reduced word to settled word)
      -
    * - between units, whole netlist
-     - +0.711 ns (job register of context 1 to the slot masks of the table unit)
+     - +1.411 ns (register port request to its read data)
      -
    * - whole netlist, every path, for reference
-     - +0.449 ns, total negative 0
+     - +0.288 ns, total negative 0
      -
    * - Cells
-     - 1,042,307
+     - 1,077,077
      -
    * - Registers
-     - 70,569
+     - 70,577
      -
    * - Area, cells and macros
-     - 17.76 mm2
+     - 18.05 mm2
      -
 
 The multiplier path that the whole netlist times at +0.184 ns is the one

@@ -177,7 +177,7 @@ running jobs.
 | PEDHASH note commitment on Jubjub, compute count | at most 20,500 | 20,067 | `make test ONLY=top_ped_span` |
 | PEDHASH Merkle-tree hash on Jubjub, compute count | at most 15,000 | 14,609 | `make test ONLY=top_ped_span` |
 | PEDHASH idle span, Ed25519, S = 8, c = 0, context 1 | at most the count plus 250 | 30,801 (count 30,630) | `make test ONLY=top_ped_span` |
-| worst setup slack, 8-slot top, 80 MHz, slow corner | at least 0 | +0.711 ns | `make synth` |
+| worst setup slack, 8-slot top, 80 MHz, slow corner | at least 0 | +1.406 ns | `make synth` |
 | worst setup slack, one multiplier alone | at least 0 | +1.885 ns | `make synth-mul` |
 | least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.144 ns | `make pnr PNR_UNITS=ctx` |
 | least hold slack of the layout units | at least 0 | +0.113 ns | `make pnr` |
