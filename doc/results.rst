@@ -724,7 +724,9 @@ register banks' third set of curve constants, the wider scalar units, the
 second set of square-root tables in the ALUs and the longer ROM.
 
 The units keep their hierarchy, so each is reported with its own cells. The
-area of each unit, summed over its instances, is given in the table below.
+area of each unit, summed over its instances, is given in the table below
+for release 1.4.2 (commit a45198d). The run of release 1.5 prints the same
+table in its log and was not copied here.
 The ring's read side (``bdl_ring_fetch``) is counted in the ring, and the
 context's job decode, intake, HASH control and segment decoder
 (``bdl_ctx_job``, ``bdl_ctx_intake``, ``bdl_ctx_hash``, ``bdl_segdec``) in the
