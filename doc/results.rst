@@ -1409,7 +1409,7 @@ timing checks off and the SRAM macros' functional models. It runs outside
 CI, and no netlist is committed. The testbench ``dv/gate/tb_gate.sv`` drives
 the block at its ports with the bus models of the top-level testbench, and
 shares its run-control and register tasks with it through
-``dv/common/bdl_tb_control.svh``. It holds six tests, listed below.
+``dv/common/bdl_tb_control.svh``. It holds seven tests, listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1428,6 +1428,8 @@ shares its run-control and register tasks with it through
      - Two Jubjub slots are built from the real Sapling generators G_0 and R, both contexts at once, with 20 % random stalls on every AXI4 channel. The two-slot build holds only two generators, so the test runs the shape of Sapling's note commitment (582 bits, S = 4, c = 1, u output) with its five bases on those two slots, both contexts at once: context 0 with the message and rcm of a note-commitment vector and r read from memory, context 1 with a random message and r from key slot 3, which holds r plus a multiple of l, beside random bytes in operand bytes 0 to 31. Then both contexts run the shape of the Merkle-tree hash (516 bits, S = 3, c = 0, u output). Every operand bit past N is one. Results are checked against the reference model, the counts of each pair must be equal and within the targets, and the control outputs stay known.
    * - ``commit2_pallas``
      - Slot 0 is built from the Pallas generator (-1, 2) and slot 1 from a random Pallas point, both contexts at once, with 20 % random stalls on every AXI4 channel. Both builds must end OK with the same count, and SLOT_CURVE must then show curve 2 for both slots. Two COMMIT2 jobs on Pallas then run at once. Scalars (a, 0) must give the product aG of a multiplication record on the generator from the Pallas vector file, and two random scalars must give the reference model's result. Both end OK with the same count, and the control outputs stay known throughout.
+   * - ``varmul_pallas``
+     - Both contexts run a Pallas VARMUL at once, with 20 % random stalls on every AXI4 channel: the generator with the scalar of a multiplication record of the Pallas vector file, and a random point with a random scalar against the reference model. Both end OK with the same count, and the control outputs stay known throughout.
 
 The tables are built by real BUILD jobs, not loaded through the RAM models,
 so ``commit2_ed25519`` spends 67,400 of its 77,800 cycles on the two builds,
@@ -1437,11 +1439,9 @@ planted by hand in a copy of the netlist of release 1.0, made
 ``commit2_ed25519`` and ``reset`` fail.
 
 The figures below were measured by one run of ``make gate GATE_SYN_JOBS=2``
-on the RTL of commit a45198d of release 1.4.2, on a machine that ran
-synthesis, a layout, CI and other work on its other cores, so the run times
-are about three times those of an idle machine. The final RTL differs from
-it by finding RP4, which changes no logic in synthesis. The slack is that
-of the synthesized netlist with ideal clocks, not a timing sign-off.
+on the RTL of release 1.5 (commit ca259f1), on a machine that ran CI and
+other work on its other cores. The slack is that of the synthesized netlist
+with ideal clocks, not a timing sign-off.
 
 .. list-table::
    :header-rows: 1
@@ -1449,27 +1449,29 @@ of the synthesized netlist with ideal clocks, not a timing sign-off.
    * - Quantity
      - Value
    * - two-slot netlist, cells (registers)
-     - 1,035,104 (70,382)
+     - 1,075,084 (70,390)
    * - worst setup slack reported by synthesis, slow corner
-     - +1.054 ns (units alone +1.416, between units +1.054), whole netlist +0.263 ns, total negative 0
+     - +1.362 ns (units alone +1.380, between units +1.362), whole netlist +0.145 ns, total negative 0
    * - synthesis run time
-     - 157 s
+     - 207 s
    * - test ``reset``, run time
-     - 4 s
+     - 5 s
    * - test ``commit2_ed25519``, run time (77,805 cycles)
-     - 62 s
+     - 107 s
    * - test ``batch4``, run time (169,751 cycles)
-     - 351 s
+     - 265 s
    * - test ``hash2``, run time (36,055 cycles)
-     - 84 s
+     - 50 s
    * - test ``notecommit``, run time (102,731 cycles)
-     - 230 s
+     - 163 s
    * - test ``commit2_pallas``, run time (73,976 cycles)
-     - 141 s
+     - 133 s
+   * - test ``varmul_pallas``, run time (39,829 cycles)
+     - 68 s
    * - BUILD and COMMIT2 compute cycles, Ed25519, on the netlist
      - 67,319 and 10,189
-   * - BUILD and COMMIT2 compute cycles, Pallas, on the netlist
-     - 60,362 and 13,283
+   * - BUILD, COMMIT2 and VARMUL compute cycles, Pallas, on the netlist
+     - 60,362, 13,283 and 39,627
    * - BATCH compute cycles for four bases, Ed25519 and Jubjub, on the netlist
      - 40,474 and 44,218
    * - HASH compute cycles on the netlist, three blocks to a Jubjub scalar and two blocks to a key slot

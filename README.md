@@ -181,7 +181,7 @@ running jobs.
 | worst setup slack, one multiplier alone | at least 0 | +1.885 ns | `make synth-mul` |
 | least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.144 ns | `make pnr PNR_UNITS=ctx` |
 | least hold slack of the layout units | at least 0 | +0.113 ns | `make pnr` |
-| gate-level tests of the two-slot netlist (release 1.4.2; not run on release 1.5) | every test passes | 6 of 6 | `make gate` |
+| gate-level tests of the two-slot netlist, Pallas VARMUL among them | every test passes | 7 of 7 | `make gate` |
 | RTL lines covered (release 1.4.1) | at least 90 % | 99.8 % | `make coverage` |
 | RTL branches covered (release 1.4.1) | at least 90 % | 99.9 % | `make coverage` |
 | cover bins hit (release 1.4.1) | every bin | 263 of 263 | `make coverage` |
