@@ -143,7 +143,10 @@ the review findings and the measured results are in `doc/architecture.rst`,
 
 The headline figures are listed below, one a row. Each row names the make
 target or script command that measured it, and `doc/results.rst` gives the
-release, the conditions of every run and the full tables.
+release, the conditions of every run and the full tables. Rows marked (1.5)
+and the Pallas VARMUL, Pallas BATCH, synthesis, layout and gate-level rows
+were measured on release 1.5; the others come from earlier releases whose
+counts release 1.5 does not change.
 Cycle targets are those of the interface datasheet (`doc/interface.rst`,
 section 12) and the architecture. Spans run from descriptor accepted to
 status written, with the hardening on and, where stated, the other context
@@ -151,17 +154,17 @@ running jobs.
 
 | Quantity | Target | Measured | Measured by |
 |---|---|---|---|
-| COMMIT2 span, Ed25519, other context running jobs, four start phases | at most 11,000 | 10,288 | `make test ONLY=top_group_spans`, test `timing` |
-| COMMIT2 span, Jubjub, 30 % stalls, other context reading 64 BATCH records | at most 11,000 | 10,421 | `make test ONLY=top_batch_claims` |
-| VARMUL span, Ed25519, random AXI backpressure, other context running jobs | at most 36,000 | 35,492 | `make test ONLY=top_varmul_span_ed` |
-| VARMUL span, Jubjub, the same with Pallas jobs in the background loop | at most 36,000 | 34,346 | `make test ONLY=top_varmul_span_jj` |
+| COMMIT2 span, Ed25519, 30 % stalls, a Pallas VARMUL among the other context's jobs (1.5) | at most 11,000 | 10,287 | `make coverage`, test `top_group_spans` |
+| COMMIT2 span, Jubjub, 30 % stalls, other context reading 64 BATCH records (1.5) | at most 11,000 | 10,411 | `make coverage`, test `top_batch_claims` |
+| VARMUL span, Ed25519, random AXI backpressure, other context running jobs (1.5) | at most 36,000 | 35,487 | `make coverage`, test `top_varmul_span_ed` |
+| VARMUL span, Jubjub, the same with Pallas jobs in the background loop (1.5) | at most 36,000 | 34,347 | `make coverage`, test `top_varmul_span_jj` |
 | abort while the scalars are blinded, to idle, Ed25519 / Jubjub | at most 64 | 15 to 20 / 17 to 23 | `make test ONLY=top_abort_hardened` |
 | abort of VARMUL in its final inversion, to idle, Ed25519 / Jubjub | at most 64 | 21 to 25 / 17 to 24 | `make test ONLY=top_abort_tail` |
 | abort to the end of a BATCH, every phase | at most 64 | 16 to 32 | `make test ONLY=top_batch_abort,top_batch_claims` |
 | abort to the end of a HASH | at most 64 | 18 to 23 | `make test ONLY=top_hash_errors` |
 | abort to the end of a PEDHASH | at most 64 | 18 to 24 | `make test ONLY=top_ped_errors,top_ped_span` |
 | abort of a Pallas COMMIT2, BUILD or PEDHASH, to idle | at most 64 | 15 to 24 | `make test ONLY=top_pallas_abort` |
-| Pallas COMMIT2 span, 30 % stalls, other context running jobs | at most 15,000 | 13,381 | `make test ONLY=top_pallas_commit` |
+| Pallas COMMIT2 span, 30 % stalls, other context running jobs (1.5) | at most 15,000 | 13,380 | `make coverage`, test `top_pallas_commit` |
 | Pallas PEDHASH compute count, n = S + c bases | COMMITN's count for n plus 300 | COMMITN's count for n | `make test ONLY=top_pallas_pedhash` |
 | Pallas VARMUL span, idle | at most 46,000 | 39,663 | `make test ONLY=top_pallas_varmul_rows` |
 | abort of a Pallas VARMUL in each phase, to idle | at most 64 | 15 to 23 | `make test ONLY=top_pallas_varmul_abort` |
@@ -182,18 +185,20 @@ running jobs.
 | least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.144 ns | `make pnr PNR_UNITS=ctx` |
 | least hold slack of the layout units | at least 0 | +0.113 ns | `make pnr` |
 | gate-level tests of the two-slot netlist, Pallas VARMUL among them | every test passes | 7 of 7 | `make gate` |
-| RTL lines covered (release 1.4.1) | at least 90 % | 99.8 % | `make coverage` |
-| RTL branches covered (release 1.4.1) | at least 90 % | 99.9 % | `make coverage` |
-| cover bins hit (release 1.4.1) | every bin | 263 of 263 | `make coverage` |
-| formal properties proved, unbounded | every property | 9 of 9 | `make formal` |
+| RTL lines covered (1.5) | at least 90 % | 99.8 % (26,031 of 26,081) | `make coverage` |
+| RTL branches covered (1.5) | at least 90 % | 99.9 % (24,310 of 24,338) | `make coverage` |
+| cover bins hit (1.5) | every bin | 337 of 337 | `make coverage` |
+| formal properties proved, unbounded (1.5, `zero_eng` in 67 s on one core beside the rest of CI) | every property | 9 of 9 | `make formal` |
 | mutant rows settled | every row killed, proved or waived, at most two waived | 86 killed, 6 proved, 2 waived, 7 gone | `make mutants` |
 | the 7 moved mutant rows, followed to their lines | every row killed or proved | 5 killed, 2 proved | `python3 scripts/mutants.py run --only` |
-| top-level and unit runs in the simulator | every run passes | 73 of 74 | `make test` |
+| the 6 new rows of release 1.5 and the 14 rows in the files it changed (1.5) | every row killed, proved or waived | 17 killed, 2 proved, 1 waived | `python3 scripts/mutants.py run --only` (`dv/mutants/README.rst`) |
+| unit and top-level runs under Verilator, random initial state (1.5) | every run passes | 81 of 81 | `make coverage` |
 | CI wall-clock time, eight cores (release 1.4.1, passed) | | 28 min 35 s | `.ci/run` |
 | CI wall-clock time, shared eight-core machine (release 1.4.2, failed) | | 67 min 22 s | `.ci/run` |
+| CI wall-clock time, two cores (1.5) | at most 100 min | not measured; `make coverage` alone took 103 min on two loaded cores (1.4.2 tree) | `taskset -c 0,1 make coverage JOBS=2` |
 
-The `make test` run of 73 of 74 failed `ped_errors`, which still expected a
-Pallas PEDHASH to be refused and passes since commit 07ecb3d.
+The two-core CI time is a known issue of this release (`doc/results.rst`,
+section 6).
 
 ## Build and test
 
