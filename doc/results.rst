@@ -1824,6 +1824,18 @@ slots it needs once.
 5.6 CI runs
 -----------
 
+A ``.ci/run`` of release 1.5 (commit 6c28a8d, whose RTL and tests are those
+of the release) was started on a clean clone with an empty HOME and
+``CI=true`` on the shared eight-core machine, beside synthesis, a layout and
+the gate-level tests. Lint and elaboration passed. ``make coverage`` ran
+81 of 81 runs under Verilator in about 42 minutes and merged 99.8 % of the
+lines (26,031 of 26,081) and 99.9 % of the branches (24,310 of 24,338),
+with 337 of 337 cover bins hit. ``make formal`` proved all nine properties
+on one core beside it (``key_res`` 99 s, ``zero_ctx`` 161 s, ``zero_eng``
+67 s, ``ring_order`` 29 s, ``ring_status`` 25 s, the rest under 10 s). The
+rest of that run, ``make test`` and ``make mutants``, had not ended when
+these figures were written.
+
 Release 1.4.2 has no complete ``.ci/run``. One was started on a clean clone
 of commit 91e3426 with an empty HOME on a shared eight-core machine. Its
 lint and elaboration passed, and 74 of its 76 runs under Verilator passed.
