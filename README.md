@@ -193,6 +193,7 @@ running jobs.
 | the 7 moved mutant rows, followed to their lines | every row killed or proved | 5 killed, 2 proved | `python3 scripts/mutants.py run --only` |
 | the 6 new rows of release 1.5 and the 14 rows in the files it changed (1.5) | every row killed, proved or waived | 17 killed, 2 proved, 1 waived | `python3 scripts/mutants.py run --only` (`dv/mutants/README.rst`) |
 | unit and top-level runs under Verilator, random initial state (1.5) | every run passes | 81 of 81 | `make coverage` |
+| unit and top-level runs in the simulator (1.5) | every run passes | 81 of 81 | `make test` |
 | CI wall-clock time, eight cores (release 1.4.1, passed) | | 28 min 35 s | `.ci/run` |
 | CI wall-clock time, shared eight-core machine (release 1.4.2, failed) | | 67 min 22 s | `.ci/run` |
 | CI wall-clock time, two cores (1.5) | at most 100 min | not measured; `make coverage` alone took 103 min on two loaded cores (1.4.2 tree) | `taskset -c 0,1 make coverage JOBS=2` |
