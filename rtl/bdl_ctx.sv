@@ -316,6 +316,7 @@ module bdl_ctx
   logic batch_lost;
   logic batch_lost_q;
   logic batch_lost_d;
+  logic area_held_q;
   logic fault_d;
   logic claim_go;
   logic rows_in;
@@ -531,6 +532,7 @@ module bdl_ctx
       mask_fault_q <= 1'b0;
       mask_seen_q  <= 1'b0;
       batch_lost_q <= 1'b0;
+      area_held_q  <= 1'b0;
     end else begin
       state_q      <= state_d;
       live_q       <= 1'b1;
@@ -547,6 +549,7 @@ module bdl_ctx
       mask_fault_q <= eng_mask_fault & ~mask_seen_q;
       mask_seen_q  <= eng_mask_fault;
       batch_lost_q <= batch_lost_d;
+      area_held_q  <= batch_req_o & batch_grant_i & ~zero_last;
     end
   end
 
@@ -715,10 +718,11 @@ module bdl_ctx
   assign desc_ready_o = (state_q == CTX_IDLE) & live_q;
   assign fetch_o = fetch_q;
 
-  // Held from the claim to the job end, and dropped when an abort or fault
-  // takes the context to its clearing cycles
+  // Held from the claim to the last clearing cycle. A granted area stays
+  // requested through the clearing cycles, because the memory-op unit goes on
+  // with a row access under way until it is cleared in the last of them.
   assign batch_req_o = batch & ((state_q == CTX_CLAIM) | (state_q == CTX_FETCH) |
-                                (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
+                                (state_q == CTX_ALIGN) | (state_q == CTX_RUN) | area_held_q);
 
   assign eng_start = (state_q == CTX_ALIGN) & (phase_i == StartPhase) & ~abort_i & ~job_fault;
   assign eng_abort = (state_q == CTX_ZERO);
@@ -870,10 +874,18 @@ module bdl_ctx
   // Batch area request
   a_batch_req_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q inside {CTX_IDLE, CTX_START, CTX_ZERO, CTX_DONE}) |-> !batch_req_o);
+    (state_q inside {CTX_IDLE, CTX_START, CTX_DONE}) |-> !batch_req_o);
 
-  a_batch_req_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) batch_req_o && abort_i |=> !batch_req_o);
+  a_batch_req_clearing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == CTX_ZERO) && batch_req_o |-> $past(batch_req_o && batch_grant_i));
+
+  a_batch_req_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) zero_last |=> !batch_req_o);
+
+  a_engine_area_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_ram_req.valid && (eng_ram_req.row >= batch_row(Cfg)) |-> batch_req_o && batch_grant_i);
 
   a_batch_fetch_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_o && batch |-> $past(

@@ -383,6 +383,7 @@ module tb_ctx;
   int n_batch_req_rise;
   int n_batch_req_fall;
   bit batch_req_seen;
+  bit batch_grant_seen;
 
   always @(posedge clk) begin
     entropy_taken = entropy_valid && entropy_ready;
@@ -433,9 +434,12 @@ module tb_ctx;
       end
       if (batch_req && !batch_req_seen) n_batch_req_rise++;
       if (!batch_req && batch_req_seen) n_batch_req_fall++;
-      batch_req_seen = batch_req;
-      if (batch_req && (dut.state_q inside {StIdle, StStart, StZero, StDone}))
+      if (batch_req && (dut.state_q inside {StIdle, StStart, StDone}))
         fail("batch area requested outside the job");
+      if (batch_req && dut.state_q == StZero && !(batch_req_seen && batch_grant_seen))
+        fail("batch area requested in the clearing cycles without a grant");
+      batch_req_seen   = batch_req;
+      batch_grant_seen = batch_grant;
       drops_seen |= drop;
       if (kill) n_kill++;
       if (flush) n_flush++;
