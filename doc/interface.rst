@@ -127,7 +127,7 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0500, release 1.5 ([31:16] major,
+0x004    VERSION     RO      0x0001_0501, release 1.5.1 ([31:16] major,
                              [15:8] minor, [7:0] patch)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)

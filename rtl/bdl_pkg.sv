@@ -632,7 +632,7 @@ package bdl_pkg;
   localparam logic [11:0] REG_KEY_STRIDE  = 12'h040;
 
   localparam logic [31:0] BDL_ID_VALUE      = 32'h4244_4C45;
-  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0500;
+  localparam logic [31:0] BDL_VERSION_VALUE = 32'h0001_0501;
 
   // Alarm causes, ALARM bit 4 + cause
   localparam int unsigned FAULT_W     = 9;

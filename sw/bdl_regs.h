@@ -55,7 +55,7 @@
  * ----------------------------------------------------------------------------
  */
 #define BDL_ID_VALUE            0x42444C45u
-#define BDL_VERSION_VALUE       0x00010500u
+#define BDL_VERSION_VALUE       0x00010501u
 
 #define BDL_CONFIG_SLOTS_SHIFT  0u
 #define BDL_CONFIG_SLOTS_MASK   0x0000000Fu

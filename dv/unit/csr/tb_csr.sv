@@ -236,7 +236,7 @@ module tb_csr;
       default: begin
         unique case (word)
           12'h000: return 32'h4244_4C45;
-          12'h004: return 32'h0001_0500;
+          12'h004: return 32'h0001_0501;
           12'h008: return {16'h0, 8'd8, 4'd2, Cfg.num_slots};
           12'h010: return 32'(m_irq_status);
           12'h014: return 32'(m_irq_enable);
