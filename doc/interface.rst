@@ -909,7 +909,7 @@ Ed25519 COMMITN with 8 bases takes 33 words, and Pallas COMMITN with 8 bases
 ========  ========  ========  ========
 Mode      Ed25519   Jubjub    Pallas
 ========  ========  ========  ========
-BATCH     1         1         refused
+BATCH     1         1         1
 COMMIT2   9         5         11
 HASH      1         1         1
 COMMITN   1 + 4n    1 + 2n    1 + 5n
