@@ -1119,8 +1119,12 @@ on, and the COMMIT2 span holds with the other context busy.
 =====================================================  ===================
 Quantity                                               Target (cycles)
 =====================================================  ===================
-COMMIT2, descriptor accepted to status written         at most 11,000
-VARMUL, compressed point to compressed result          at most 36,000
+COMMIT2, descriptor accepted to status written         at most 11,000 on
+                                                       Ed25519 and Jubjub,
+                                                       15,000 on Pallas
+VARMUL, compressed point to compressed result          at most 36,000 on
+                                                       Ed25519 and Jubjub,
+                                                       46,000 on Pallas
 abort to context zeroized and idle                     at most 64
 HASH of one block to a scalar, compute count           at most 150
 HASH of one block with prefix to a key slot, compute   at most 60
