@@ -360,7 +360,7 @@ y is at or above p, when x^2 = (y^2 - 1) / (d y^2 + 1) has no square root,
 when x = 0 and the sign bit is set, when 8P is the identity (small order), or
 when lP is not the identity (outside the prime-order subgroup). A rejected
 point ends VARMUL, BUILD and VALIDATE with status INVALID, no result and no
-alarm, after exactly the same number of cycles as a valid point.
+alarm, with the compute count of a valid point.
 
 The first four checks are decided before the point multiplication starts, and
 a point that fails one of them is replaced at once by the standard generator
@@ -651,9 +651,9 @@ personalization bits at the front of M.
 The compute count is a constant per curve and base count, so per curve, S
 and c, and is listed in the results datasheet, section 1.4. With an idle
 other context, a memory that never stalls and an entropy source that always
-offers a word, the span is a constant per context, curve, S, c, source of r,
-number of operand beats read and offset of the operand address within its
-64-byte line.
+offers a word, the span is a constant per context, status, curve, S, c,
+source of r, number of operand beats read and offset of the operand address
+within its 64-byte line.
 
 6.10 Pallas
 -----------
@@ -1109,9 +1109,9 @@ points, the entropy words, the phase in which the operands arrived or the
 other context's load. Waiting for entropy lengthens the span from descriptor
 accepted to status written and never the compute count. With an idle other
 context, a memory that never stalls and an entropy source that always offers
-a word, the span is also a constant in each context. The spans of the two
-contexts can differ by a few cycles, because each context starts its compute
-phase in its own frame phase.
+a word, the span is also a constant in each context for each status. The
+spans of the two contexts can differ by a few cycles, because each context
+starts its compute phase in its own frame phase.
 
 The targets are listed below. They hold with the hardening, which is always
 on, and the COMMIT2 span holds with the other context busy.

@@ -103,8 +103,8 @@ with up to 160 bits of rho. Its features are listed below.
   encodings.
 - Edwards decompression rejects y at or above p, non-squares, x = 0 with the sign
   bit set, small-order points and points outside the prime-order subgroup. A
-  rejected point ends the job with an invalid status after the same number
-  of cycles, without an alarm.
+  rejected point ends the job with an invalid status and the compute count
+  of a valid point, without an alarm.
 - Side-channel hardening, always on. Every secret scalar k of COMMIT2,
   COMMITN, PEDHASH and VARMUL becomes k' = k + rho*l after its reduction,
   with a fresh rho of 128 bits on Ed25519, 64 bits on Jubjub and 160 bits on
