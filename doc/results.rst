@@ -1877,8 +1877,7 @@ corrupts data or hangs a job in normal operation.
   holds every slot of the context, and the in-order schedule finds few gaps
   for the l chain. Moving 32 windows to the tail would cost more than it
   saves on either curve (on Jubjub the tail would take about 2,460 cycles
-  more and the spread save about 1,170). The ROM holds 7,574 of 8,192
-  words, so little room is left for longer routines (``doc/microcode.rst``).
+  more and the spread save about 1,170).
 - BATCH stays below the 300,000-cycle limit for 64 bases but misses the
   architecture's budget: 261,274 cycles on Ed25519 against about 250,000,
   and 297,209 on Jubjub against about 275,000 (section 1.2). The first
