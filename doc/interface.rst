@@ -84,9 +84,12 @@ Port                   Dir    Description
 ========
 
 ``rst_ni`` is asserted asynchronously and released through a two-flop
-synchronizer. The whole block is one reset domain. While the synchronized reset
-is asserted, no port accepts or offers a transfer. The handshake signals that
-are low in reset are listed below.
+synchronizer. The whole block is one reset domain. ``rst_ni`` is the reset of
+both bus interfaces too. It is asserted together with the reset of the AXI4
+subordinate and of the AXI4-Lite manager, or while no transfer is outstanding
+on either port. While the synchronized reset is asserted, no port accepts or
+offers a transfer. The handshake signals that are low in reset are listed
+below.
 
 =====================  =====================================================
 Port                   Signals low in reset
@@ -826,7 +829,8 @@ the ring with BUS_ERR. Reads are not affected.
 
 The register port in an illegal write-channel state drops the write it holds,
 if any. Nothing is written and no response is given for that write, so a host
-with a write outstanding must reset the block. Reads are not affected.
+with a write outstanding must reset the block and its register-port
+interconnect (section 3). Reads are not affected.
 
 8. Interrupts
 =============

@@ -2055,7 +2055,8 @@ corrupts data or hangs a job in normal operation.
   bound holds but was not seen to fire on a copy with the AW round-robin
   frozen, because a ring has only one write in flight.
 - An illegal state of the register port's write channel drops a write that
-  the host may still wait for, so the host must then reset the block.
+  the host may still wait for, so the host must then reset the block and its
+  register-port interconnect.
 - After an illegal ring state, the same descriptor runs again once the
   alarm is cleared and the ring restarted, unless the host writes CONS past
   it while the ring is stopped. If its status beat had already been
