@@ -113,13 +113,14 @@ synchronized reset ends is served normally.
 4.1 Access rules
 ----------------
 
-The register port is 32 bits wide with a 4 KiB window. One write and one read
-are handled independently. AW and W can arrive in either order or together.
-Bytes with WSTRB low are not written, except in the key window and CTRL, where
-a write with WSTRB other than 4'hF has no effect and gets SLVERR. An access to
-an unmapped address gets SLVERR, and a read of it returns 0. A write to a
-read-only register is ignored with OKAY. A read in the same cycle as a write to
-the same register returns the value before the write.
+The register port is 32 bits wide with a 4 KiB window. Address bits 31:12 and
+1:0 are ignored. One write and one read are handled independently. AW and W
+can arrive in either order or together. Bytes with WSTRB low are not written,
+except in the key window and CTRL, where a write with WSTRB other than 4'hF
+has no effect and gets SLVERR. An access to an unmapped address gets SLVERR,
+and a read of it returns 0. A write to a read-only register is ignored with
+OKAY. A read in the same cycle as a write to the same register returns the
+value before the write.
 
 4.2 Global registers
 --------------------
