@@ -142,11 +142,12 @@ Offset   Name        Access  Fields
                              write 1 to [0] clears the alarm
 0x01C    SLOT_STATE  RO      slot k in [4k+3:4k]: [1:0] state (0 EMPTY,
                              1 BUILDING, 2 READY), [2] bit 0 of the curve,
-                             [3] owner context
+                             [3] context that builds the slot, or that
+                             built a READY slot, 0 when EMPTY
 0x020    KEY_VALID   RO      [7:0] valid bit of each key slot
 0x024    KEY_CLEAR   WO      write 1 to bit k to clear key slot k, reads 0
-0x028    SLOT_CURVE  RO      slot k in [2k+1:2k]: curve of the slot (section
-                             5.2), 0 when EMPTY
+0x028    SLOT_CURVE  RO      slot k in [2k+1:2k]: curve of a BUILDING or
+                             READY slot (section 5.2), 0 when EMPTY
 =======  ==========  ======  =================================================
 
 An IRQ_STATUS bit is set by its event and cleared by writing 1. When an event

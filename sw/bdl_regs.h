@@ -95,7 +95,9 @@
 #define BDL_SLOT_BUILDING       1u
 #define BDL_SLOT_READY          2u
 
-/* SLOT_CURVE: two bits per table slot, 0 when EMPTY */
+/* SLOT_CURVE: two bits per table slot, the curve of a BUILDING or READY
+ * slot, 0 when EMPTY
+ */
 #define BDL_SLOT_CURVE_SHIFT(slot)     (2u * (slot))
 #define BDL_SLOT_CURVE_MASK            0x3u
 #define BDL_SLOT_CURVE_FIELD(reg, slot) (((reg) >> BDL_SLOT_CURVE_SHIFT(slot)) & BDL_SLOT_CURVE_MASK)
