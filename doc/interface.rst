@@ -168,9 +168,10 @@ Offset   Name       Access  Fields
 +0x0C    PROD       RW      [15:0] producer index
 +0x10    CONS       RW      [15:0] consumer index
 +0x14    CTRL       RW/W1   [0] RUN, write 1 to [1] to abort (reads 0)
-+0x18    STATUS     RO      [0] busy, [1] halted, [15:8] last error code,
-                            [31:16] ring index of the error
-+0x1C    CYCLES     RO      compute cycles of the last status written
++0x18    STATUS     RO      [0] busy, [1] halted, [15:8] error code of the
+                            last halt, [31:16] ring index of the error
++0x1C    CYCLES     RO      compute cycles of the last status word whose
+                            write got OKAY
 =======  =========  ======  ==================================================
 
 All context registers reset to 0.
