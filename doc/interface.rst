@@ -276,6 +276,10 @@ Bytes     Field   Meaning
 48-63     person  HASH: personalization, bytes 0 to 15; otherwise zero
 ========  ======  ===========================================================
 
+A key select with bit 7 clear is unused, and its bits 2:0, and outside HASH
+and PEDHASH its scalar byte, are ignored. The exception is byte 18 of
+PEDHASH, which is zero (section 5.3).
+
 5.3 Descriptor checks
 ---------------------
 
