@@ -431,7 +431,8 @@ KEY is checked before the slots and the HASH reservation, and none of these
 checks reads operands or computes. Statuses BAD_DESC, KEY, SLOT and BUSY
 report a compute-cycle count of 0, except KEY for a cancelled HASH
 reservation, which ends a job that ran its whole schedule and reports its
-count.
+count. BUS_ERR reports 0 after an operand read error and the job's count
+after a result write error.
 
 6.5 Status word
 ---------------
