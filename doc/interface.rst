@@ -454,9 +454,10 @@ Bits     Field    Meaning
 
 A result is written as one 32-byte burst of four 8-byte beats at the result
 address. The status word is written after the result's write response. If
-that response is not OKAY, the status is BUS_ERR. Slots claimed by the job are
-released, and a built slot is READY, before the status write is offered on the
-bus.
+that response is not OKAY, the status is BUS_ERR, unless the job was aborted
+before its commit point, which ends it with ABORTED. Slots claimed by the job
+are released, and a built slot is READY, before the status write is offered
+on the bus.
 
 6.7 Batch verification
 ----------------------
