@@ -581,18 +581,19 @@ so a complete host write during the job leaves the host's key valid in the
 slot. A job whose reservation was cancelled runs its schedule to the end,
 writes no key and ends with KEY. The completion cycle is the cycle in which
 the context, its schedule finished, hands the digest to the key slots,
-before its status write is requested. If the reservation is intact in that
-cycle, the digest is written into the slot, the valid bit is set, the record
-of words written is cleared and the reservation ends, all in that cycle, and
-the status is OK. An abort, a fault or a bus error ends the reservation and
-writes nothing, so the slot stays cleared. An abort taken after the
-completion cycle and before the commit point (section 7.2) clears the slot
-and its valid bit again, unless a key-window word, KEY_CLEAR, the alarm or
-a reservation of the other context has met the slot since the digest was
-written. Prefix and destination may be the same slot, because the prefix is
-copied in the start cycle before the clear. A key select of another job
-that names a reserved slot finds it not valid, unless the host has written
-a complete key into it since the start, and ends that job with KEY.
+before its status write is requested. The completion cycle comes only once the
+Z word is in. If the reservation is intact in that cycle, the digest is
+written into the slot, the valid bit is set, the record of words written is
+cleared and the reservation ends, all in that cycle, and the status is OK. An
+abort, a fault or a bus error ends the reservation and writes nothing, so the
+slot stays cleared. An abort taken after the completion cycle and before the
+commit point (section 7.2) clears the slot and its valid bit again, unless a
+key-window word, KEY_CLEAR, the alarm or a reservation of the other context
+has met the slot since the digest was written. Prefix and destination may be
+the same slot, because the prefix is copied in the start cycle before the
+clear. A key select of another job that names a reserved slot finds it not
+valid, unless the host has written a complete key into it since the start, and
+ends that job with KEY.
 
 The compute count of HASH counts the cycles in which the hash unit works on
 a block, 50 per block, and then, without a destination, the cycles of the
