@@ -1240,14 +1240,14 @@ BATCH intake and reads of the      each context has at most two reads
 other context                      outstanding, so the other context's
                                    read waits behind at most two bursts
                                    of 8 beats of the intake
-HASH start and a key-window word,  the reservation is cancelled, the job
-KEY_CLEAR of the destination or    runs to its end and ends with KEY, the
-prefix, or the alarm in one cycle  prefix copy takes the old key, and a
-                                   word is written on the cleared slot
+HASH start and a key-window word   the reservation is cancelled, the job
+of the destination, KEY_CLEAR of   runs to its end and ends with KEY, the
+the destination or prefix, or the  prefix copy takes the old key, and a
+alarm in one cycle                 word is written on the cleared slot
 HASH completion and a key-window   the reservation is cancelled, nothing
-word, KEY_CLEAR of the             is written and the job ends with KEY
-destination or prefix, or the
-alarm in one cycle
+word of the destination,           is written and the job ends with KEY
+KEY_CLEAR of the destination or
+prefix, or the alarm in one cycle
 both contexts start a HASH to one  context 0 reserves it, context 1 ends
 destination in one cycle           with BUSY, or reserves it if context 0
                                    ends at its start
