@@ -742,9 +742,13 @@ index, and the ring goes on from the written CONS.
 7.2 Abort
 ---------
 
-Writing 1 to CTRL[1] aborts the context. The commit point of a job is the
+Writing 1 to CTRL[1] aborts the context. An abort arrives two cycles after
+the register port performs the CTRL write. The commit point of a job is the
 cycle its status write is first offered on the bus.
 
+* An abort that arrives before the job starts (four cycles after the
+  descriptor is accepted) drops the descriptor: no status word is written,
+  CONS does not advance, and the restart fetches it again.
 * Before the commit point, the job ends with status ABORTED and no result.
   A result burst whose address was accepted completes with WSTRB low on
   every beat offered after the abort. A beat already offered on the W
