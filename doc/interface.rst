@@ -864,14 +864,14 @@ IRQ_ENABLE[4:2], bit by bit.
 
 Each key slot has a valid bit. Every write to a slot clears its valid bit,
 and a write of word 0 starts a new key. A write of word 15 sets the valid bit
-when all 16 words have been written since word 0. A key is therefore valid
-only after a complete write that starts at word 0, and any later write of a
-single word leaves the slot invalid until the next complete write. KEY_CLEAR, the alarm and reset clear the slot and
-its valid bit. A job copies its key slots and checks their valid bits in the
-cycle it starts. A word-0 write in that same cycle is seen after the copy, so
-the copy takes the old key and the old valid bit. A HASH job reserves its
-destination slot and writes its digest there (section 6.8). KEY_VALID reads
-0 for a reserved slot until the digest is written, unless the host writes a
+when all 16 words have been written since word 0. A write that completes a
+key clears the record of words written, so a rewrite of words 1 to 15 without
+word 0 leaves the slot invalid. KEY_CLEAR, the alarm and reset clear the slot
+and its valid bit. A job copies its key slots and checks their valid bits in
+the cycle it starts. A word-0 write in that same cycle is seen after the copy,
+so the copy takes the old key and the old valid bit. A HASH job reserves its
+destination slot and writes its digest there (section 6.8). KEY_VALID reads 0
+for a reserved slot until the digest is written, unless the host writes a
 complete key into it during the job, which cancels the reservation.
 
 10. Table slots
