@@ -1150,8 +1150,9 @@ HASH of one block to a scalar, compute count           at most 150
 HASH of one block with prefix to a key slot, compute   at most 60
 count
 HASH of 65,535 bytes to a scalar, compute count        at most 27,000
-HASH span, no stalls, read latency up to 32 cycles     at most the compute
-                                                       count plus 100
+HASH span, other context idle, no stalls, read         at most the compute
+latency up to 32 cycles, write responses without       count plus 100
+delay
 PEDHASH compute count with base count n                at most the COMMITN
                                                        count for n plus 300
 PEDHASH note commitment on Jubjub (582 bits, S = 4,    at most 20,500
