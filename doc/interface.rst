@@ -1127,11 +1127,12 @@ result buffer. Its length, reported in the status word, is a constant for
 each mode, curve and base count, whatever the context, the scalars, the
 points, the entropy words, the phase in which the operands arrived or the
 other context's load. Waiting for entropy lengthens the span from descriptor
-accepted to status written and never the compute count. With an idle other
-context, a memory that never stalls and an entropy source that always offers
-a word, the span is also a constant in each context for each status. The
-spans of the two contexts can differ by a few cycles, because each context
-starts its compute phase in its own frame phase.
+accepted to status written and never the compute count. A span ends with the
+handshake of the status write's response. With an idle other context, a memory
+that never stalls and an entropy source that always offers a word, the span is
+also a constant in each context for each status. The spans of the two contexts
+can differ by a few cycles, because each context starts its compute phase in
+its own frame phase.
 
 The targets are listed below. They hold with the hardening, which is always
 on, and the COMMIT2 span holds with the other context busy.
