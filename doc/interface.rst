@@ -754,7 +754,7 @@ cycle its status write is first offered on the bus.
   every beat offered after the abort. A beat already offered on the W
   channel when the abort arrives is written as offered, because a valid
   AXI beat must not change. The context is zeroized and idle within 64
-  cycles of the abort.
+  cycles of the abort (section 12).
 * After the commit point, the status write completes unchanged, CONS
   advances once and no second status word is written.
 * With no job, outstanding reads are drained and their data dropped.
@@ -1164,12 +1164,13 @@ PEDHASH span, no stalls, read and write latencies up   at most the compute
 to 32 cycles                                           count plus 250
 =====================================================  ===================
 
-The 64-cycle abort bound holds during blinding and during the masked walk of
-a BUILD, whose slot is then left EMPTY, and in every phase of BATCH,
-including its wait for the batch area and the record intake, and in every
-phase of HASH and PEDHASH. The COMMIT2 target also holds while the other
-context reads the 64 records of a BATCH, streams the 65,535-byte message of
-a HASH or runs PEDHASH jobs.
+The abort bound runs from the abort to STATUS[0] reading 0, with a
+subordinate that answers without wait states, and the subordinate's waits add
+to it. It holds during blinding and during the masked walk of a BUILD, whose
+slot is then left EMPTY, and in every phase of BATCH, including its wait for
+the batch area and the record intake, and in every phase of HASH and PEDHASH.
+The COMMIT2 target also holds while the other context reads the 64 records of
+a BATCH, streams the 65,535-byte message of a HASH or runs PEDHASH jobs.
 
 The compute phase of HASH starts with the first block of the hash unit, which
 waits for its bytes but not for the Z word, and the REDUCE routine of a HASH
