@@ -284,7 +284,10 @@ with 2). Each base has a record of 26 rows: its encoding, its scalar and the
 entries P to 8P in three rows each. The area has one owner. A BATCH job
 requests it before its records are read and waits while the other context
 holds it, and the area alternates between the contexts when both wait
-(DR17). The wait lengthens only the span.
+(DR17). The wait lengthens only the span. A job that ends or is aborted
+holds the area through its clearing cycles, because a row access of the
+memory-op unit that is under way goes on until the unit is cleared in the
+last of them.
 
 The records do not pass through the operand buffer. The intake of the
 context assembles each 32-byte half of a record from four beats and writes it

@@ -929,3 +929,34 @@ on Pallas, found the faults below.
        expects that copy to pass, so a proof that comes to depend on the
        rule is reported.
      - ``python3 scripts/formal_faults.py zero_eng``
+
+14. Findings on release 1.5
+===========================
+
+A top-level probe of release 1.5 found the fault below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RW1
+     - An Ed25519 BATCH of 48 records is aborted 443 cycles after its
+       descriptor is accepted, as the reduced scalars are written back. The
+       context dropped its area request in the first clearing cycle, the
+       table unit freed the area, and two cycles later the memory-op unit,
+       cleared only in the last clearing cycle, wrote the reduced-scalar
+       row of record 44 into the freed area (assertion
+       ``a_batch_write_owned``). Aborts in the compute phase of 40- to
+       64-record batches failed the same way on every curve.
+     - medium
+     - The context holds a granted area request through its clearing
+       cycles, by a registered flag of the grant, so the area is freed in
+       the cycle after the memory-op unit is cleared.
+     - top-level test ``batch_abort_area``, ``ctx`` unit test, assertions
+       ``a_batch_req_clearing``, ``a_batch_req_released`` and
+       ``a_engine_area_held``, ``make pnr PNR_UNITS=ctx``

@@ -513,8 +513,10 @@ holds the area the job waits, and its span grows but not its compute count.
 When both contexts wait for a free area, it goes to the context that did not
 receive it last, so the batches of one context cannot keep the other waiting
 for more than one batch. The owner releases the area when its job ends,
-whatever the status, and on abort. An abort during the wait ends the job with
-ABORTED within the bound of section 7.2.
+whatever the status, and on abort, once its context has cleared its last
+access to the table RAM, so no job reads or writes the area without holding
+it. An abort during the wait ends the job with ABORTED within the bound of
+section 7.2.
 
 Records are read in bursts of at most 8 beats that never cross a 64-byte
 boundary. The context writes each 32-byte half of a record to its row in its
