@@ -513,7 +513,8 @@ module bdl_ctx
   assign fault_d = eng_fault | batch_lost | illegal_state | hash_fault
                  | ((state_q == CTX_RUN) & eng_done & build_bad);
   assign batch_lost_d = batch & ~batch_grant_i
-                      & ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN));
+                      & ((state_q == CTX_FETCH) | (state_q == CTX_ALIGN) | (state_q == CTX_RUN) |
+                         area_held_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
