@@ -1724,6 +1724,57 @@ module tb_ctx;
     if (done_valid || dut.state_q != StIdle) fail("idle illegal state did not return to idle");
   endtask
 
+  // Batch area lost under a held request: in the run state, in the clearing
+  // cycles of a clean end, and in those of an abort
+  task automatic test_lost_grant();
+    int base_fault;
+    status_e exp_code[3] = '{ST_FAULT, ST_FAULT, ST_ABORTED};
+    for (int c = 0; c < 3; c++) begin
+      random_job(MODE_BATCH);
+      dut.u_engine.latency = 60;
+      dut.u_engine.invalid = 1'b0;
+      batch_rows.delete();
+      base_fault = n_fault;
+      job_over = 1'b0;
+      abort_sent = 1'b0;
+      job_fetch_base = n_fetch;
+      fork
+        drive_desc();
+        drive_operands();
+      join_none
+      @(negedge clk);
+      while (dut.state_q != StRun) @(negedge clk);
+      repeat (5) @(negedge clk);
+      if (c == 2) begin
+        abort      = 1'b1;
+        abort_sent = 1'b1;
+        @(negedge clk);
+        abort = 1'b0;
+      end
+      if (c != 0) begin
+        while (dut.state_q != StZero) @(negedge clk);
+        @(negedge clk);
+      end
+      if (!batch_req || !batch_grant) fail($sformatf("lost grant %0d: area not held", c));
+      force batch_grant = 1'b0;
+      @(posedge clk);
+      #1;
+      release batch_grant;
+      @(negedge clk);
+      while (!done_valid) @(negedge clk);
+      if (done.code != exp_code[c] || done.has_result)
+        fail($sformatf("lost grant %0d: status %s, expected %s", c, done.code.name(),
+                       exp_code[c].name()));
+      done_ready = 1'b1;
+      @(negedge clk);
+      done_ready = 1'b0;
+      job_over   = 1'b1;
+      wait fork;
+      if (n_fault == base_fault) fail($sformatf("lost grant %0d raised no fault", c));
+      if (batch_req || batch_grant) fail($sformatf("lost grant %0d: area still held", c));
+    end
+  endtask
+
   task automatic test_reset();
     // Reset in the middle of a job, then a descriptor waiting as reset ends
     abort_at_e points[2] = '{AT_FETCH, AT_RUN};
@@ -2193,6 +2244,7 @@ module tb_ctx;
     test_abort();
     test_batch();
     test_illegal_state();
+    test_lost_grant();
     test_reset();
     test_hash();
     test_pedhash();
