@@ -680,10 +680,14 @@ the top's netlist, with wires from that unit's own area, and the paths
 between units in the whole netlist, and fails on the lesser of the two
 slacks. It prints the slack of the whole netlist as well. The slacks below
 are those of the netlist with ideal clocks, from one run of ``make synth
-JOBS=2`` on the RTL of release 1.5 (commit ca259f1), on a machine that ran
-other work on its other cores. Release 1.4.2 gave +0.711 ns between units,
-+1.570 ns inside them, +0.449 ns on the whole netlist, 1,042,307 cells,
-70,569 registers and 17.76 mm2 (commit a45198d).
+JOBS=2`` on the RTL of release 1.5.1 (commit 80b8fed), on a machine that ran
+other work on its other cores. Release 1.5 gave +1.411 ns between units,
++1.406 ns inside them, +0.288 ns on the whole netlist, 1,077,077 cells,
+70,577 registers and 18.05 mm2 (commit ca259f1), and a run of 5a53daf,
+which lacks only the lost-grant term of the clearing cycles, gave +1.424 ns
+between units. The path between units that now limits the slack, from the
+job decode of context 0 to the slot masks of the table unit, does not run
+through the logic that release 1.5.1 changed.
 
 .. list-table::
    :header-rows: 1
@@ -692,22 +696,22 @@ other work on its other cores. Release 1.4.2 gave +0.711 ns between units,
      - Value
      - Target
    * - Worst setup slack (``make synth``, lesser of the two below)
-     - +1.406 ns
+     - +0.712 ns
      - at least 0
    * - inside units, each timed alone
      - +1.406 ns (multiplier, reduced word to settled word)
      -
    * - between units, whole netlist
-     - +1.411 ns (register port request to its read data)
+     - +0.712 ns (job decode of context 0 to the slot masks of the table unit)
      -
    * - whole netlist, every path, for reference
      - +0.288 ns, total negative 0
      -
    * - Cells
-     - 1,077,077
+     - 1,076,436
      -
    * - Registers
-     - 70,577
+     - 70,579
      -
    * - Area, cells and macros
      - 18.05 mm2
@@ -1192,16 +1196,16 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
    * - ctx
-     - 9da83d0a11
-     - 230,510
-     - 2,941,870
-     - 51%
-     - -0.144
-     - +0.162
-     - +0.662
-     - +0.113
-     - -0.144
-     - +0.019
+     - 80b8fed82a
+     - 235,858
+     - 3,013,887
+     - 52%
+     - -0.336
+     - +0.191
+     - +0.719
+     - +0.180
+     - -0.336
+     - -0.336
      - 0
      - 0
      - yes
@@ -1252,16 +1256,16 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
    * - csr
-     - 7e7c066ff3
-     - 2,453
-     - 31,480
+     - 5a53dafb19
+     - 2,441
+     - 31,322
      - 60%
-     - +1.753
-     - +0.249
-     - +3.343
-     - +0.181
-     - +3.201
-     - +1.753
+     - +1.633
+     - +0.231
+     - +3.301
+     - +0.173
+     - +3.088
+     - +1.633
      - 0
      - 0
      - yes
@@ -1342,16 +1346,26 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
 
-Every unit passes but the context, which misses by 0.144 ns at the slow
-corner (section 6). Release 1.5 changed five units, each laid out again by
-``make pnr PNR_UNITS=<unit>`` with three or four cores on a shared 8-core
-machine: the context (the window digits of Pallas VARMUL, the empty Booth
-entry of Pallas BATCH, the padding encoding of RV1 and the digest copy of
-RV2), the ROM (the Pallas VARMUL and BATCH routines, 11,776 words), the bus
-and the glue (the curve rule of the ring and the hand-off check, which now
-takes every mode on Pallas) and the register port (VERSION). The other
-units keep their layouts of earlier releases, whose RTL release 1.5 does
-not change.
+Every unit passes but the context, which misses by 0.336 ns at the slow
+corner (section 6). Release 1.5.1 changed two units, each laid out again by
+``make pnr PNR_UNITS=<unit>`` with three or four cores on the 8-core machine
+beside other work: the context (the batch area held through the clearing
+cycles, finding RW1) and the register port (VERSION). The other units keep
+their layouts of earlier releases, whose RTL release 1.5.1 does not change.
+
+In release 1.5.1 the context was laid out twice. Commit 5a53daf, which
+lacks only the lost-grant term of the clearing cycles, missed by 0.411 ns,
+and the release RTL (80b8fed) misses by 0.336 ns. In both the worst path
+runs from the multiplier response ``mul_rsp_i`` through the forwarding
+multiplexer to ``mul_o``, a path without a register, and the input buffer of
+``mul_rsp_i`` is a delay cell that the hold repair put there (1.32 ns in
+the first layout, 0.59 ns in the second), because the same input feeds the
+register bank's capture flops. The release RTL's layout also misses by
+0.32 ns from the ALU's stage register to the register bank and by 0.11 ns
+on the recovery check of the reset input at the register bank. None of
+these paths runs through the logic that release 1.5.1 changed. The path
+from ``issue_i`` that failed in release 1.5 met with +0.283 ns in the first
+layout.
 
 In release 1.5 the context was laid out five times. The final RTL of
 release 1.4.2 (d30e218) passed by 0.006 ns, as its earlier layout had. A
@@ -1383,7 +1397,7 @@ In release 1.1.2 the first layout of the context missed by 0.09 ns on
 ns to the context, from the scheduler's operand gate and from the key slot
 read, so each path still fits one period.
 
-The hold slacks lie between +0.160 and +0.642 ns. Several of them, at both
+The hold slacks lie between +0.160 and +0.848 ns. Several of them, at both
 corners, are below the 0.2 ns repair margin, though none is negative.
 
 3.4 Outside a layout
@@ -1439,8 +1453,8 @@ planted by hand in a copy of the netlist of release 1.0, made
 ``commit2_ed25519`` and ``reset`` fail.
 
 The figures below were measured by one run of ``make gate GATE_SYN_JOBS=2``
-on the RTL of release 1.5 (commit ca259f1), on a machine that ran CI and
-other work on its other cores. The slack is that of the synthesized netlist
+on the RTL of release 1.5.1 (commit 80b8fed), on a machine that ran layouts
+and other work on its other cores. The slack is that of the synthesized netlist
 with ideal clocks, not a timing sign-off.
 
 .. list-table::
@@ -1449,25 +1463,25 @@ with ideal clocks, not a timing sign-off.
    * - Quantity
      - Value
    * - two-slot netlist, cells (registers)
-     - 1,075,084 (70,390)
+     - 1,076,088 (70,392)
    * - worst setup slack reported by synthesis, slow corner
-     - +1.362 ns (units alone +1.380, between units +1.362), whole netlist +0.145 ns, total negative 0
+     - +1.057 ns (units alone +1.380, between units +1.057), whole netlist +0.144 ns, total negative 0
    * - synthesis run time
-     - 207 s
+     - 118 s
    * - test ``reset``, run time
-     - 5 s
+     - 3 s
    * - test ``commit2_ed25519``, run time (77,805 cycles)
-     - 107 s
-   * - test ``batch4``, run time (169,751 cycles)
-     - 265 s
+     - 21 s
+   * - test ``batch4``, run time (169,756 cycles)
+     - 38 s
    * - test ``hash2``, run time (36,055 cycles)
-     - 50 s
+     - 9 s
    * - test ``notecommit``, run time (102,731 cycles)
-     - 163 s
+     - 27 s
    * - test ``commit2_pallas``, run time (73,976 cycles)
-     - 133 s
+     - 22 s
    * - test ``varmul_pallas``, run time (39,829 cycles)
-     - 68 s
+     - 13 s
    * - BUILD and COMMIT2 compute cycles, Ed25519, on the netlist
      - 67,319 and 10,189
    * - BUILD, COMMIT2 and VARMUL compute cycles, Pallas, on the netlist
@@ -1481,7 +1495,10 @@ with ideal clocks, not a timing sign-off.
    * - rising clock edges from reset release to the first register transfer
      - 4 (two in the synchronizer, one for the port's ready)
 
-Every test passed.
+Every test passed. Test ``batch4`` runs 5 cycles longer than on release 1.5
+(169,751), because the batch that waits for the area is granted it after
+the clearing cycles of the other context's batch, and every compute count
+is unchanged.
 
 5. Verification
 ===============
@@ -1984,23 +2001,45 @@ corrupts data or hangs a job in normal operation.
   allowance (0.5 ns) and its equal clock arrival at every unit are
   assumptions. The least setup slacks of the units that pass are +0.040 ns
   (table unit) and +0.077 ns (scheduler), and several hold slacks are below
-  the 0.2 ns repair margin (the least is +0.113 ns, the context's at the
+  the 0.2 ns repair margin (the least is +0.160 ns, the multiplier's at the
   fast corner), though none is negative. Two splits of the budget moved 0.25 ns toward
   the context after its first layout of release 1.1.2 missed, and one
   moved 0.25 ns from the scheduler to the multiplier's response in release
   1.4.2 (section 3.3).
-- The context misses its layout by 0.144 ns at the slow corner
-  (``make pnr PNR_UNITS=ctx`` at 9da83d0, whose context RTL is that of the
-  release), so release 1.5 does not pass ``make pnr``. The worst path runs
-  from the scheduler's ``issue_i`` through two hold-delay cells, which the
-  hold repair put on the input net, and the fanout of the issue gate to the
-  ALU's stage register, which holds zero whenever no operation is in
-  flight. Two layouts of the release RTL were made (section 3.3), and the
-  first missed by 0.220 ns on another input path, which the RTL now avoids
-  (RV2). Two earlier attempts at more margin on the operand path to
-  ``mul_o`` missed too. A stage register that loads its operands with the
-  registered micro-op and takes the issue only in a valid bit would take
-  the issue off the wide enable, and was not built.
+- The context misses its layout by 0.336 ns at the slow corner
+  (``make pnr PNR_UNITS=ctx`` at 80b8fed, whose context RTL is that of the
+  release), so release 1.5.1 does not pass ``make pnr``, as release 1.5 did
+  not (0.144 ns at 9da83d0). The worst path runs from the multiplier response
+  ``mul_rsp_i`` through the forwarding multiplexer to ``mul_o``, behind a
+  delay cell that the hold repair made of the input buffer, because the same
+  input feeds the register bank's capture flops. A path from the ALU's stage
+  register to the bank misses by 0.32 ns, and the reset input's recovery
+  check at the bank by 0.11 ns. The layout of 5a53daf missed by 0.411 ns on
+  the same forwarding path (section 3.3). The worst path moves between
+  layouts with every small change of the RTL, and none of these paths runs
+  through the logic that release 1.5.1 changed. An ALU stage register that
+  loads its operands with the registered micro-op and takes the issue only
+  in a valid bit was named as a lever in release 1.5 and was not built. No
+  lever for the forwarding path was tried.
+- An illegal code in the state or curve field of a BUILDING slot empties
+  the slot without keeping it for its builder, as a slot lost to a parity
+  error or a drop is kept. The builder's job goes on writing the slot's
+  rows, and a BUILD of the other context can claim the slot meanwhile and
+  make it READY over rows that the first build still writes with good
+  parity. A claim judged in the cycle the illegal code is seen can take the
+  slot too. The alarm is raised (cause 6 of ``doc/interface.rst``, section
+  7.3, whose rule covers a held slot only). The slot state carries no
+  parity, so a flip of BUILDING to EMPTY or of the owner bit gives a legal
+  code and is not detected at all. This was found by reading the table
+  unit and by a probe of it alone, after release 1.5.1's change, and is
+  not mended, because it needs a protected slot state.
+- An illegal code of the table unit's batch-area owner frees the area at
+  once, while the context that held it sees the lost grant a cycle later
+  and stops its memory-op unit only in its last clearing cycle. A row
+  write of that job can therefore reach the free area, and the records of
+  a BATCH of the other context, granted the area meanwhile, with good
+  parity. The alarm is raised and the faulted job ends with FAULT. This
+  was found by reasoning, and no test injects it.
 - No gate-level test runs on the routed netlists, and neither the kit's DRC
   deck nor LVS has been run on the layouts. The gate-level tests of
   ``make gate`` run the synthesized two-slot netlist without timing.

@@ -46,12 +46,14 @@ the comb and window tables are read at masked positions.
 
 ## Features
 
-This is release 1.5 of the block, and the VERSION register reads
-0x0001_0500. The minor number counts new job modes, and the patch number
+This is release 1.5.1 of the block, and the VERSION register reads
+0x0001_0501. The minor number counts new job modes, and the patch number
 releases that fix or verify without one. Release 1.4.2 added Pallas, the
 short-Weierstrass curve of Zcash's Orchard protocol, as curve value 2 in
-seven job modes, and release 1.5 completes it with VARMUL and BATCH, so
-every mode runs on every curve. The multipliers and the ALU take six
+seven job modes, and release 1.5 completed it with VARMUL and BATCH, so
+every mode runs on every curve. Release 1.5.1 holds the batch area of a
+BATCH that ends or is aborted until its context has stopped writing it
+(`doc/design_review.rst`, section 14). The multipliers and the ALU take six
 moduli, the slots hold tables of three curves, and the scalar unit blinds
 with up to 160 bits of rho. Its features are listed below.
 
@@ -143,10 +145,11 @@ the review findings and the measured results are in `doc/architecture.rst`,
 
 The headline figures are listed below, one a row. Each row names the make
 target or script command that measured it, and `doc/results.rst` gives the
-release, the conditions of every run and the full tables. Rows marked (1.5)
-and the Pallas VARMUL, Pallas BATCH, synthesis, layout and gate-level rows
-were measured on release 1.5; the others come from earlier releases whose
-counts release 1.5 does not change.
+release, the conditions of every run and the full tables. Rows marked
+(1.5.1) and the synthesis, layout and gate-level rows were measured on
+release 1.5.1, rows marked (1.5) and the Pallas VARMUL and BATCH rows on
+release 1.5, and the others on earlier releases whose counts the later ones
+do not change.
 Cycle targets are those of the interface datasheet (`doc/interface.rst`,
 section 12) and the architecture. Spans run from descriptor accepted to
 status written, with the hardening on and, where stated, the other context
@@ -180,10 +183,10 @@ running jobs.
 | PEDHASH note commitment on Jubjub, compute count | at most 20,500 | 20,067 | `make test ONLY=top_ped_span` |
 | PEDHASH Merkle-tree hash on Jubjub, compute count | at most 15,000 | 14,609 | `make test ONLY=top_ped_span` |
 | PEDHASH idle span, Ed25519, S = 8, c = 0, context 1 | at most the count plus 250 | 30,801 (count 30,630) | `make test ONLY=top_ped_span` |
-| worst setup slack, 8-slot top, 80 MHz, slow corner | at least 0 | +1.406 ns | `make synth` |
+| worst setup slack, 8-slot top, 80 MHz, slow corner | at least 0 | +0.712 ns | `make synth` |
 | worst setup slack, one multiplier alone | at least 0 | +1.885 ns | `make synth-mul` |
-| least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.144 ns | `make pnr PNR_UNITS=ctx` |
-| least hold slack of the layout units | at least 0 | +0.113 ns | `make pnr` |
+| least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.336 ns | `make pnr PNR_UNITS=ctx` |
+| least hold slack of the layout units | at least 0 | +0.160 ns | `make pnr` |
 | gate-level tests of the two-slot netlist, Pallas VARMUL among them | every test passes | 7 of 7 | `make gate` |
 | RTL lines covered (1.5) | at least 90 % | 99.8 % (26,031 of 26,081) | `make coverage` |
 | RTL branches covered (1.5) | at least 90 % | 99.9 % (24,310 of 24,338) | `make coverage` |
@@ -192,6 +195,7 @@ running jobs.
 | mutant rows settled | every row killed, proved or waived, at most two waived | 86 killed, 6 proved, 2 waived, 7 gone | `make mutants` |
 | the 7 moved mutant rows, followed to their lines | every row killed or proved | 5 killed, 2 proved | `python3 scripts/mutants.py run --only` |
 | the 6 new rows of release 1.5 and the 14 rows in the files it changed (1.5) | every row killed, proved or waived | 17 killed, 2 proved, 1 waived | `python3 scripts/mutants.py run --only` (`dv/mutants/README.rst`) |
+| the new row of release 1.5.1 and the 7 rows of the context that it moved (1.5.1) | every row killed, proved or waived | 8 killed | `python3 scripts/mutants.py run --only` (`dv/mutants/README.rst`) |
 | unit and top-level runs under Verilator, random initial state (1.5) | every run passes | 81 of 81 | `make coverage` |
 | unit and top-level runs in the simulator (1.5) | every run passes | 81 of 81 | `make test` |
 | CI wall-clock time, eight cores (release 1.4.1, passed) | | 28 min 35 s | `.ci/run` |
@@ -224,7 +228,7 @@ The targets are listed below. `make synth`, `make synth-mul`, `make pnr` and
 | `make test` | every unit and top-level test of `dv/tests.txt` in the simulator, with the known issues of `dv/known_issues.txt` reported apart |
 | `make formal` | SymbiYosys proofs of slot isolation, ring order, the zeroization bound, the batch area's single owner and the HASH key-slot reservations, all unbounded, two at a time (`dv/formal/README.rst`) |
 | `make coverage` | every test of `dv/tests.txt` under Verilator from a random initial state with assertions on, then the merged line and branch coverage of `rtl/` and the cover bins of `dv/top/bdl_cover.sv`; fails below 90 %, on a missing data file (other than that of a listed known issue that failed) or on a bin never hit |
-| `make mutants` | the 107 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
+| `make mutants` | the 108 one-line faults of `dv/mutants/table.tsv`, each in a copy of the tree, against its test or an equivalence check (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing of the 8-slot top at 80 MHz, slow corner, each unit timed alone and the paths between units in the whole netlist, with a report of slack, cells and area per unit; fails while either misses the clock |
 | `make synth-mul` | synthesis and timing of one multiplier at 80 MHz, slow corner |
 | `make pnr` | layout of the two-slot build unit by unit, with the equivalence of each routed netlist (`doc/results.rst`, section 3) |
