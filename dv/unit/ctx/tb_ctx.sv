@@ -772,6 +772,17 @@ module tb_ctx;
     opnd_err  = 1'b0;
   endtask
 
+  // Descriptor and operands of the current job, in the background
+  task automatic launch_job();
+    job_over = 1'b0;
+    abort_sent = 1'b0;
+    job_fetch_base = n_fetch;
+    fork
+      drive_desc();
+      drive_operands();
+    join_none
+  endtask
+
   task automatic take_done();
     bit has_result;
     @(negedge clk);
@@ -1579,13 +1590,7 @@ module tb_ctx;
     random_job(MODE_VARMUL);
     job_desc.key_sel = '0;
     base_done = n_done;
-    job_over = 1'b0;
-    abort_sent = 1'b0;
-    job_fetch_base = n_fetch;
-    fork
-      drive_desc();
-      drive_operands();
-    join_none
+    launch_job();
     @(negedge clk);
     while (!done_valid) @(negedge clk);
     done_ready = 1'b1;
@@ -1688,13 +1693,7 @@ module tb_ctx;
     dut.u_engine.latency = 50;
     base_fault = n_fault;
     base_release = n_release;
-    job_over = 1'b0;
-    abort_sent = 1'b0;
-    job_fetch_base = n_fetch;
-    fork
-      drive_desc();
-      drive_operands();
-    join_none
+    launch_job();
     @(negedge clk);
     while (dut.state_q != StRun) @(negedge clk);
     repeat (5) @(negedge clk);
@@ -1735,13 +1734,7 @@ module tb_ctx;
       dut.u_engine.invalid = 1'b0;
       batch_rows.delete();
       base_fault = n_fault;
-      job_over = 1'b0;
-      abort_sent = 1'b0;
-      job_fetch_base = n_fetch;
-      fork
-        drive_desc();
-        drive_operands();
-      join_none
+      launch_job();
       @(negedge clk);
       while (dut.state_q != StRun) @(negedge clk);
       repeat (5) @(negedge clk);
