@@ -481,6 +481,7 @@ module tb_top;
   `include "test_hash_common.svh"
   `include "test_done_fault.svh"
   `include "test_pallas_fault.svh"
+  `include "test_batch_abort_area.svh"
 `undef TB_TOP_MODULE_ITEMS
 
   // A force inside a class method becomes a plain assignment in the Verilator
@@ -2306,6 +2307,7 @@ module tb_top;
   `include "test_batch_claims.svh"
   `include "test_batch_abort.svh"
   `include "test_batch_faults.svh"
+  `include "test_batch_abort_area.svh"
   `include "test_hash_common.svh"
   `include "test_hash_model.svh"
   `include "test_hash_meet.svh"
@@ -2389,6 +2391,7 @@ module tb_top;
       "batch_claims":     test_batch_claims();
       "batch_abort":      test_batch_abort();
       "batch_faults":     test_batch_faults();
+      "batch_abort_area": test_batch_abort_area();
       "hash_model":       test_hash_model();
       "hash_keys":        test_hash_keys();
       "hash_errors":      test_hash_errors();
