@@ -84,9 +84,12 @@ Port                   Dir    Description
 ========
 
 ``rst_ni`` is asserted asynchronously and released through a two-flop
-synchronizer. The whole block is one reset domain. While the synchronized reset
-is asserted, no port accepts or offers a transfer. The handshake signals that
-are low in reset are listed below.
+synchronizer. The whole block is one reset domain. ``rst_ni`` is the reset of
+both bus interfaces too. It is asserted together with the reset of the AXI4
+subordinate and of the AXI4-Lite manager, or while no transfer is outstanding
+on either port. While the synchronized reset is asserted, no port accepts or
+offers a transfer. The handshake signals that are low in reset are listed
+below.
 
 =====================  =====================================================
 Port                   Signals low in reset
@@ -110,13 +113,14 @@ synchronized reset ends is served normally.
 4.1 Access rules
 ----------------
 
-The register port is 32 bits wide with a 4 KiB window. One write and one read
-are handled independently. AW and W can arrive in either order or together.
-Bytes with WSTRB low are not written, except in the key window and CTRL, where
-a write with WSTRB other than 4'hF has no effect and gets SLVERR. An access to
-an unmapped address gets SLVERR, and a read of it returns 0. A write to a
-read-only register is ignored with OKAY. A read in the same cycle as a write to
-the same register returns the value before the write.
+The register port is 32 bits wide with a 4 KiB window. Address bits 31:12 and
+1:0 are ignored. One write and one read are handled independently. AW and W
+can arrive in either order or together. Bytes with WSTRB low are not written,
+except in the key window and CTRL, where a write with WSTRB other than 4'hF
+has no effect and gets SLVERR. An access to an unmapped address gets SLVERR,
+and a read of it returns 0. A write to a read-only register is ignored with
+OKAY. A read in the same cycle as a write to the same register returns the
+value before the write.
 
 4.2 Global registers
 --------------------
@@ -127,7 +131,7 @@ The global registers are listed below.
 Offset   Name        Access  Fields
 =======  ==========  ======  =================================================
 0x000    ID          RO      0x4244_4C45
-0x004    VERSION     RO      0x0001_0500, release 1.5 ([31:16] major,
+0x004    VERSION     RO      0x0001_0501, release 1.5.1 ([31:16] major,
                              [15:8] minor, [7:0] patch)
 0x008    CONFIG      RO      [3:0] table slots, [7:4] contexts (2),
                              [15:8] key slots (8)
@@ -138,11 +142,12 @@ Offset   Name        Access  Fields
                              write 1 to [0] clears the alarm
 0x01C    SLOT_STATE  RO      slot k in [4k+3:4k]: [1:0] state (0 EMPTY,
                              1 BUILDING, 2 READY), [2] bit 0 of the curve,
-                             [3] owner context
+                             [3] context that builds the slot, or that
+                             built a READY slot, 0 when EMPTY
 0x020    KEY_VALID   RO      [7:0] valid bit of each key slot
 0x024    KEY_CLEAR   WO      write 1 to bit k to clear key slot k, reads 0
-0x028    SLOT_CURVE  RO      slot k in [2k+1:2k]: curve of the slot (section
-                             5.2), 0 when EMPTY
+0x028    SLOT_CURVE  RO      slot k in [2k+1:2k]: curve of a BUILDING or
+                             READY slot (section 5.2), 0 when EMPTY
 =======  ==========  ======  =================================================
 
 An IRQ_STATUS bit is set by its event and cleared by writing 1. When an event
@@ -163,9 +168,10 @@ Offset   Name       Access  Fields
 +0x0C    PROD       RW      [15:0] producer index
 +0x10    CONS       RW      [15:0] consumer index
 +0x14    CTRL       RW/W1   [0] RUN, write 1 to [1] to abort (reads 0)
-+0x18    STATUS     RO      [0] busy, [1] halted, [15:8] last error code,
-                            [31:16] ring index of the error
-+0x1C    CYCLES     RO      compute cycles of the last status written
++0x18    STATUS     RO      [0] busy, [1] halted, [15:8] error code of the
+                            last halt, [31:16] ring index of the error
++0x1C    CYCLES     RO      compute cycles of the last status word whose
+                            write got OKAY
 =======  =========  ======  ==================================================
 
 All context registers reset to 0.
@@ -270,6 +276,10 @@ Bytes     Field   Meaning
 48-63     person  HASH: personalization, bytes 0 to 15; otherwise zero
 ========  ======  ===========================================================
 
+A key select with bit 7 clear is unused, and its bits 2:0, and outside HASH
+and PEDHASH its scalar byte, are ignored. The exception is byte 18 of
+PEDHASH, which is zero (section 5.3).
+
 5.3 Descriptor checks
 ---------------------
 
@@ -360,7 +370,7 @@ y is at or above p, when x^2 = (y^2 - 1) / (d y^2 + 1) has no square root,
 when x = 0 and the sign bit is set, when 8P is the identity (small order), or
 when lP is not the identity (outside the prime-order subgroup). A rejected
 point ends VARMUL, BUILD and VALIDATE with status INVALID, no result and no
-alarm, after exactly the same number of cycles as a valid point.
+alarm, with the compute count of a valid point.
 
 The first four checks are decided before the point multiplication starts, and
 a point that fails one of them is replaced at once by the standard generator
@@ -421,7 +431,8 @@ KEY is checked before the slots and the HASH reservation, and none of these
 checks reads operands or computes. Statuses BAD_DESC, KEY, SLOT and BUSY
 report a compute-cycle count of 0, except KEY for a cancelled HASH
 reservation, which ends a job that ran its whole schedule and reports its
-count.
+count. BUS_ERR reports 0 after an operand read error and the job's count
+after a result write error.
 
 6.5 Status word
 ---------------
@@ -443,9 +454,10 @@ Bits     Field    Meaning
 
 A result is written as one 32-byte burst of four 8-byte beats at the result
 address. The status word is written after the result's write response. If
-that response is not OKAY, the status is BUS_ERR. Slots claimed by the job are
-released, and a built slot is READY, before the status write is offered on the
-bus.
+that response is not OKAY, the status is BUS_ERR, unless the job was aborted
+before its commit point, which ends it with ABORTED. Slots claimed by the job
+are released, and a built slot is READY, before the status write is offered
+on the bus.
 
 6.7 Batch verification
 ----------------------
@@ -501,8 +513,10 @@ holds the area the job waits, and its span grows but not its compute count.
 When both contexts wait for a free area, it goes to the context that did not
 receive it last, so the batches of one context cannot keep the other waiting
 for more than one batch. The owner releases the area when its job ends,
-whatever the status, and on abort. An abort during the wait ends the job with
-ABORTED within the bound of section 7.2.
+whatever the status, and on abort, once its context has cleared its last
+access to the table RAM, so no job reads or writes the area without holding
+it. An abort during the wait ends the job with ABORTED within the bound of
+section 7.2.
 
 Records are read in bursts of at most 8 beats that never cross a 64-byte
 boundary. The context writes each 32-byte half of a record to its row in its
@@ -569,18 +583,19 @@ so a complete host write during the job leaves the host's key valid in the
 slot. A job whose reservation was cancelled runs its schedule to the end,
 writes no key and ends with KEY. The completion cycle is the cycle in which
 the context, its schedule finished, hands the digest to the key slots,
-before its status write is requested. If the reservation is intact in that
-cycle, the digest is written into the slot, the valid bit is set, the record
-of words written is cleared and the reservation ends, all in that cycle, and
-the status is OK. An abort, a fault or a bus error ends the reservation and
-writes nothing, so the slot stays cleared. An abort taken after the
-completion cycle and before the commit point (section 7.2) clears the slot
-and its valid bit again, unless a key-window word, KEY_CLEAR, the alarm or
-a reservation of the other context has met the slot since the digest was
-written. Prefix and destination may be the same slot, because the prefix is
-copied in the start cycle before the clear. A key select of another job
-that names a reserved slot finds it not valid, unless the host has written
-a complete key into it since the start, and ends that job with KEY.
+before its status write is requested. The completion cycle comes only once the
+Z word is in. If the reservation is intact in that cycle, the digest is
+written into the slot, the valid bit is set, the record of words written is
+cleared and the reservation ends, all in that cycle, and the status is OK. An
+abort, a fault or a bus error ends the reservation and writes nothing, so the
+slot stays cleared. An abort taken after the completion cycle and before the
+commit point (section 7.2) clears the slot and its valid bit again, unless a
+key-window word, KEY_CLEAR, the alarm or a reservation of the other context
+has met the slot since the digest was written. Prefix and destination may be
+the same slot, because the prefix is copied in the start cycle before the
+clear. A key select of another job that names a reserved slot finds it not
+valid, unless the host has written a complete key into it since the start, and
+ends that job with KEY.
 
 The compute count of HASH counts the cycles in which the hash unit works on
 a block, 50 per block, and then, without a destination, the cycles of the
@@ -651,9 +666,9 @@ personalization bits at the front of M.
 The compute count is a constant per curve and base count, so per curve, S
 and c, and is listed in the results datasheet, section 1.4. With an idle
 other context, a memory that never stalls and an entropy source that always
-offers a word, the span is a constant per context, curve, S, c, source of r,
-number of operand beats read and offset of the operand address within its
-64-byte line.
+offers a word, the span is a constant per context, status, curve, S, c,
+source of r, number of operand beats read and offset of the operand address
+within its 64-byte line.
 
 6.10 Pallas
 -----------
@@ -719,7 +734,9 @@ holds BUS_ERR and the ring index, the error event is raised, and CONS does not
 advance. A descriptor with a misaligned status address halts the ring in the
 same way, with BAD_DESC in STATUS and nothing written (section 5.3). A halted
 ring restarts when RUN is written 0 and then 1, and fetches the entry at CONS
-again. A host that gives up on that entry writes CONS to the error index in
+again. The restart runs the job again on the key slots as they are then, so a
+HASH whose prefix is its destination is skipped rather than run again. A
+host that gives up on that entry writes CONS to the error index in
 STATUS[31:16] plus one between the two CTRL writes, once STATUS[0] reads 0
 (section 4.3). The restart clears the halt bit, the error code and the error
 index, and the ring goes on from the written CONS.
@@ -727,15 +744,19 @@ index, and the ring goes on from the written CONS.
 7.2 Abort
 ---------
 
-Writing 1 to CTRL[1] aborts the context. The commit point of a job is the
+Writing 1 to CTRL[1] aborts the context. An abort arrives two cycles after
+the register port performs the CTRL write. The commit point of a job is the
 cycle its status write is first offered on the bus.
 
+* An abort that arrives before the job starts (four cycles after the
+  descriptor is accepted) drops the descriptor: no status word is written,
+  CONS does not advance, and the restart fetches it again.
 * Before the commit point, the job ends with status ABORTED and no result.
   A result burst whose address was accepted completes with WSTRB low on
   every beat offered after the abort. A beat already offered on the W
   channel when the abort arrives is written as offered, because a valid
   AXI beat must not change. The context is zeroized and idle within 64
-  cycles of the abort.
+  cycles of the abort (section 12).
 * After the commit point, the status write completes unchanged, CONS
   advances once and no second status word is written.
 * With no job, outstanding reads are drained and their data dropped.
@@ -826,7 +847,8 @@ the ring with BUS_ERR. Reads are not affected.
 
 The register port in an illegal write-channel state drops the write it holds,
 if any. Nothing is written and no response is given for that write, so a host
-with a write outstanding must reset the block. Reads are not affected.
+with a write outstanding must reset the block and its register-port
+interconnect (section 3). Reads are not affected.
 
 8. Interrupts
 =============
@@ -844,14 +866,14 @@ IRQ_ENABLE[4:2], bit by bit.
 
 Each key slot has a valid bit. Every write to a slot clears its valid bit,
 and a write of word 0 starts a new key. A write of word 15 sets the valid bit
-when all 16 words have been written since word 0. A key is therefore valid
-only after a complete write that starts at word 0, and any later write of a
-single word leaves the slot invalid until the next complete write. KEY_CLEAR, the alarm and reset clear the slot and
-its valid bit. A job copies its key slots and checks their valid bits in the
-cycle it starts. A word-0 write in that same cycle is seen after the copy, so
-the copy takes the old key and the old valid bit. A HASH job reserves its
-destination slot and writes its digest there (section 6.8). KEY_VALID reads
-0 for a reserved slot until the digest is written, unless the host writes a
+when all 16 words have been written since word 0. A write that completes a
+key clears the record of words written, so a rewrite of words 1 to 15 without
+word 0 leaves the slot invalid. KEY_CLEAR, the alarm and reset clear the slot
+and its valid bit. A job copies its key slots and checks their valid bits in
+the cycle it starts. A word-0 write in that same cycle is seen after the copy,
+so the copy takes the old key and the old valid bit. A HASH job reserves its
+destination slot and writes its digest there (section 6.8). KEY_VALID reads 0
+for a reserved slot until the digest is written, unless the host writes a
 complete key into it during the job, which cancels the reservation.
 
 10. Table slots
@@ -909,7 +931,7 @@ Ed25519 COMMITN with 8 bases takes 33 words, and Pallas COMMITN with 8 bases
 ========  ========  ========  ========
 Mode      Ed25519   Jubjub    Pallas
 ========  ========  ========  ========
-BATCH     1         1         refused
+BATCH     1         1         1
 COMMIT2   9         5         11
 HASH      1         1         1
 COMMITN   1 + 4n    1 + 2n    1 + 5n
@@ -1107,11 +1129,12 @@ result buffer. Its length, reported in the status word, is a constant for
 each mode, curve and base count, whatever the context, the scalars, the
 points, the entropy words, the phase in which the operands arrived or the
 other context's load. Waiting for entropy lengthens the span from descriptor
-accepted to status written and never the compute count. With an idle other
-context, a memory that never stalls and an entropy source that always offers
-a word, the span is also a constant in each context. The spans of the two
-contexts can differ by a few cycles, because each context starts its compute
-phase in its own frame phase.
+accepted to status written and never the compute count. A span ends with the
+handshake of the status write's response. With an idle other context, a memory
+that never stalls and an entropy source that always offers a word, the span is
+also a constant in each context for each status. The spans of the two contexts
+can differ by a few cycles, because each context starts its compute phase in
+its own frame phase.
 
 The targets are listed below. They hold with the hardening, which is always
 on, and the COMMIT2 span holds with the other context busy.
@@ -1119,15 +1142,20 @@ on, and the COMMIT2 span holds with the other context busy.
 =====================================================  ===================
 Quantity                                               Target (cycles)
 =====================================================  ===================
-COMMIT2, descriptor accepted to status written         at most 11,000
-VARMUL, compressed point to compressed result          at most 36,000
+COMMIT2, descriptor accepted to status written         at most 11,000 on
+                                                       Ed25519 and Jubjub,
+                                                       15,000 on Pallas
+VARMUL, compressed point to compressed result          at most 36,000 on
+                                                       Ed25519 and Jubjub,
+                                                       46,000 on Pallas
 abort to context zeroized and idle                     at most 64
 HASH of one block to a scalar, compute count           at most 150
 HASH of one block with prefix to a key slot, compute   at most 60
 count
 HASH of 65,535 bytes to a scalar, compute count        at most 27,000
-HASH span, no stalls, read latency up to 32 cycles     at most the compute
-                                                       count plus 100
+HASH span, other context idle, no stalls, read         at most the compute
+latency up to 32 cycles, write responses without       count plus 100
+delay
 PEDHASH compute count with base count n                at most the COMMITN
                                                        count for n plus 300
 PEDHASH note commitment on Jubjub (582 bits, S = 4,    at most 20,500
@@ -1138,12 +1166,13 @@ PEDHASH span, no stalls, read and write latencies up   at most the compute
 to 32 cycles                                           count plus 250
 =====================================================  ===================
 
-The 64-cycle abort bound holds during blinding and during the masked walk of
-a BUILD, whose slot is then left EMPTY, and in every phase of BATCH,
-including its wait for the batch area and the record intake, and in every
-phase of HASH and PEDHASH. The COMMIT2 target also holds while the other
-context reads the 64 records of a BATCH, streams the 65,535-byte message of
-a HASH or runs PEDHASH jobs.
+The abort bound runs from the abort to STATUS[0] reading 0, with a
+subordinate that answers without wait states, and the subordinate's waits add
+to it. It holds during blinding and during the masked walk of a BUILD, whose
+slot is then left EMPTY, and in every phase of BATCH, including its wait for
+the batch area and the record intake, and in every phase of HASH and PEDHASH.
+The COMMIT2 target also holds while the other context reads the 64 records of
+a BATCH, streams the 65,535-byte message of a HASH or runs PEDHASH jobs.
 
 The compute phase of HASH starts with the first block of the hash unit, which
 waits for its bytes but not for the Z word, and the REDUCE routine of a HASH
@@ -1222,14 +1251,14 @@ BATCH intake and reads of the      each context has at most two reads
 other context                      outstanding, so the other context's
                                    read waits behind at most two bursts
                                    of 8 beats of the intake
-HASH start and a key-window word,  the reservation is cancelled, the job
-KEY_CLEAR of the destination or    runs to its end and ends with KEY, the
-prefix, or the alarm in one cycle  prefix copy takes the old key, and a
-                                   word is written on the cleared slot
+HASH start and a key-window word   the reservation is cancelled, the job
+of the destination, KEY_CLEAR of   runs to its end and ends with KEY, the
+the destination or prefix, or the  prefix copy takes the old key, and a
+alarm in one cycle                 word is written on the cleared slot
 HASH completion and a key-window   the reservation is cancelled, nothing
-word, KEY_CLEAR of the             is written and the job ends with KEY
-destination or prefix, or the
-alarm in one cycle
+word of the destination,           is written and the job ends with KEY
+KEY_CLEAR of the destination or
+prefix, or the alarm in one cycle
 both contexts start a HASH to one  context 0 reserves it, context 1 ends
 destination in one cycle           with BUSY, or reserves it if context 0
                                    ends at its start
