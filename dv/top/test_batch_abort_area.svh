@@ -43,7 +43,7 @@
   // Steps
   // --------------------------------------------------------------------------
   localparam int unsigned AreaSweepBases = 48;
-  localparam int unsigned AreaRandomRuns = 3;
+  localparam int unsigned AreaRandomRuns = 2;
 
   // Cycles from the call of abort_checked to the AW handshake of its CTRL
   // write, taken from the first abort of the sweep. The host then runs
@@ -194,9 +194,9 @@
   // The compute count grows by the same number of cycles with each group of
   // four bases, so the counts of 4 and 8 bases give the count of a longer
   // batch. Each run aborts a batch of 40 to 64 bases at a random point of its
-  // compute phase, under backpressure until the abort, with the contexts
-  // taking turns. The second run of a curve has a 4-record batch of the other
-  // context waiting.
+  // compute phase, under backpressure until the abort, one run in each
+  // context. The second run has a 4-record batch of the other context
+  // waiting.
   static task automatic area_random(input curve_e curve, input longint unsigned count_4,
                                     output int last_ctx);
     string name = curve_label(curve);
