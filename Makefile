@@ -36,8 +36,9 @@ lint:
 # ----------------------------------------------------------------------------
 # The longest tests, started first so that no long test is left running alone
 # at the end, in the order of their times under Verilator.
-LONG_TESTS := top_batch_model_ed,top_batch_model_jj,top_group_spans,top_ped_span,top_batch_claims,top_ring_wrap, \
-              top_ped_model_ed,top_ped_model_jj,top_ped_sapling,top_hard_rows,top_hard_results, \
+LONG_TESTS := top_batch_model_ed,top_batch_model_jj,top_group_spans,top_batch_abort_area, \
+              top_ped_span,top_batch_claims,top_ring_wrap,top_ped_model_ed,top_ped_model_jj, \
+              top_ped_sapling,top_hard_rows,top_hard_results, \
               top_validate_invalid,top_group_claims,top_entropy_both,top_abort_hardened, \
               top_group_faults,top_varmul_torsion,top_corner_invariants,top_corner_scalars, \
               top_abort_states
