@@ -1514,7 +1514,7 @@ controller, hash unit, segment decoder), the self-check of the reference
 model against its vector files (``model_check``), the statistics test of the
 blinding (``blind_stats``), a random run of the
 slot-isolation miter with its property as concurrent SVA (``slot_iso``), and
-59 top-level runs, listed with the review findings they cover in
+67 top-level runs, listed with the review findings they cover in
 ``dv/top/README.rst``. Tests that only
 need READY slots as the ground for their checks run in three groups
 (``group_spans``, ``group_faults``, ``group_claims``), one run per group, so that
@@ -1836,7 +1836,10 @@ cycles (``hash_keys`` 315,383, ``hash_span`` 221,285, ``hash_model`` 209,619 and
 but ``hash_errors``), and ``hash_span_line`` about 30,000 more. The PEDHASH
 runs add 3,469,324 cycles (``ped_span`` 1,343,572, ``ped_model`` 683,456 and
 661,853, ``ped_sapling`` 424,079, ``ped_errors`` 356,364), each building the
-slots it needs once.
+slots it needs once. Test ``batch_abort_area`` of release
+1.5.1 adds 1,774,014 cycles, most of them in about 200 aborted 48-record
+batches per curve, each stopped within 550 cycles of its start (283 s under
+Verilator and 80 s in the simulator, ``dv/top/README.rst``).
 
 5.6 CI runs
 -----------
