@@ -1844,6 +1844,18 @@ Verilator and 80 s in the simulator, ``dv/top/README.rst``).
 5.6 CI runs
 -----------
 
+A ``.ci/run`` of release 1.5.1 (commit ed68580, whose RTL and tests are those
+of the release, with ``CI=true`` and an empty HOME on a clean clone) passed
+on all eight cores of the machine, with no other work beside it, in 2,320 s
+(38 min 40 s). Lint and elaboration passed. ``make coverage`` ran 82 of 82
+runs under Verilator and merged 99.8 % of the lines (26,033 of 26,083) and
+99.9 % of the branches (24,310 of 24,338), with 337 of 337 cover bins hit.
+``make test`` passed 82 of 82 runs in the simulator. ``make mutants``
+settled all 108 rows in 459 s (96 killed, 10 proved, 2 waived), and ``make
+formal`` proved all nine properties on one core beside them (``zero_ctx``
+102 s, ``key_res`` 82 s, ``zero_eng`` 50 s, ``ring_order`` 20 s,
+``ring_status`` 19 s, the rest under 10 s).
+
 A ``.ci/run`` of release 1.5 (commit 6c28a8d, whose RTL and tests are those
 of the release) was started on a clean clone with an empty HOME and
 ``CI=true`` on the shared eight-core machine, beside synthesis, a layout and
@@ -2052,7 +2064,7 @@ corrupts data or hangs a job in normal operation.
   copy that passes where it should fail and one that fails where it should
   pass. The proof now takes 44 s on one core (``dv/formal/README.rst``,
   section 3.2), against about 30 to 57 minutes in release 1.4.2.
-- No two-core ``.ci/run`` of release 1.5 was made. A partial run of the
+- No two-core ``.ci/run`` of release 1.5 or 1.5.1 was made. A partial run of the
   release 1.4.2 tree on two cores of the shared 8-core machine (``taskset
   -c 0,1``, ``JOBS=2``, load average 7 to 13 from other work) took 60 s
   for ``make lint``, 4 s for ``make elab`` and 6,203 s for ``make

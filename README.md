@@ -188,19 +188,15 @@ running jobs.
 | least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.336 ns | `make pnr PNR_UNITS=ctx` |
 | least hold slack of the layout units | at least 0 | +0.160 ns | `make pnr` |
 | gate-level tests of the two-slot netlist, Pallas VARMUL among them | every test passes | 7 of 7 | `make gate` |
-| RTL lines covered (1.5) | at least 90 % | 99.8 % (26,031 of 26,081) | `make coverage` |
-| RTL branches covered (1.5) | at least 90 % | 99.9 % (24,310 of 24,338) | `make coverage` |
-| cover bins hit (1.5) | every bin | 337 of 337 | `make coverage` |
-| formal properties proved, unbounded (1.5, `zero_eng` in 67 s on one core beside the rest of CI) | every property | 9 of 9 | `make formal` |
-| mutant rows settled | every row killed, proved or waived, at most two waived | 86 killed, 6 proved, 2 waived, 7 gone | `make mutants` |
-| the 7 moved mutant rows, followed to their lines | every row killed or proved | 5 killed, 2 proved | `python3 scripts/mutants.py run --only` |
-| the 6 new rows of release 1.5 and the 14 rows in the files it changed (1.5) | every row killed, proved or waived | 17 killed, 2 proved, 1 waived | `python3 scripts/mutants.py run --only` (`dv/mutants/README.rst`) |
-| the new row of release 1.5.1 and the 7 rows of the context that it moved (1.5.1) | every row killed, proved or waived | 8 killed | `python3 scripts/mutants.py run --only` (`dv/mutants/README.rst`) |
-| unit and top-level runs under Verilator, random initial state (1.5) | every run passes | 81 of 81 | `make coverage` |
-| unit and top-level runs in the simulator (1.5) | every run passes | 81 of 81 | `make test` |
-| CI wall-clock time, eight cores (release 1.4.1, passed) | | 28 min 35 s | `.ci/run` |
-| CI wall-clock time, shared eight-core machine (release 1.4.2, failed) | | 67 min 22 s | `.ci/run` |
-| CI wall-clock time, two cores (1.5) | at most 100 min | not measured; `make coverage` alone took 103 min on two loaded cores (1.4.2 tree) | `taskset -c 0,1 make coverage JOBS=2` |
+| RTL lines covered (1.5.1) | at least 90 % | 99.8 % (26,033 of 26,083) | `make coverage` |
+| RTL branches covered (1.5.1) | at least 90 % | 99.9 % (24,310 of 24,338) | `make coverage` |
+| cover bins hit (1.5.1) | every bin | 337 of 337 | `make coverage` |
+| formal properties proved, unbounded (1.5.1, `zero_eng` in 50 s on one core beside the rest of CI) | every property | 9 of 9 | `make formal` |
+| mutant rows settled (1.5.1) | every row killed, proved or waived, at most two waived | 96 killed, 10 proved, 2 waived | `make mutants` |
+| unit and top-level runs under Verilator, random initial state (1.5.1) | every run passes | 82 of 82 | `make coverage` |
+| unit and top-level runs in the simulator (1.5.1) | every run passes | 82 of 82 | `make test` |
+| CI wall-clock time, eight cores (1.5.1, passed) | | 38 min 40 s | `.ci/run` |
+| CI wall-clock time, two cores (1.5.1) | at most 100 min | not measured; `make coverage` alone took 103 min on two loaded cores (1.4.2 tree) | `taskset -c 0,1 make coverage JOBS=2` |
 
 The two-core CI time is a known issue of this release (`doc/results.rst`,
 section 6).
