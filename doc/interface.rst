@@ -734,12 +734,12 @@ holds BUS_ERR and the ring index, the error event is raised, and CONS does not
 advance. A descriptor with a misaligned status address halts the ring in the
 same way, with BAD_DESC in STATUS and nothing written (section 5.3). A halted
 ring restarts when RUN is written 0 and then 1, and fetches the entry at CONS
-again. The restart runs the job again on the key slots as they are then, so a
-HASH whose prefix is its destination is skipped rather than run again. A
-host that gives up on that entry writes CONS to the error index in
-STATUS[31:16] plus one between the two CTRL writes, once STATUS[0] reads 0
-(section 4.3). The restart clears the halt bit, the error code and the error
-index, and the ring goes on from the written CONS.
+again. The restart runs the job again on the key slots as they are then, so
+the host skips a HASH whose prefix is its destination, as below, rather than
+let it run again. A host that gives up on that entry writes CONS to the error
+index in STATUS[31:16] plus one between the two CTRL writes, once STATUS[0]
+reads 0 (section 4.3). The restart clears the halt bit, the error code and
+the error index, and the ring goes on from the written CONS.
 
 7.2 Abort
 ---------
