@@ -49,6 +49,21 @@ else ifneq ($(PNR_UNIT),comb)
   export CORE_UTILIZATION  = 45
 endif
 
+# ----------------------------------------------------------------------------
+# Context
+# ----------------------------------------------------------------------------
+# The context's clock tree reaches about 20,000 registers. Its port sits at
+# the middle of the top edge (pins.tcl), where the tree's insertion delay is
+# shortest: every input may change 0.2 ns after the edge, so the hold padding
+# of each input path grows with that delay. The context repairs hold with a
+# 0.1 ns margin, because the padding grows with the margin too, and the
+# multiplier forwarding from mul_rsp_i to mul_o shares its input net with the
+# register bank's capture flops.
+ifeq ($(PNR_UNIT),ctx)
+  export IO_CONSTRAINTS    = $(PNR_DIR)/pins.tcl
+  export HOLD_SLACK_MARGIN = 0.1
+endif
+
 # The synchronizer's reset input is asynchronous and stays untimed
 ifeq ($(PNR_UNIT),rstsync)
   export PNR_ASYNC_RESET   = 1
