@@ -1135,7 +1135,9 @@ repairs setup with a 0.1 ns margin and hold with a 0.2 ns margin at two
 corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C, macros -55 C). The
 table unit repairs hold with a 0.3 ns margin, because its first layout of
 release 1.1 left one SRAM data pin 18 ps short of the macro's 0.98 ns hold
-time at the slow corner. Fill cells are used without decap cells. The reset
+time at the slow corner. The context repairs hold with a 0.1 ns margin and
+has its clock port at the middle of the top edge of its die
+(``pnr/pins.tcl``); the reasons are given below the table. Fill cells are used without decap cells. The reset
 input is untimed until placement has buffered it, and a hook restores its
 recovery and removal checks before the clock tree is built.
 
@@ -1196,20 +1198,20 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
    * - ctx
-     - 80b8fed82a
-     - 235,858
-     - 3,013,887
-     - 52%
-     - -0.336
-     - +0.191
-     - +0.719
-     - +0.180
-     - -0.336
-     - -0.336
+     - 1f72c21ba1
+     - 229,414
+     - 2,898,676
+     - 50%
+     - +0.143
+     - +0.087
+     - +0.823
+     - +0.126
+     - +0.143
+     - +0.143
      - 0
      - 0
      - yes
-     - FAIL
+     - pass
    * - rom
      - 7e7c066ff3
      - 160,250
@@ -1346,40 +1348,27 @@ synthesized and laid out from, with a plus sign where ``rtl/``, ``syn/`` or
      - yes
      - pass
 
-Every unit passes but the context, which misses by 0.336 ns at the slow
-corner (section 6). Release 1.5.1 changed two units, each laid out again by
-``make pnr PNR_UNITS=<unit>`` with three or four cores on the 8-core machine
-beside other work: the context (the batch area held through the clearing
-cycles, finding RW1) and the register port (VERSION). The other units keep
-their layouts of earlier releases, whose RTL release 1.5.1 does not change.
+Every unit passes. Release 1.5.1 changed two units, each laid out again by
+``make pnr PNR_UNITS=<unit>`` with three or four cores on the 8-core
+machine: the context (the batch area held through the clearing cycles,
+finding RW1, and its layout settings) and the register port (VERSION). The
+other units keep their layouts of earlier releases, whose RTL and settings
+release 1.5.1 does not change. The context's RTL is that of commit 80b8fed.
 
-In release 1.5.1 the context was laid out twice. Commit 5a53daf, which
-lacks only the lost-grant term of the clearing cycles, missed by 0.411 ns,
-and the release RTL (80b8fed) misses by 0.336 ns. In both the worst path
-runs from the multiplier response ``mul_rsp_i`` through the forwarding
-multiplexer to ``mul_o``, a path without a register, and the input buffer of
-``mul_rsp_i`` is a delay cell that the hold repair put there (1.32 ns in
-the first layout, 0.59 ns in the second), because the same input feeds the
-register bank's capture flops. The release RTL's layout also misses by
-0.32 ns from the ALU's stage register to the register bank and by 0.11 ns
-on the recovery check of the reset input at the register bank. None of
-these paths runs through the logic that release 1.5.1 changed. The path
-from ``issue_i`` that failed in release 1.5 met with +0.283 ns in the first
-layout.
-
-In release 1.5 the context was laid out five times. The final RTL of
-release 1.4.2 (d30e218) passed by 0.006 ns, as its earlier layout had. A
-flat select of the operand slices moved every register path to ``mul_o``
-to at least +0.178 ns, but the unit then missed by 0.156 ns from the claim
-response into the lane enables, and kept copies of the entry-buffer half
-on top of it missed by 0.459 ns on ``mul_o``, so neither change was kept.
-The release RTL first missed by 0.220 ns (7e7c066) from ``key_busy_i``
-through the next-state decode to the enables of the HASH digest copy
-(RV2), and with that path fixed it misses by 0.144 ns (9da83d0) from the
-scheduler's ``issue_i``, behind two hold-delay cells that the hold repair
-put on the input net, to the ALU's stage register. The worst path moves
-between these runs with every small change of the RTL, and clock insertion
-delays varied from 1.21 to 1.59 ns among them.
+The context's clock tree reaches 20,477 registers, and its insertion delay
+is 1.31 to 1.34 ns at the slow corner (the clock tree step's estimate). An
+input of any unit may change 0.2 ns after the edge at the clock port, so
+each input path to a register of the context must take at least the tree's
+insertion delay at the fast corner less 0.2 ns, plus the repair margin, and
+the hold repair pads those that are shorter. The input net of the multiplier
+response ``mul_rsp_i`` feeds both the forwarding multiplexer to ``mul_o``, a
+path without a register, and the register bank's capture flops, and its
+input buffer is a delay cell of the hold repair (1.15 ns at the slow
+corner). The worst setup path of the layout is that forwarding path, +0.143
+ns, and the least hold slack +0.087 ns (slow corner). Both settings of the
+context serve this padding: the clock port at the middle of an edge gives a
+shorter tree than one at a corner, and the hold margin of 0.1 ns pads less
+than 0.2 ns.
 
 In release 1.4.2 the multiplier's first layout (16582fa) missed by 0.01 ns
 on its response output, whose registers sit behind the block's deepest clock
@@ -1397,8 +1386,10 @@ In release 1.1.2 the first layout of the context missed by 0.09 ns on
 ns to the context, from the scheduler's operand gate and from the key slot
 read, so each path still fits one period.
 
-The hold slacks lie between +0.160 and +0.848 ns. Several of them, at both
-corners, are below the 0.2 ns repair margin, though none is negative.
+The hold slacks lie between +0.087 and +0.848 ns. The least is the
+context's at the slow corner, under its 0.1 ns repair margin, and several
+others, at both corners, are below the 0.2 ns margin of their units, though
+none is negative.
 
 3.4 Outside a layout
 --------------------
@@ -2009,33 +2000,22 @@ corrupts data or hangs a job in normal operation.
 - BUILD and VALIDATE share the table routine of VARMUL, so they also write
   the k table (with mask 0), which nothing reads. It costs about 850 cycles
   in jobs that have no cycle target.
-- The two-slot build is laid out unit by unit, because it is far past the
-  size of one router run. The port budget adds up for every path between
-  units, but no run lays out the top-level nets, the clock distribution to
-  the unit ports or a floorplan of the units, so the budget's wire
-  allowance (0.5 ns) and its equal clock arrival at every unit are
-  assumptions. The least setup slacks of the units that pass are +0.040 ns
-  (table unit) and +0.077 ns (scheduler), and several hold slacks are below
-  the 0.2 ns repair margin (the least is +0.160 ns, the multiplier's at the
-  fast corner), though none is negative. Two splits of the budget moved 0.25 ns toward
-  the context after its first layout of release 1.1.2 missed, and one
+- The two-slot build is laid out unit by unit, because it is far past the size
+  of one router run. The port budget adds up for every path between units,
+  but no run lays out the top-level nets, the clock distribution to the unit
+  ports or a floorplan of the units, so the budget's wire allowance (0.5 ns)
+  and its equal clock arrival at every unit are assumptions. The least setup
+  slacks of the units are +0.040 ns (table unit) and +0.077 ns (scheduler),
+  and several hold slacks are below their units' repair margins (the least
+  is +0.087 ns, the context's at the slow corner, against its margin of 0.1
+  ns), though none is negative. Two splits of the budget moved 0.25 ns
+  toward the context after its first layout of release 1.1.2 missed, and one
   moved 0.25 ns from the scheduler to the multiplier's response in release
-  1.4.2 (section 3.3).
-- The context misses its layout by 0.336 ns at the slow corner
-  (``make pnr PNR_UNITS=ctx`` at 80b8fed, whose context RTL is that of the
-  release), so release 1.5.1 does not pass ``make pnr``, as release 1.5 did
-  not (0.144 ns at 9da83d0). The worst path runs from the multiplier response
-  ``mul_rsp_i`` through the forwarding multiplexer to ``mul_o``, behind a
-  delay cell that the hold repair made of the input buffer, because the same
-  input feeds the register bank's capture flops. A path from the ALU's stage
-  register to the bank misses by 0.32 ns, and the reset input's recovery
-  check at the bank by 0.11 ns. The layout of 5a53daf missed by 0.411 ns on
-  the same forwarding path (section 3.3). The worst path moves between
-  layouts with every small change of the RTL, and none of these paths runs
-  through the logic that release 1.5.1 changed. An ALU stage register that
-  loads its operands with the registered micro-op and takes the issue only
-  in a valid bit was named as a lever in release 1.5 and was not built. No
-  lever for the forwarding path was tried.
+  1.4.2 (section 3.3). The context's worst setup path, the multiplier
+  forwarding from ``mul_rsp_i`` to ``mul_o``, still runs behind a hold-delay
+  cell of 1.15 ns on its input net, because the same net feeds the register
+  bank's capture flops, and its +0.143 ns can move with any change of the
+  context's RTL, since nothing in the RTL keeps the padding off that path.
 - An illegal code in the state or curve field of a BUILDING slot empties
   the slot without keeping it for its builder, as a slot lost to a parity
   error or a drop is kept. The builder's job goes on writing the slot's

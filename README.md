@@ -146,10 +146,11 @@ the review findings and the measured results are in `doc/architecture.rst`,
 The headline figures are listed below, one a row. Each row names the make
 target or script command that measured it, and `doc/results.rst` gives the
 release, the conditions of every run and the full tables. Rows marked
-(1.5.1) and the synthesis, layout and gate-level rows were measured on
-release 1.5.1, rows marked (1.5) and the Pallas VARMUL and BATCH rows on
-release 1.5, and the others on earlier releases whose counts the later ones
-do not change.
+(1.5.1) and the synthesis and gate-level rows were measured on release
+1.5.1, the layout rows on each unit's last layout of an RTL that release
+1.5.1 holds unchanged (`doc/results.rst`, section 3.3), rows marked (1.5)
+and the Pallas VARMUL and BATCH rows on release 1.5, and the others on
+earlier releases whose counts the later ones do not change.
 Cycle targets are those of the interface datasheet (`doc/interface.rst`,
 section 12) and the architecture. Spans run from descriptor accepted to
 status written, with the hardening on and, where stated, the other context
@@ -185,8 +186,8 @@ running jobs.
 | PEDHASH idle span, Ed25519, S = 8, c = 0, context 1 | at most the count plus 250 | 30,801 (count 30,630) | `make test ONLY=top_ped_span` |
 | worst setup slack, 8-slot top, 80 MHz, slow corner | at least 0 | +0.712 ns | `make synth` |
 | worst setup slack, one multiplier alone | at least 0 | +1.885 ns | `make synth-mul` |
-| least setup slack of the layout units, slow corner (context, a miss) | at least 0 | -0.336 ns | `make pnr PNR_UNITS=ctx` |
-| least hold slack of the layout units | at least 0 | +0.160 ns | `make pnr` |
+| least setup slack of the layout units, slow corner (table unit; context +0.143 ns) | at least 0 | +0.040 ns | `make pnr` |
+| least hold slack of the layout units (context, slow corner) | at least 0 | +0.087 ns | `make pnr` |
 | gate-level tests of the two-slot netlist, Pallas VARMUL among them | every test passes | 7 of 7 | `make gate` |
 | RTL lines covered (1.5.1) | at least 90 % | 99.8 % (26,033 of 26,083) | `make coverage` |
 | RTL branches covered (1.5.1) | at least 90 % | 99.9 % (24,310 of 24,338) | `make coverage` |
