@@ -1835,17 +1835,17 @@ Verilator and 80 s in the simulator, ``dv/top/README.rst``).
 5.6 CI runs
 -----------
 
-A ``.ci/run`` of release 1.5.1 (commit ed68580, whose RTL and tests are those
+A ``.ci/run`` of release 1.5.1 (commit 9846228, whose RTL and tests are those
 of the release, with ``CI=true`` and an empty HOME on a clean clone) passed
-on all eight cores of the machine, with no other work beside it, in 2,320 s
-(38 min 40 s). Lint and elaboration passed. ``make coverage`` ran 82 of 82
+on all eight cores of the machine, with no other work beside it, in 2,409 s
+(40 min 9 s). Lint and elaboration passed. ``make coverage`` ran 82 of 82
 runs under Verilator and merged 99.8 % of the lines (26,033 of 26,083) and
 99.9 % of the branches (24,310 of 24,338), with 337 of 337 cover bins hit.
 ``make test`` passed 82 of 82 runs in the simulator. ``make mutants``
-settled all 108 rows in 459 s (96 killed, 10 proved, 2 waived), and ``make
+settled all 108 rows in 473 s (96 killed, 10 proved, 2 waived), and ``make
 formal`` proved all nine properties on one core beside them (``zero_ctx``
-102 s, ``key_res`` 82 s, ``zero_eng`` 50 s, ``ring_order`` 20 s,
-``ring_status`` 19 s, the rest under 10 s).
+97 s, ``key_res`` 52 s, ``zero_eng`` 44 s, ``ring_order`` 21 s,
+``ring_status`` 18 s, the rest under 10 s).
 
 A ``.ci/run`` of release 1.5 (commit 6c28a8d, whose RTL and tests are those
 of the release) was started on a clean clone with an empty HOME and

@@ -192,11 +192,11 @@ running jobs.
 | RTL lines covered (1.5.1) | at least 90 % | 99.8 % (26,033 of 26,083) | `make coverage` |
 | RTL branches covered (1.5.1) | at least 90 % | 99.9 % (24,310 of 24,338) | `make coverage` |
 | cover bins hit (1.5.1) | every bin | 337 of 337 | `make coverage` |
-| formal properties proved, unbounded (1.5.1, `zero_eng` in 50 s on one core beside the rest of CI) | every property | 9 of 9 | `make formal` |
+| formal properties proved, unbounded (1.5.1, `zero_eng` in 44 s on one core beside the rest of CI) | every property | 9 of 9 | `make formal` |
 | mutant rows settled (1.5.1) | every row killed, proved or waived, at most two waived | 96 killed, 10 proved, 2 waived | `make mutants` |
 | unit and top-level runs under Verilator, random initial state (1.5.1) | every run passes | 82 of 82 | `make coverage` |
 | unit and top-level runs in the simulator (1.5.1) | every run passes | 82 of 82 | `make test` |
-| CI wall-clock time, eight cores (1.5.1, passed) | | 38 min 40 s | `.ci/run` |
+| CI wall-clock time, eight cores (1.5.1, passed) | | 40 min 9 s | `.ci/run` |
 | CI wall-clock time, two cores (1.5.1) | at most 100 min | not measured; `make coverage` alone took 103 min on two loaded cores (1.4.2 tree) | `taskset -c 0,1 make coverage JOBS=2` |
 
 The two-core CI time is a known issue of this release (`doc/results.rst`,
