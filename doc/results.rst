@@ -1128,18 +1128,18 @@ The ``mul``, ``csr``, ``fault`` and ``rstsync`` units have none.
 3.3 Results
 -----------
 
-A run passes when every net is routed, the router reports no DRC
-violation, the worst setup and hold slacks are not negative at either
-corner, and the routed netlist is proved equal to the RTL. The layout
-repairs setup with a 0.1 ns margin and hold with a 0.2 ns margin at two
-corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C, macros -55 C). The
-table unit repairs hold with a 0.3 ns margin, because its first layout of
-release 1.1 left one SRAM data pin 18 ps short of the macro's 0.98 ns hold
-time at the slow corner. The context repairs hold with a 0.1 ns margin and
-has its clock port at the middle of the top edge of its die
-(``pnr/pins.tcl``); the reasons are given below the table. Fill cells are used without decap cells. The reset
-input is untimed until placement has buffered it, and a hook restores its
-recovery and removal checks before the clock tree is built.
+A run passes when every net is routed, the router reports no DRC violation,
+the worst setup and hold slacks are not negative at either corner, and the
+routed netlist is proved equal to the RTL. The layout repairs setup with a
+0.1 ns margin and hold with a 0.2 ns margin at two corners, slow (1.08 V,
+125 C) and fast (1.32 V, -40 C, macros -55 C). The table unit repairs hold
+with a 0.3 ns margin, because its first layout of release 1.1 left one SRAM
+data pin 18 ps short of the macro's 0.98 ns hold time at the slow corner.
+The context repairs hold with a 0.1 ns margin and has its clock port at the
+middle of the top edge of its die (``pnr/pins.tcl``); the reasons are given
+below the table. Fill cells are used without decap cells. The reset input is
+untimed until placement has buffered it, and a hook restores its recovery
+and removal checks before the clock tree is built.
 
 ``scripts/pnr_report.py`` reads the reports of each run and prints the table
 below. It fails on a missing or unparsed section and on a run that does not

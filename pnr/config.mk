@@ -55,10 +55,10 @@ endif
 # The context's clock tree reaches about 20,000 registers. Its port sits at
 # the middle of the top edge (pins.tcl), from where the tree's insertion
 # delay is shorter than from a corner: every input may change 0.2 ns after
-# the edge, so the hold padding of each input path grows with that delay. The context repairs hold with a
-# 0.1 ns margin, because the padding grows with the margin too, and the
-# multiplier forwarding from mul_rsp_i to mul_o shares its input net with the
-# register bank's capture flops.
+# the edge, so the hold padding of each input path grows with that delay.
+# The context repairs hold with a 0.1 ns margin, because the padding grows
+# with the margin too, and the multiplier forwarding from mul_rsp_i to mul_o
+# shares its input net with the register bank's capture flops.
 ifeq ($(PNR_UNIT),ctx)
   export IO_CONSTRAINTS    = $(PNR_DIR)/pins.tcl
   export HOLD_SLACK_MARGIN = 0.1
